@@ -1,0 +1,1 @@
+rtl/agc/kd_agc.sv

@@ -1,0 +1,1 @@
+rtl/chest/kd_chest.sv

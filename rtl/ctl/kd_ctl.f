@@ -1,0 +1,1 @@
+rtl/ctl/kd_ctl.sv

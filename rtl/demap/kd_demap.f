@@ -1,0 +1,1 @@
+rtl/demap/kd_demap.sv

@@ -1,0 +1,1 @@
+rtl/det/kd_det.sv

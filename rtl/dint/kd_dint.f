@@ -1,0 +1,1 @@
+rtl/dint/kd_dint.sv

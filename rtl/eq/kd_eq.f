@@ -1,0 +1,1 @@
+rtl/eq/kd_eq.sv

@@ -1,0 +1,1 @@
+rtl/fft/kd_fft.sv

@@ -1,0 +1,1 @@
+rtl/mpdu/kd_mpdu.sv

@@ -1,0 +1,1 @@
+rtl/ring/kd_ring.sv

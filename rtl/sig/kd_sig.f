@@ -1,0 +1,1 @@
+rtl/sig/kd_sig.sv

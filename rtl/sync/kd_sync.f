@@ -1,0 +1,1 @@
+rtl/sync/kd_sync.sv

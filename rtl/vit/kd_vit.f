@@ -1,0 +1,1 @@
+rtl/vit/kd_vit.sv
