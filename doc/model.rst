@@ -1,0 +1,285 @@
+Reference model
+===============
+
+The reference model is a Python package, ``kdmodel``, in ``dv/model``. It holds a
+transmitter that turns a PPDU descriptor into complex baseband samples, a channel,
+and a floating-point receiver that decodes samples back into MPDUs with the
+algorithms the receiver is specified to use. The testbench reads the cases that
+the model writes, and the unit benches compare against its decisions. It was
+written from the specification and IEEE Std 802.11ah-2016 without reference to
+the RTL.
+
+You need Python 3.11 with NumPy, SciPy and scapy. CRC-32 checks use ``zlib`` from
+the standard library, so they do not depend on the model's own CRC code.
+
+Running it
+----------
+
+Run every command from the repository root.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``python3 dv/model/gen_cases.py``
+     - Writes every case into ``dv/tests/cases``. Give case names to write only those.
+   * - ``python3 dv/model/test_model.py``
+     - Runs the self-test (about 15 s) and ends with ``N passed, N failed``.
+   * - ``cd dv/model && python3 -m kdmodel.per --mcs 0 --snr 2 4 6``
+     - Prints the packet error rate of the floating-point receiver on the
+       sensitivity channel (100-byte PSDU, +/-50 kHz CFO, 25 ppm SFO, two taps).
+
+The generator is deterministic. Every case has a fixed seed, and the self-test
+regenerates all cases into a scratch folder and fails if any committed file
+differs, so a change to the model that moves the cases shows up at once.
+
+Package contents
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``phy``
+     - Tone plans for 2, 4 and 8 MHz, STF and LTF sequences, pilots, MCS table,
+       interleaver and constellations
+   * - ``coding``
+     - Scrambler, BCC encoder, puncturing, Viterbi decoder, CRC-8 and FCS
+   * - ``tables``
+     - Reader for ``dv/tables/kd_tables.txt`` and SIG packing and parsing
+   * - ``tx``
+     - ``Ppdu`` descriptor and ``transmit``
+   * - ``channel``
+     - AWGN, multipath, CFO, SFO by resampling, a tone interferer, the testbench
+       gain model
+   * - ``rx``
+     - ``RxConfig`` and ``Receiver``
+   * - ``mac``
+     - MPDUs built with scapy, S1G Beacon, A-MPDU packing and delimiter parsing
+   * - ``cases``
+     - Readers and writers of the ``.smp``, ``.cfg`` and ``.exp`` files
+   * - ``per``
+     - Packet error rate of the floating-point receiver
+
+Transmitter
+-----------
+
+``tx.transmit(Ppdu(...))`` returns the samples at the Nyquist rate with unit
+average power, the SIG bits, the symbol count and the start of every data
+symbol. The descriptor covers S1G_SHORT and single-user S1G_LONG, 2, 4 and
+8 MHz, MCS 0 to 9 where the pair is valid, short GI, traveling pilots,
+aggregation, smoothing, ID, uplink indication and the scrambler seed. Setting
+``corrupt_crc`` flips one CRC bit of the SIG so that you can build a SIG failure.
+
+The model follows these conventions, and the RTL must match them.
+
+* The SERVICE field is 8 bits (N_service of the S1G PHY). For aggregation 0,
+  N_sym = ceil((8 LENGTH + 14) / N_DBPS).
+* For aggregation 0 the six tail bits follow the PSDU directly, and scrambled
+  zero pad bits fill the last symbol. For aggregation 1 the PSDU fills
+  floor((N_sym N_DBPS - 14) / 8) bytes, pad bits follow, and the tail ends the
+  last symbol.
+* SIG1, SIG2 and SIG-A1 are QBPSK, and SIG-A2 is BPSK. Pilots of the SIG are
+  never rotated and carry p_0 and p_1 times (1, 1, 1, -1).
+* SIG bits that no field of the layout table claims are sent as 1.
+* Data symbol n carries pilots P_n p_(n+2), and traveling pilots carry 1.5 times
+  that value on the positions of pattern n mod count from the table file.
+* 4 and 8 MHz fields carry the per-subchannel phase rotation of the S1G PHY
+  (j above DC at 4 MHz, -1 from subcarrier -64 up at 8 MHz), and the SIG is
+  repeated on every 2 MHz subchannel.
+* Every field is scaled by 1/sqrt(N_tone). No time-domain window is applied.
+
+Receiver
+--------
+
+``rx.Receiver(RxConfig(...)).receive(samples)`` takes one chain as a 1-D array
+or several chains as columns, and returns one ``RxPpdu`` per detection with the
+reason, format, SIG fields, symbol count, computed end, CFO and STO estimates
+and the delivered MPDUs. ``RxConfig.from_writes`` builds the configuration from
+the writes of a ``.cfg`` file.
+
+Detection runs a state machine over the delay-and-correlate metric at lag
+T_u/4. It takes the first point where the normalized metric exceeds
+``detect_threshold``, follows the correlation magnitude to its peak, and accepts
+the peak only if the power has risen by ``rise_db`` over the interval one symbol
+earlier. The D-STF of an S1G_LONG PPDU fails that rise test. After a PPDU the
+search starts again at the computed end, or at once after a SIG failure.
+
+CFO is estimated in two steps, at lag T_u/4 and then over T_s between the STF
+symbols. The channel comes from both LTF1 symbols, and the STO from the phase of
+the adjacent-tone product of that estimate. Every preamble window starts
+T_cp/2 before the end of its guard interval. Data windows use their own
+back-off, ``data_backoff`` (a fraction of T_cp, 0.25 by default), and the model
+adds the matching phase slope to the channel estimate. Chains are combined by
+maximal-ratio combining.
+
+A PPDU is cut short when two data symbols in a row have less power than the
+noise floor plus ``carrier_margin_db``. The floor is the mean power over up to
+four symbols of quiet before the detection. The model then delivers the bytes
+that are at least 48 decoded bits ahead of the cut, flagged as truncated.
+
+Pilot tracking fits an affine phase to the pilots of every data symbol after
+removing q_n and sets q_(n+1) = q_n + r_(n+1). The fitted update is scaled by
+``phase_gain`` and ``slope_gain``, both 1 by default. LLRs are max-log values
+weighted by the channel power and scaled by the noise power measured on the
+pilot residuals over the whole PPDU.
+
+The settings of ``RxConfig`` that are not registers are listed below with
+their defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Meaning
+   * - ``detect_threshold``
+     - 0.4
+     - normalized correlation that starts a detection
+   * - ``rise_db``
+     - 3
+     - power rise needed over the interval one symbol before the peak
+   * - ``carrier_margin_db``
+     - 1.5
+     - margin over the noise floor for the carrier-loss test
+   * - ``preamble_backoff``
+     - 0.5
+     - window back-off of every preamble symbol, in units of T_cp
+   * - ``data_backoff``
+     - 0.25
+     - window back-off of every data symbol, in units of T_cp
+   * - ``sig_pilot_phase``
+     - true
+     - removes the common phase of the SIG pilots before the SIG is decoded
+   * - ``phase_gain``, ``slope_gain``
+     - 1, 1
+     - scale of the fitted pilot update r_(n+1)
+
+Viterbi decisions
+-----------------
+
+``coding.viterbi_decisions(llrs, rate, n_bits, terminated=True)`` returns the
+maximum-likelihood bits for a punctured stream of 6-bit signed LLRs (-32 to 31).
+A positive LLR favours a 0 bit. ``rate`` is one of (1, 2), (2, 3), (3, 4) and
+(5, 6), and punctured positions are filled with zero before decoding. With
+``terminated`` set, the traceback starts from state 0. Ties between equal path
+metrics are broken by the lower predecessor index, so compare decoded bits, not
+internal state.
+
+Case files
+----------
+
+Every case is 2 MHz with one chain. Samples are in units of 1/16 ADC LSB at gain
+index 64, and each PPDU sits at -15 dBFS rms on each of I and Q (full scale 2048
+LSB). Cases without an SNR carry noise 50 dB below the PPDU between PPDUs only.
+All cases program ID_MATCH0 with ID 90, downlink, and the MAC address
+02:00:00:00:00:01, then write CTRL last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Air
+     - CTRL
+     - Expected
+   * - ``mcs0_clean``
+     - S1G_SHORT MCS 0, one 100-byte MPDU to the own address
+     - RX_EN
+     - good, MPDU delivered
+   * - ``mcs0_impaired``
+     - As above, +50 kHz CFO, 25 ppm SFO, taps 0 dB and -10 dB at one sample, SNR 15 dB
+     - RX_EN
+     - good, MPDU delivered
+   * - ``mcs0_cfo_neg``
+     - As ``mcs0_clean`` with -50 kHz CFO
+     - RX_EN
+     - good, MPDU delivered
+   * - ``back_to_back``
+     - Three MCS 0 PPDUs 200 samples apart, the middle one to the broadcast address, SNR 30 dB
+     - RX_EN, RA filter
+     - three times good, three MPDUs
+   * - ``carrier_lost``
+     - The 100-byte PPDU cut after its fifth data symbol
+     - RX_EN
+     - carrier_lost, one MPDU with trunc 1 and fcs 0
+   * - ``filtered_id``
+     - SIG ID 171, SNR 30 dB
+     - RX_EN, ID filter
+     - filtered, nothing delivered
+   * - ``filtered_ra``
+     - A 40-byte MPDU to 02:00:00:00:00:77, SNR 30 dB
+     - RX_EN, RA filter
+     - filtered, nothing delivered
+   * - ``short_frame_ra``
+     - A 14-byte ACK to a foreign address at MCS 7, SNR 35 dB
+     - RX_EN, RA filter
+     - filtered, nothing delivered
+   * - ``beacon``
+     - An S1G Beacon from a foreign sender, SNR 30 dB
+     - RX_EN, RA filter
+     - good, beacon delivered
+   * - ``ampdu``
+     - Aggregation 1, MPDUs of 40, 60 and 50 bytes, EOF padding, SNR 30 dB
+     - RX_EN, ID filter
+     - good, three MPDUs with agg 1
+   * - ``ampdu_resync``
+     - As ``ampdu`` (40, 60 and 52 bytes) with a length bit of the second delimiter flipped
+     - RX_EN, ID filter
+     - good, subframe 0, then the third MPDU with resync 1
+   * - ``long_dstf_sigfail``
+     - S1G_LONG MCS 0 whose SIG-A CRC fails, SNR 30 dB
+     - RX_EN
+     - sig_crc, no second detection
+   * - ``noise_after``
+     - The 100-byte PPDU, then 20 ms of noise, SNR 20 dB throughout
+     - RX_EN
+     - good, no second detection
+   * - ``mcs0_long``
+     - S1G_LONG MCS 0, the 100-byte MPDU, SNR 30 dB
+     - RX_EN
+     - good, MPDU delivered
+
+In the ``.exp`` files, ``start`` and ``end`` count sample lines from 0 and skip
+comment lines. ``end`` is the first line after the PPDU as its SIG defines it.
+The subframe index counts the MPDUs the receiver has found in the PPDU, so an
+MPDU found by the signature scan takes the next index, not its position in the
+A-MPDU. A ``trunc 1`` MPDU lists every byte the air carried before the cut, and
+the receiver is correct if it delivers any prefix of them.
+
+Known limits
+------------
+
+These values in ``dv/tables/kd_tables.txt`` could not be confirmed against the
+text of IEEE Std 802.11ah-2016:
+
+* The SIG-A layout places Traveling Pilots at SIG-A2 B13 with B12 reserved. It
+  was typed from memory of the SIG-A table.
+* The CRC-4 uses bits c7 to c4 of the HT-SIG CRC computed over B0 to B37. The
+  polynomial, preset and complement agree with the HT-SIG CRC of IEEE Std
+  802.11-2016, but the choice of the four upper bits was not checked.
+* The 2 MHz traveling-pilot patterns come from a public transcription of the
+  standard's table, not from the standard itself. They visit every used
+  subcarrier once in 14 symbols, which is a necessary property.
+* The 4 and 8 MHz traveling-pilot patterns are stand-ins built by a rule (19 and
+  30 patterns that step through the used subcarriers). They are not the
+  standard's values, so a PPDU with traveling pilots at those widths decodes
+  only between the model and the RTL.
+
+The model has these further limits:
+
+* The VHT40 and VHT80 LTF sequences used at 4 and 8 MHz were typed from memory
+  of IEEE Std 802.11-2016, clause 21, and were not checked against the text.
+* The tail placement for aggregation 0 follows the receiver architecture and was
+  not confirmed against the standard.
+* With ``phase_gain`` and ``slope_gain`` at 1, the affine fit on four pilots
+  carries much of the pilot noise into every data symbol, which costs several dB
+  at MCS 0 (``kdmodel.per`` shows the loss). Gains of 0.5 and 0.1 recover part of it.
+* Smoothing, LDPC, STBC, MU, NDP and the AGC are not modeled. A PPDU that
+  announces any of them is reported as unsupported.
+* The noise floor for the carrier-loss test comes from at most four symbols
+  before the detection, and from less after a short gap, so the test is noisy
+  there.
+* ``noise_after.smp`` has about 43,000 lines, because 20 ms at 2 Msps does not
+  fit in a few thousand.

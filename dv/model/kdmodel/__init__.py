@@ -1,0 +1,1 @@
+# Kedainiai-PHY reference model

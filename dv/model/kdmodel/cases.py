@@ -1,0 +1,129 @@
+# Case file reading and writing
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .tables import read_writes
+
+FULL_SCALE = 2048
+LEVEL_DBFS = -15.0
+FILE_UNITS_PER_LSB = 16
+
+# Unit-power complex baseband to file units: each rail sits LEVEL_DBFS below full scale
+SCALE = FULL_SCALE * 10 ** (LEVEL_DBFS / 20) * np.sqrt(2) * FILE_UNITS_PER_LSB
+
+
+@dataclass
+class ExpectedMpdu:
+    index: int
+    aggregated: bool
+    resync: bool
+    fcs_ok: bool
+    truncated: bool
+    data: bytes
+
+
+@dataclass
+class ExpectedPpdu:
+    index: int
+    start: int
+    reason: str
+    fmt: str
+    width: int
+    mcs: int
+    length: int
+    aggregation: bool
+    sgi: bool
+    id: int
+    uplink: bool
+    n_sym: int
+    end: int
+    mpdus: list = field(default_factory=list)
+
+    def record(self):
+        lines = [
+            f"ppdu {self.index} start {self.start} reason {self.reason} fmt {self.fmt} "
+            f"bw {self.width} mcs {self.mcs} length {self.length} agg {int(self.aggregation)} "
+            f"sgi {int(self.sgi)} id {self.id} uplink {int(self.uplink)} nsym {self.n_sym} "
+            f"end {self.end}"
+        ]
+        for mpdu in self.mpdus:
+            lines.append(
+                f"mpdu {mpdu.index} agg {int(mpdu.aggregated)} resync {int(mpdu.resync)} "
+                f"fcs {int(mpdu.fcs_ok)} trunc {int(mpdu.truncated)} {mpdu.data.hex()}")
+        lines.append("endppdu")
+        return lines
+
+
+def write_samples(path, header, i_values, q_values):
+    with open(path, "w", encoding="ascii") as handle:
+        for line in header:
+            handle.write(f"# {line}\n" if line else "#\n")
+        for i_value, q_value in zip(i_values.astype(np.int64), q_values.astype(np.int64)):
+            handle.write(f"{i_value} {q_value}\n")
+
+
+def read_samples(path):
+    """Return an array of shape (samples, chains) of complex file values."""
+    rows = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#"):
+                continue
+            parts = line.split()
+            if not parts or len(parts) % 2:
+                raise ValueError(f"{path}:{number}: expected I Q pairs")
+            values = [int(v) for v in parts]
+            rows.append([complex(values[c], values[c + 1]) for c in range(0, len(values), 2)])
+    return np.array(rows, dtype=complex)
+
+
+def write_writes(path, header, writes):
+    with open(path, "w", encoding="ascii") as handle:
+        for line in header:
+            handle.write(f"# {line}\n" if line else "#\n")
+        for address, data, note in writes:
+            handle.write(f"{address:04x} {data:08x}" + (f"  # {note}" if note else "") + "\n")
+
+
+def read_config(path):
+    return read_writes(path)
+
+
+def write_expected(path, header, ppdus):
+    with open(path, "w", encoding="ascii") as handle:
+        for line in header:
+            handle.write(f"# {line}\n" if line else "#\n")
+        for ppdu in ppdus:
+            for line in ppdu.record():
+                handle.write(line + "\n")
+
+
+def read_expected(path):
+    ppdus = []
+    current = None
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            words = text.split()
+            if words[0] == "ppdu":
+                pairs = dict(zip(words[2::2], words[3::2]))
+                current = ExpectedPpdu(
+                    int(words[1]), int(pairs["start"]), pairs["reason"], pairs["fmt"],
+                    int(pairs["bw"]), int(pairs["mcs"]), int(pairs["length"]),
+                    pairs["agg"] == "1", pairs["sgi"] == "1", int(pairs["id"]),
+                    pairs["uplink"] == "1", int(pairs["nsym"]), int(pairs["end"]))
+            elif words[0] == "mpdu" and current is not None:
+                pairs = dict(zip(words[2:10:2], words[3:10:2]))
+                current.mpdus.append(ExpectedMpdu(
+                    int(words[1]), pairs["agg"] == "1", pairs["resync"] == "1",
+                    pairs["fcs"] == "1", pairs["trunc"] == "1", bytes.fromhex(words[10])))
+            elif words[0] == "endppdu" and current is not None:
+                ppdus.append(current)
+                current = None
+            else:
+                raise ValueError(f"{path}:{number}: unexpected line")
+    return ppdus

@@ -1,0 +1,116 @@
+# MAC frames and A-MPDU handling
+
+import struct
+
+from scapy.layers.dot11 import Dot11, Dot11FCS, Dot11QoS
+from scapy.packet import Raw
+
+from . import coding
+
+DELIMITER_SIGNATURE = 0x4E
+
+
+def mac_bytes(text):
+    return bytes(int(part, 16) for part in text.split(":"))
+
+
+def data_frame(receiver, transmitter, payload, sequence=0):
+    """QoS data MPDU with FCS, built by scapy."""
+    frame = Dot11FCS(type=2, subtype=8, addr1=receiver, addr2=transmitter, addr3=transmitter,
+                     SC=sequence << 4) / Dot11QoS(TID=0) / Raw(payload)
+    return bytes(frame)
+
+
+def ack_frame(receiver):
+    return bytes(Dot11FCS(type=1, subtype=13, addr1=receiver))
+
+
+def s1g_beacon(source, timestamp, payload=b""):
+    """S1G Beacon extension frame (type 3, subtype 1) with FCS."""
+    frame_control = bytes((0x1C, 0x00))
+    body = frame_control + struct.pack("<H", 0) + mac_bytes(source)
+    body += struct.pack("<I", timestamp & 0xFFFFFFFF) + bytes((0,)) + payload
+    return body + coding.fcs(body)
+
+
+def frame_with_length(receiver, transmitter, total_length, sequence=0, fill=0x30):
+    """QoS data MPDU of exactly total_length bytes, FCS included."""
+    header_length = len(bytes(Dot11(type=2, subtype=8) / Dot11QoS()))
+    payload_length = total_length - header_length - 4
+    if payload_length < 0:
+        raise ValueError("frame too short for a QoS data header")
+    payload = bytes((fill + i) & 0xFF for i in range(payload_length))
+    frame = data_frame(receiver, transmitter, payload, sequence)
+    assert len(frame) == total_length
+    return frame
+
+
+def delimiter(length, eof=False):
+    word = (int(eof) & 1) | ((length & 0x3FFF) << 2)
+    first = struct.pack("<H", word)
+    return first + bytes((coding.delimiter_crc(first), DELIMITER_SIGNATURE))
+
+
+def build_ampdu(mpdus, capacity, eof_single=True):
+    """Pack MPDUs into an A-MPDU of exactly capacity bytes, with EOF padding."""
+    out = bytearray()
+    for index, mpdu in enumerate(mpdus):
+        eof = eof_single and len(mpdus) == 1
+        out += delimiter(len(mpdu), eof) + mpdu
+        if index < len(mpdus) - 1 or capacity - len(out) >= 4:
+            out += bytes(-len(out) % 4)
+    if len(out) > capacity:
+        raise ValueError("MPDUs do not fit")
+    while capacity - len(out) >= 4:
+        out += delimiter(0, True)
+    out += bytes(capacity - len(out))
+    return bytes(out)
+
+
+def delimiter_valid(word):
+    return (len(word) == 4 and word[3] == DELIMITER_SIGNATURE
+            and coding.delimiter_crc(word[:2]) == word[2])
+
+
+def parse_ampdu(psdu):
+    """Return (index, resync, fcs_ok, mpdu) tuples in air order."""
+    found = []
+    offset = 0
+    resync = False
+    index = 0
+    while offset + 4 <= len(psdu):
+        word = psdu[offset:offset + 4]
+        if not delimiter_valid(word):
+            resync = True
+            offset += 4
+            continue
+        value = struct.unpack("<H", word[:2])[0]
+        eof = value & 1
+        length = (value >> 2) & 0x3FFF
+        if length == 0:
+            if eof:
+                break
+            offset += 4
+            continue
+        if offset + 4 + length > len(psdu):
+            resync = True
+            offset += 4
+            continue
+        mpdu = psdu[offset + 4:offset + 4 + length]
+        found.append((index, resync, coding.fcs_ok(mpdu), mpdu))
+        index += 1
+        resync = False
+        offset += 4 + length + (-length % 4)
+    return found
+
+
+def receiver_address_check(mpdu, own_address):
+    """True if the early RA filter lets the frame through."""
+    if len(mpdu) < 10:
+        return True
+    version = mpdu[0] & 3
+    frame_type = (mpdu[0] >> 2) & 3
+    if version != 0 or frame_type == 3:
+        return True
+    receiver = mpdu[4:10]
+    return receiver == own_address or bool(receiver[0] & 1)

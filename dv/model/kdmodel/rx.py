@@ -1,0 +1,382 @@
+# Floating-point receiver
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import coding, mac, phy
+from .tables import load as load_tables
+
+UNSETTLED_BITS = 48
+
+
+@dataclass
+class RxConfig:
+    width: int = 2
+    rx_enable: bool = True
+    id_filter: bool = False
+    ra_filter: bool = False
+    smoothing: bool = False
+    id_match: tuple = ()
+    mac_address: bytes = bytes(6)
+    detect_threshold: float = 0.4
+    rise_db: float = 3.0
+    carrier_margin_db: float = 1.5
+    preamble_backoff: float = 0.5
+    data_backoff: float = 0.25
+    sig_pilot_phase: bool = True
+    phase_gain: float = 1.0
+    slope_gain: float = 1.0
+
+    @classmethod
+    def from_writes(cls, writes, **overrides):
+        regs = dict(writes)
+        ctrl = regs.get(0x004, 0)
+        chan = regs.get(0x008, 0) & 3
+        pairs = []
+        for address in (0x00C, 0x010):
+            value = regs.get(address, 0)
+            if value & (1 << 10):
+                pairs.append((value & 0x1FF, (value >> 9) & 1))
+        low = regs.get(0x014, 0)
+        high = regs.get(0x018, 0)
+        address = low.to_bytes(4, "little") + (high & 0xFFFF).to_bytes(2, "little")
+        return cls(width=phy.CODE_WIDTH.get(chan, 2), rx_enable=bool(ctrl & 1),
+                   id_filter=bool(ctrl & 2), ra_filter=bool(ctrl & 4),
+                   smoothing=bool(ctrl & 8), id_match=tuple(pairs), mac_address=address,
+                   **overrides)
+
+
+@dataclass
+class RxMpdu:
+    index: int
+    aggregated: bool
+    resync: bool
+    fcs_ok: bool
+    truncated: bool
+    data: bytes
+
+
+@dataclass
+class RxPpdu:
+    start: int
+    reason: str
+    fmt: str = "short"
+    fields: dict = field(default_factory=dict)
+    n_sym: int = 0
+    end: int = 0
+    cfo_hz: float = 0.0
+    sto: int = 0
+    sigma2: float = 0.0
+    psdu: bytes = b""
+    mpdus: list = field(default_factory=list)
+
+
+class Receiver:
+    def __init__(self, config=None, tables=None):
+        self.config = config or RxConfig()
+        self.tables = tables or load_tables()
+        self.plan = phy.PLANS[self.config.width]
+        self.fs = 1e6 * self.config.width
+        self.tone_row = {k: i for i, k in enumerate(self.plan.used)}
+
+    def _spectrum(self, y, start, n_tone):
+        """FFT of one window on every chain, shape (n_fft, chains), or None past the end."""
+        n = self.plan.n_fft
+        if start < 0 or start + n > len(y):
+            return None
+        return np.fft.fft(y[start:start + n], axis=0) / n * np.sqrt(n_tone)
+
+    def _metrics(self, x):
+        plan = self.plan
+        lag = plan.n_fft // 4
+        span = 2 * (plan.n_fft + plan.guard) - lag
+        product = np.sum(x[lag:] * np.conj(x[:-lag]), axis=1)
+        power = np.sum(np.abs(x[lag:]) ** 2, axis=1)
+        cumulative = np.concatenate(([0], np.cumsum(product)))
+        cumulative_power = np.concatenate(([0], np.cumsum(power)))
+        count = len(product) - span + 1
+        correlation = cumulative[span:span + count] - cumulative[:count]
+        window_power = (cumulative_power[span:span + count] - cumulative_power[:count]).real
+        all_power = np.concatenate(([0], np.cumsum(np.sum(np.abs(x) ** 2, axis=1))))
+        return correlation, window_power, all_power, span
+
+    def detect(self, position, metrics):
+        """Return (STF start, coarse CFO in Hz) of the next qualified STF, or None."""
+        correlation, window_power, all_power, span = metrics
+        plan = self.plan
+        symbol = plan.n_fft + plan.guard
+        lag = plan.n_fft // 4
+        magnitude = np.abs(correlation)
+        ratio = magnitude / np.maximum(window_power, 1e-12)
+        threshold = self.config.detect_threshold
+        rise = 10 ** (self.config.rise_db / 10)
+        hold = span // 4
+        t = max(position, symbol)
+        limit = len(ratio)
+        while t < limit:
+            above = np.nonzero(ratio[t:] > threshold)[0]
+            if len(above) == 0:
+                return None
+            first = t + above[0]
+
+            # Track the largest correlation until it has stood for a quarter span
+            last = min(first + span, limit)
+            peak = first + int(np.argmax(magnitude[first:last]))
+            while peak >= last - hold and last < limit:
+                last = min(last + hold, limit)
+                peak = first + int(np.argmax(magnitude[first:last]))
+
+            # Require a power rise over the quiet interval one symbol earlier
+            before = (all_power[peak - symbol // 2] - all_power[peak - symbol]) / (symbol / 2)
+            now = window_power[peak] / span
+            if peak - symbol >= 0 and now > rise * max(before, 1e-12):
+                coarse = np.angle(correlation[peak]) / (2 * np.pi * lag) * self.fs
+                return peak, coarse
+            t = last + 1
+        return None
+
+    def receive(self, x):
+        """Decode every PPDU in x, shape (samples,) or (samples, chains)."""
+        x = np.asarray(x, dtype=complex)
+        if x.ndim == 1:
+            x = x[:, None]
+        if not self.config.rx_enable:
+            return []
+        metrics = self._metrics(x)
+        results = []
+        position = 0
+        while True:
+            found = self.detect(position, metrics)
+            if found is None:
+                break
+            result, resume = self.decode(x, *found, quiet_from=position)
+            results.append(result)
+            position = max(resume, found[0] + 1)
+        return results
+
+    def _combine(self, spectrum, tones, channel):
+        """Maximal-ratio combined tones and their CSI weights."""
+        rows = [self.tone_row[k] for k in tones]
+        h = channel[rows]
+        y = spectrum[np.asarray(tones) % self.plan.n_fft]
+        weight = np.sum(np.abs(h) ** 2, axis=1)
+        return np.sum(np.conj(h) * y, axis=1) / np.maximum(weight, 1e-12), weight
+
+    def decode(self, x, t0, coarse, quiet_from=0):
+        plan = self.plan
+        n = plan.n_fft
+        guard = plan.guard
+        symbol = n + guard
+        backoff = int(round(self.config.preamble_backoff * guard))
+        indices = np.arange(len(x))
+
+        # Estimate the fine CFO over the two STF symbols
+        y = x * np.exp(-2j * np.pi * coarse * indices / self.fs)[:, None]
+        margin = n // 8
+        first = y[t0 + margin:t0 + symbol - margin]
+        second = y[t0 + symbol + margin:t0 + 2 * symbol - margin]
+        fine = np.angle(np.sum(second * np.conj(first))) / (2 * np.pi * symbol) * self.fs
+        cfo = coarse + fine
+        y = x * np.exp(-2j * np.pi * cfo * indices / self.fs)[:, None]
+        quiet = x[max(quiet_from, t0 - 4 * symbol, 0):t0 - symbol // 2]
+        floor_power = np.mean(np.abs(quiet) ** 2) if len(quiet) else 0.0
+        result = RxPpdu(t0, "carrier_lost", cfo_hz=cfo)
+
+        # Estimate the channel from LTF1 with its double guard
+        ltf_useful = t0 + 2 * symbol + 2 * guard
+        used = np.array(plan.used)
+        ltf_values = np.array([plan.ltf[k] for k in plan.used])[:, None]
+        spectra = []
+        for offset in (0, n):
+            spectrum = self._spectrum(y, ltf_useful + offset - backoff, plan.n_used)
+            if spectrum is None:
+                return result, len(x)
+            spectra.append(spectrum[used % n])
+        estimate = 0.5 * (spectra[0] + spectra[1]) / ltf_values
+
+        # Measure the timing from the adjacent-tone phase and move later windows
+        adjacent = np.nonzero(np.diff(used) == 1)[0]
+        slope = np.angle(np.sum(estimate[adjacent + 1] * np.conj(estimate[adjacent])))
+        sto = int(np.round(slope * n / (2 * np.pi) + backoff))
+        channel = estimate * np.exp(-2j * np.pi * used * sto / n)[:, None]
+        result.sto = sto
+
+        # Decode SIG or SIG-A and tell the formats apart by the SIG2 rotation
+        sig_start = ltf_useful + 2 * n
+        sig_symbols = []
+        for index in range(2):
+            start = sig_start + index * symbol + guard - backoff - sto
+            spectrum = self._spectrum(y, start, 52 * len(plan.sig_offsets))
+            if spectrum is None:
+                return result, len(x)
+            sig_symbols.append(self._sig_equalize(spectrum, channel, index))
+        rotated = np.sum(sig_symbols[1][0].imag ** 2) > np.sum(sig_symbols[1][0].real ** 2)
+        fmt = "short" if rotated else "long"
+        llrs = []
+        for index, (values, weights) in enumerate(sig_symbols):
+            if index == 0 or rotated:
+                values = values * -1j
+            llrs.append((-values.real * weights)[phy.sig_interleave_map()])
+        sig_bits = coding.viterbi(np.concatenate(llrs), terminated=True)
+        fields, crc_ok = self.tables.unpack_sig(fmt, sig_bits)
+        sig_end = sig_start + 2 * symbol
+        result.fmt = fmt
+        result.fields = fields
+        result.reason = "sig_crc"
+        if not crc_ok:
+            return result, sig_end
+
+        # Work out the PPDU end from the SIG
+        width = phy.CODE_WIDTH.get(fields["BW"])
+        data_start = sig_end + (3 * symbol if fmt == "long" else 0)
+        n_sym = None
+        if width == self.config.width:
+            n_sym = phy.n_sym_for(width, fields["MCS"], fields["AGGREGATION"], fields["LENGTH"])
+        result.reason = "unsupported"
+        if not n_sym:
+            return result, sig_end
+        short_guard = n // 8 if fields["SGI"] else guard
+        result.n_sym = n_sym
+        result.end = data_start + guard + n + (n_sym - 1) * (n + short_guard)
+        supported = (fields["STBC"] == 0 and fields["NSTS"] == 0 and fields["CODING"] == 0
+                     and fields.get("MU_SU", 0) == 0 and fields.get("NDP", 0) == 0)
+        if not supported:
+            return result, result.end
+        if self.config.id_filter and not any(
+                fields["ID"] == match_id and fields["UPLINK"] == match_uplink
+                for match_id, match_uplink in self.config.id_match):
+            result.reason = "filtered"
+            return result, result.end
+
+        # Re-estimate the channel from D-LTF and SIG-B
+        if fmt == "long":
+            spectra = []
+            for index in (1, 2):
+                start = sig_end + index * symbol + guard - backoff - sto
+                spectrum = self._spectrum(y, start, plan.n_used)
+                if spectrum is None:
+                    result.reason = "carrier_lost"
+                    return result, len(x)
+                spectra.append(spectrum[used % n])
+            channel = 0.5 * (spectra[0] + spectra[1]) / ltf_values
+
+        return self._decode_data(y, x, result, channel, data_start, sto, backoff, floor_power)
+
+    def _sig_equalize(self, spectrum, channel, index):
+        numerator = 0
+        denominator = 0
+        pilot_sum = 0j
+        polarity = phy.POLARITY[index]
+        for offset in self.plan.sig_offsets:
+            values, weights = self._combine(spectrum, [offset + k for k in phy.SIG_DATA_TONES],
+                                            channel)
+            numerator = numerator + values * weights
+            denominator = denominator + weights
+            pilots, pilot_weights = self._combine(spectrum, [offset + k for k in phy.SIG_PILOTS],
+                                                  channel)
+            pilot_sum += np.sum(pilots * pilot_weights * np.array(phy.SIG_PILOT_VALUES) * polarity)
+        values = numerator / np.maximum(denominator, 1e-12)
+        if self.config.sig_pilot_phase:
+            values = values * np.exp(-1j * np.angle(pilot_sum))
+        return values, denominator
+
+    def _decode_data(self, y, x, result, channel, data_start, sto, backoff, floor_power):
+        plan = self.plan
+        n = plan.n_fft
+        guard = plan.guard
+        fields = result.fields
+        width_code = phy.WIDTH_CODE[plan.width]
+        bits_per_tone, n_cbps, n_dbps, rate = phy.mcs_params(plan.width, fields["MCS"])
+        traveling = bool(fields["TRAVELING"])
+        short_guard = n // 8 if fields["SGI"] else guard
+        data_backoff = int(round(self.config.data_backoff * guard))
+
+        # Data windows sit later than the preamble ones, so add the matching phase slope
+        used = np.array(plan.used)
+        channel = channel * np.exp(2j * np.pi * used * (backoff - data_backoff) / n)[:, None]
+        points, labels = phy.constellation(bits_per_tone)
+        order = phy.interleave_map(n_cbps, bits_per_tone, plan.n_columns)
+        margin = 10 ** (self.config.carrier_margin_db / 10)
+
+        # Track the pilot phase with q_{n+1} = q_n + r_{n+1}
+        q = np.zeros(2)
+        equalized = []
+        residual = []
+        low_run = 0
+        lost_at = None
+        position = data_start
+        for index in range(result.n_sym):
+            this_guard = guard if index == 0 else short_guard
+            useful = position + this_guard
+            position = useful + n
+            spectrum = self._spectrum(y, useful - data_backoff - sto, plan.n_used)
+            power = np.mean(np.abs(x[useful - this_guard:useful + n]) ** 2) if useful < len(x) else 0
+            low_run = low_run + 1 if power < floor_power * margin else 0
+            if spectrum is None or low_run >= 2:
+                lost_at = max(0, min(index - low_run + (spectrum is not None), len(equalized)))
+                del equalized[lost_at:]
+                break
+            pilots = np.array(self.tables.pilots(width_code, index) if traveling else plan.pilots)
+            reference = phy.pilot_values(plan, index, traveling)
+            observed, weights = self._combine(spectrum, pilots, channel)
+            phases = np.angle(observed / reference * np.exp(-1j * (q[0] + q[1] * pilots)))
+            design = np.stack((np.ones(len(pilots)), pilots), axis=1) * np.sqrt(weights)[:, None]
+            fit = np.linalg.lstsq(design, phases * np.sqrt(weights), rcond=None)[0]
+            q = q + fit * (self.config.phase_gain, self.config.slope_gain)
+            rows = [self.tone_row[k] for k in pilots]
+            model = channel[rows] * (reference * np.exp(1j * (q[0] + q[1] * pilots)))[:, None]
+            residual.append(spectrum[pilots % n] - model)
+            pilot_set = set(pilots.tolist())
+            data_tones = np.array([k for k in plan.used if k not in pilot_set])
+            values, weights = self._combine(spectrum, data_tones, channel)
+            equalized.append((values * np.exp(-1j * (q[0] + q[1] * data_tones)), weights))
+
+        # Scale the LLRs by the noise seen on the pilots
+        if not equalized:
+            return result, position
+        dof = len(plan.pilots) / (len(plan.pilots) - 2)
+        sigma2 = max(np.mean(np.abs(np.concatenate(residual)) ** 2) * dof, 1e-12)
+        result.sigma2 = sigma2
+        llrs = []
+        for values, weights in equalized:
+            distance = np.abs(values[:, None] - points[None, :]) ** 2
+            tone_llrs = np.zeros((len(values), bits_per_tone))
+            for b in range(bits_per_tone):
+                one = labels[:, b] == 1
+                tone_llrs[:, b] = distance[:, one].min(axis=1) - distance[:, ~one].min(axis=1)
+            tone_llrs *= (weights / sigma2)[:, None]
+            llrs.append(tone_llrs.reshape(-1)[order])
+        decoded = len(equalized)
+        full = coding.depuncture(np.concatenate(llrs), rate, decoded * n_dbps)
+        terminated = bool(fields["AGGREGATION"]) and lost_at is None
+        bits = coding.descramble(coding.viterbi(full, terminated=terminated))
+
+        # Cut the PSDU out and hand it to the MAC side
+        if fields["AGGREGATION"]:
+            psdu_length = (result.n_sym * n_dbps - phy.SERVICE_BITS - phy.TAIL_BITS) // 8
+        else:
+            psdu_length = fields["LENGTH"]
+        # Drop the last decisions of a cut PPDU, because no tail settled them
+        if lost_at is not None:
+            settled = decoded * n_dbps - phy.SERVICE_BITS - UNSETTLED_BITS
+            psdu_length = min(psdu_length, max(0, settled) // 8)
+        psdu = coding.bits_to_bytes(bits[phy.SERVICE_BITS:phy.SERVICE_BITS + 8 * psdu_length])
+        result.psdu = psdu
+        truncated = lost_at is not None
+        if fields["AGGREGATION"]:
+            for index, resync, ok, mpdu in mac.parse_ampdu(psdu):
+                result.mpdus.append(RxMpdu(index, True, resync, ok, False, mpdu))
+        else:
+            if self.config.ra_filter and len(psdu) >= 10 and not mac.receiver_address_check(
+                    psdu, self.config.mac_address):
+                result.reason = "filtered"
+                return result, result.end
+            if psdu:
+                ok = coding.fcs_ok(psdu) and not truncated
+                result.mpdus.append(RxMpdu(0, False, False, ok, truncated, psdu))
+        if truncated:
+            result.reason = "carrier_lost"
+            return result, position
+        result.reason = "good"
+        return result, result.end

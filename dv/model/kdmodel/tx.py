@@ -1,0 +1,196 @@
+# PPDU transmitter
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import coding, phy
+from .tables import load as load_tables
+
+
+@dataclass
+class Ppdu:
+    fmt: str = "short"
+    width: int = 2
+    mcs: int = 0
+    sgi: bool = False
+    traveling: bool = False
+    aggregation: bool = False
+    smoothing: bool = False
+    id: int = 0
+    uplink: bool = False
+    psdu: bytes = b""
+    seed: int = 0x5D
+    response: int = 0
+    corrupt_crc: bool = False
+    extra: dict = field(default_factory=dict)
+
+
+@dataclass
+class TxResult:
+    samples: np.ndarray
+    n_sym: int
+    length: int
+    sig_bits: list
+    data_start: int
+    symbol_starts: list
+
+
+def psdu_capacity(width, mcs, n_sym):
+    """PSDU bytes carried by n_sym symbols when aggregation is on."""
+    n_dbps = phy.mcs_params(width, mcs)[2]
+    return (n_sym * n_dbps - phy.SERVICE_BITS - phy.TAIL_BITS) // 8
+
+
+def symbols_for(width, mcs, n_bytes):
+    n_dbps = phy.mcs_params(width, mcs)[2]
+    return -(-(8 * n_bytes + phy.SERVICE_BITS + phy.TAIL_BITS) // n_dbps)
+
+
+def ofdm_symbol(plan, tones, n_tone, guard):
+    spectrum = np.zeros(plan.n_fft, dtype=complex)
+    for k, value in tones.items():
+        spectrum[k % plan.n_fft] = value * plan.rotation(k)
+    body = np.fft.ifft(spectrum) * plan.n_fft / np.sqrt(n_tone)
+    return np.concatenate((body[plan.n_fft - guard:], body)) if guard else body
+
+
+def stf_samples(plan, n_symbols):
+    body = ofdm_symbol(plan, plan.stf, len(plan.stf), 0)
+    total = n_symbols * (plan.n_fft + plan.guard)
+    return np.tile(body, 3)[:total]
+
+
+def ltf_tones(plan):
+    return dict(plan.ltf)
+
+
+def sig_symbols(plan, bits, rotations):
+    coded = coding.conv_encode(np.array(bits, dtype=np.uint8))
+    order = phy.sig_interleave_map()
+    n_sub = len(plan.sig_offsets)
+    out = []
+    for index, rotation in enumerate(rotations):
+        block = coded[48 * index: 48 * index + 48]
+        interleaved = np.zeros(48, dtype=np.uint8)
+        interleaved[order] = block
+        values = (2.0 * interleaved - 1.0) * rotation
+        polarity = phy.POLARITY[index]
+        tones = {}
+        for offset in plan.sig_offsets:
+            for k, v in zip(phy.SIG_DATA_TONES, values):
+                tones[offset + k] = v
+            for k, v in zip(phy.SIG_PILOTS, phy.SIG_PILOT_VALUES):
+                tones[offset + k] = polarity * v
+        out.append(ofdm_symbol(plan, tones, 52 * n_sub, plan.guard))
+    return out
+
+
+def sig_values(ppdu, length):
+    return {
+        "MU_SU": 0,
+        "STBC": 0,
+        "UPLINK": int(ppdu.uplink),
+        "BW": phy.WIDTH_CODE[ppdu.width],
+        "NSTS": 0,
+        "ID": ppdu.id,
+        "SGI": int(ppdu.sgi),
+        "CODING": 0,
+        "LDPC_EXTRA": 0,
+        "MCS": ppdu.mcs,
+        "SMOOTHING": int(ppdu.smoothing),
+        "AGGREGATION": int(ppdu.aggregation),
+        "LENGTH": length,
+        "RESPONSE": ppdu.response,
+        "TRAVELING": int(ppdu.traveling),
+        "NDP": 0,
+        **ppdu.extra,
+    }
+
+
+def data_bits(ppdu, n_sym, n_dbps):
+    psdu_bits = coding.bytes_to_bits(ppdu.psdu)
+    total = n_sym * n_dbps
+    bits = np.zeros(total, dtype=np.uint8)
+    start = phy.SERVICE_BITS
+    bits[start:start + len(psdu_bits)] = psdu_bits
+    scrambled = bits ^ coding.scrambler_sequence(ppdu.seed, total)
+
+    # Place the tail right after the PSDU for aggregation 0 and at the very end for aggregation 1
+    if ppdu.aggregation:
+        tail = total - phy.TAIL_BITS
+    else:
+        tail = start + len(psdu_bits)
+    scrambled[tail:tail + phy.TAIL_BITS] = 0
+    return scrambled
+
+
+def data_symbols(ppdu, plan, n_sym, tables):
+    bits_per_tone, n_cbps, n_dbps, rate = phy.mcs_params(ppdu.width, ppdu.mcs)
+    coded = coding.puncture(coding.conv_encode(data_bits(ppdu, n_sym, n_dbps)), rate)
+    order = phy.interleave_map(n_cbps, bits_per_tone, plan.n_columns)
+    points, labels = phy.constellation(bits_per_tone)
+    weights = 1 << np.arange(bits_per_tone - 1, -1, -1)
+    lookup = np.zeros(1 << bits_per_tone, dtype=complex)
+    lookup[labels @ weights] = points
+    symbols = []
+    for n in range(n_sym):
+        block = coded[n * n_cbps:(n + 1) * n_cbps]
+        interleaved = np.zeros(n_cbps, dtype=np.uint8)
+        interleaved[order] = block
+        values = lookup[interleaved.reshape(-1, bits_per_tone) @ weights]
+        if ppdu.traveling:
+            pilots = tables.pilots(phy.WIDTH_CODE[ppdu.width], n)
+        else:
+            pilots = plan.pilots
+        data_tones = [k for k in plan.used if k not in pilots]
+        tones = dict(zip(data_tones, values))
+        tones.update(zip(pilots, phy.pilot_values(plan, n, ppdu.traveling)))
+        guard = plan.guard if (n == 0 or not ppdu.sgi) else plan.n_fft // 8
+        symbols.append(ofdm_symbol(plan, tones, plan.n_used, guard))
+    return symbols
+
+
+def transmit(ppdu, tables=None):
+    tables = tables or load_tables()
+    plan = phy.PLANS[ppdu.width]
+    params = phy.mcs_params(ppdu.width, ppdu.mcs)
+    if params is None:
+        raise ValueError(f"MCS {ppdu.mcs} is not valid at {ppdu.width} MHz")
+    n_sym = symbols_for(ppdu.width, ppdu.mcs, len(ppdu.psdu))
+    if ppdu.aggregation:
+        if len(ppdu.psdu) != psdu_capacity(ppdu.width, ppdu.mcs, n_sym):
+            raise ValueError("an aggregated PSDU must fill its last symbol")
+        length = n_sym
+    else:
+        length = len(ppdu.psdu)
+    if length >= 512:
+        raise ValueError("LENGTH does not fit in 9 bits")
+
+    fmt = ppdu.fmt
+    bits = tables.pack_sig(fmt, sig_values(ppdu, length))
+    if ppdu.corrupt_crc:
+        offset = tables.field_position(fmt, "CRC")[0]
+        bits[offset] ^= 1
+    rotations = (1j, 1j) if fmt == "short" else (1j, 1.0)
+
+    # Build the preamble field by field
+    parts = [stf_samples(plan, 2)]
+    ltf_body = ofdm_symbol(plan, ltf_tones(plan), plan.n_used, 0)
+    parts.append(np.concatenate((ltf_body[-2 * plan.guard:], ltf_body, ltf_body)))
+    parts.extend(sig_symbols(plan, bits, rotations))
+    if fmt == "long":
+        parts.append(stf_samples(plan, 1))
+        dltf = ofdm_symbol(plan, ltf_tones(plan), plan.n_used, plan.guard)
+        parts.append(dltf)
+        parts.append(dltf.copy())
+    data_start = sum(len(p) for p in parts)
+
+    symbols = data_symbols(ppdu, plan, n_sym, tables)
+    starts = []
+    position = data_start
+    for symbol in symbols:
+        starts.append(position)
+        position += len(symbol)
+    samples = np.concatenate(parts + symbols)
+    return TxResult(samples, n_sym, length, bits, data_start, starts)

@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+# Reference model self-test
+
+import filecmp
+import os
+import sys
+import tempfile
+import time
+import zlib
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import gen_cases  # noqa: E402
+from kdmodel import cases, channel, coding, mac, phy, rx, tables, tx  # noqa: E402
+
+TABLES = tables.load()
+OWN = mac.mac_bytes(gen_cases.OWN_ADDRESS)
+
+
+def independent_crc(bits, polynomial=0x107, covered=38):
+    """HT-SIG style CRC by polynomial division: ones preset, complemented remainder."""
+    message = 0
+    for bit in bits[:covered]:
+        message = (message << 1) | int(bit)
+    message ^= 0xFF << (covered - 8)
+    dividend = message << 8
+    for shift in range(covered + 7, 7, -1):
+        if dividend >> shift & 1:
+            dividend ^= polynomial << (shift - 8)
+    return (dividend & 0xFF) ^ 0xFF
+
+
+def test_sig_crc_round_trip():
+    rng = np.random.default_rng(7)
+    for fmt in tables.FORMATS:
+        for _ in range(200):
+            values = {"MCS": int(rng.integers(0, 10)), "LENGTH": int(rng.integers(0, 512)),
+                      "ID": int(rng.integers(0, 512)), "BW": int(rng.integers(0, 3)),
+                      "AGGREGATION": int(rng.integers(0, 2)), "SGI": int(rng.integers(0, 2)),
+                      "TRAVELING": int(rng.integers(0, 2)), "UPLINK": int(rng.integers(0, 2)),
+                      "SMOOTHING": int(rng.integers(0, 2)), "RESPONSE": int(rng.integers(0, 4))}
+            bits = TABLES.pack_sig(fmt, values)
+            fields, ok = TABLES.unpack_sig(fmt, bits)
+            assert ok, "CRC-4 does not round-trip"
+            for name, value in values.items():
+                if TABLES.field_position(fmt, name)[1]:
+                    assert fields[name] == value, name
+            offset, width = TABLES.field_position(fmt, "CRC")
+            reference = independent_crc(bits)
+            assert [int(b) for b in bits[offset:offset + width]] == [
+                (reference >> (7 - i)) & 1 for i in range(width)], "CRC differs from division"
+            broken = list(bits)
+            broken[offset + int(rng.integers(0, width))] ^= 1
+            assert not TABLES.unpack_sig(fmt, broken)[1], "corrupted CRC accepted"
+
+
+def test_delimiter_crc_and_fcs():
+    frame = mac.frame_with_length(gen_cases.OWN_ADDRESS, gen_cases.PEER_ADDRESS, 100, 1)
+    assert zlib.crc32(frame[:-4]).to_bytes(4, "little") == frame[-4:]
+    word = mac.delimiter(100)
+    assert mac.delimiter_valid(word)
+    assert independent_crc(coding.bytes_to_bits(word[:2]), covered=16) == word[2]
+
+
+def test_viterbi_decisions():
+    rng = np.random.default_rng(11)
+    for rate in coding.PUNCTURE:
+        data = np.concatenate((rng.integers(0, 2, 600).astype(np.uint8), np.zeros(6, np.uint8)))
+        coded = coding.puncture(coding.conv_encode(data), rate)
+        soft = (1 - 2.0 * coded) * 8 + rng.normal(0, 3, len(coded))
+        llrs = np.clip(np.round(soft), -32, 31).astype(int)
+        decoded = coding.viterbi_decisions(llrs, rate, len(data))
+        errors = int(np.sum(decoded != data))
+        assert errors == 0, f"rate {rate}: {errors} bit errors"
+
+
+def check_case(name, directory):
+    base = os.path.join(directory, name)
+    samples = cases.read_samples(base + ".smp")[:, 0]
+    config = rx.RxConfig.from_writes(cases.read_config(base + ".cfg"))
+    received = rx.Receiver(config, TABLES).receive(channel.adc(samples.real, samples.imag, 64))
+    expected = cases.read_expected(base + ".exp")
+    assert len(received) == len(expected), f"{name}: {len(received)} PPDUs, {len(expected)} expected"
+    for want, got in zip(expected, received):
+        assert abs(int(got.start) - want.start) <= 4, f"{name}: start {got.start} for {want.start}"
+        assert got.reason == want.reason, f"{name}: reason {got.reason} for {want.reason}"
+        assert got.fmt == want.fmt, f"{name}: format {got.fmt}"
+        assert len(got.mpdus) == len(want.mpdus), f"{name}: {len(got.mpdus)} MPDUs"
+        for want_mpdu, got_mpdu in zip(want.mpdus, got.mpdus):
+            if want_mpdu.fcs_ok:
+                assert zlib.crc32(want_mpdu.data[:-4]).to_bytes(4, "little") == want_mpdu.data[-4:]
+            assert (got_mpdu.index, got_mpdu.aggregated, got_mpdu.resync, got_mpdu.fcs_ok,
+                    got_mpdu.truncated) == (want_mpdu.index, want_mpdu.aggregated,
+                                            want_mpdu.resync, want_mpdu.fcs_ok,
+                                            want_mpdu.truncated), f"{name}: MPDU flags"
+            if want_mpdu.truncated:
+                assert want_mpdu.data.startswith(got_mpdu.data), f"{name}: truncated bytes"
+            else:
+                assert got_mpdu.data == want_mpdu.data, f"{name}: MPDU bytes"
+
+
+def test_cases_decode():
+    for case in gen_cases.case_list():
+        check_case(case.name, gen_cases.CASES_DIR)
+        print(f"  case {case.name} matches its .exp")
+
+
+def test_cases_up_to_date():
+    with tempfile.TemporaryDirectory() as scratch:
+        for case in gen_cases.case_list():
+            gen_cases.write_case(case, TABLES, scratch)
+            for suffix in (".smp", ".cfg", ".exp"):
+                name = case.name + suffix
+                assert filecmp.cmp(os.path.join(scratch, name),
+                                   os.path.join(gen_cases.CASES_DIR, name), shallow=False), \
+                    f"{name} differs from a fresh generation"
+
+
+def loopback(ppdu, snr_db=30.0, seed=0, interferer=None):
+    rng = np.random.default_rng(seed)
+    plan = phy.PLANS[ppdu.width]
+    result = tx.transmit(ppdu, TABLES)
+    signal = np.concatenate((np.zeros(300, complex), result.samples, np.zeros(300, complex)))
+    signal = channel.two_tap(signal)
+    signal = channel.sample_offset(signal, 25.0)
+    signal = channel.frequency_offset(signal, 40e3, ppdu.width * 1e6)
+    signal = channel.awgn(rng, signal, snr_db)
+    if interferer is not None:
+        signal = signal + channel.tone(len(signal), 10 ** (interferer[1] / 10), interferer[0],
+                                       plan.n_fft)
+    return rx.Receiver(rx.RxConfig(width=ppdu.width), TABLES).receive(signal)
+
+
+def test_loopback_modes():
+    frame = mac.frame_with_length(gen_cases.OWN_ADDRESS, gen_cases.PEER_ADDRESS, 120, 9)
+    count = 0
+    for width in phy.WIDTHS:
+        for mcs in range(10):
+            if phy.mcs_params(width, mcs) is None:
+                continue
+            for fmt, sgi, traveling in (("short", False, False), ("long", True, True)):
+                ppdu = tx.Ppdu(fmt=fmt, width=width, mcs=mcs, sgi=sgi, traveling=traveling,
+                               id=gen_cases.OWN_ID, psdu=frame, seed=0x40 + mcs)
+                found = loopback(ppdu, snr_db=12 + 3.5 * mcs, seed=mcs + width)
+                assert len(found) == 1 and found[0].reason == "good", \
+                    f"{width} MHz MCS {mcs} {fmt}: {[p.reason for p in found]}"
+                assert found[0].mpdus[0].data == frame and found[0].mpdus[0].fcs_ok, \
+                    f"{width} MHz MCS {mcs} {fmt}: bad MPDU"
+                count += 1
+    print(f"  {count} loopback PPDUs decoded")
+
+
+def test_aggregated_long_ppdu():
+    frames = [mac.frame_with_length(gen_cases.OWN_ADDRESS, gen_cases.PEER_ADDRESS, 200, i)
+              for i in range(4)]
+    psdu, n_sym = gen_cases.aggregated(frames, 3)
+    ppdu = tx.Ppdu(width=2, mcs=3, aggregation=True, traveling=True, sgi=True,
+                   id=gen_cases.OWN_ID, psdu=psdu)
+    found = loopback(ppdu, snr_db=25.0, seed=5)
+    assert len(found) == 1 and found[0].n_sym == n_sym
+    assert [m.data for m in found[0].mpdus] == frames
+
+
+def test_pilot_interferer():
+    frame = mac.frame_with_length(gen_cases.OWN_ADDRESS, gen_cases.PEER_ADDRESS, 100, 3)
+    ppdu = tx.Ppdu(width=2, mcs=1, traveling=True, id=gen_cases.OWN_ID, psdu=frame)
+    found = loopback(ppdu, snr_db=25.0, seed=3, interferer=(7, -20.0))
+    assert len(found) == 1 and found[0].mpdus and found[0].mpdus[0].fcs_ok
+
+
+TESTS = [test_sig_crc_round_trip, test_delimiter_crc_and_fcs, test_viterbi_decisions,
+         test_cases_decode, test_cases_up_to_date, test_loopback_modes,
+         test_aggregated_long_ppdu, test_pilot_interferer]
+
+
+def main():
+    passed = failed = 0
+    for test in TESTS:
+        began = time.time()
+        print(f"running {test.__name__}", flush=True)
+        try:
+            test()
+        except AssertionError as error:
+            failed += 1
+            print(f"FAIL {test.__name__}: {error}")
+        else:
+            passed += 1
+            print(f"ok   {test.__name__} ({time.time() - began:.1f} s)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
