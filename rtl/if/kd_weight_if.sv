@@ -15,6 +15,7 @@ interface kd_weight_if #(
   logic        [CSI_W-1:0]    csi;
   logic                       estimate_ready;
   logic        [TAG_W-1:0]    estimate_tag;
+  logic        [EXP_W-1:0]    estimate_exponent;
   logic        [NOISE_W-1:0]  noise;
 
   modport eq(
@@ -26,6 +27,7 @@ interface kd_weight_if #(
       input csi,
       input estimate_ready,
       input estimate_tag,
+      input estimate_exponent,
       input noise
   );
   modport chest(
@@ -37,6 +39,7 @@ interface kd_weight_if #(
       output csi,
       output estimate_ready,
       output estimate_tag,
+      output estimate_exponent,
       output noise
   );
 endinterface

@@ -30,6 +30,10 @@ package kd_pkg;
   localparam int unsigned SFO_W = 16;
   localparam int unsigned POWER_W = 8;
 
+  // Data field framing
+  localparam int unsigned SERVICE_BITS = 8;
+  localparam int unsigned TAIL_BITS = 6;
+
   // SIG fields
   localparam int unsigned SIG_BITS = 48;
   localparam int unsigned ID_W = 9;

@@ -1,0 +1,380 @@
+Receiver interface
+==================
+
+The receiver is delivered as two tops around one core. ``kd_rx_sta`` is the
+station build and ``kd_rx_ap`` is the access-point build. Both have one clock,
+``clk`` at 32 MHz, and one synchronous active-low reset, ``rst_n``. Every port
+is synchronous to ``clk``, including the APB port and the ADC strobes, so the
+block contains no clock-domain crossing.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Parameter
+     - ``kd_rx_sta``
+     - ``kd_rx_ap``
+   * - Receive chains
+     - 1
+     - 2, maximal-ratio combined
+   * - Channel widths
+     - 2 and 4 MHz
+     - 2, 4 and 8 MHz
+   * - MCS
+     - 0 to 7
+     - 0 to 9
+   * - FFT sizes
+     - 64, 128
+     - 64, 128, 256
+   * - Decoded bits per cycle
+     - 2
+     - 4
+
+The receiver decodes BCC-coded S1G_SHORT and single-user S1G_LONG PPDUs with
+one spatial stream, unaggregated or as A-MPDUs. A PPDU that uses LDPC, STBC,
+more than one stream, MU, NDP, a width other than the configured one or an
+MCS outside the build is reported as unsupported.
+
+Ports
+-----
+
+.. list-table:: ADC ports, per chain ``c`` (``c`` = 0 only in the station build)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``adc<c>_valid``
+     - in
+     - 1
+     - Sample strobe, one cycle per sample at 2, 4 or 8 Msps (every 16, 8 or
+       4 cycles). Both chains assert it in the same cycle.
+   * - ``adc<c>_i``, ``adc<c>_q``
+     - in
+     - 12
+     - Two's complement sample, valid with the strobe.
+   * - ``gain<c>_index``
+     - out
+     - 7
+     - Gain index to the RF front end, 1 dB per step.
+
+A strobe on chain 1 without one on chain 0 in the same cycle is dropped and
+counted as a chain error (``ERR_STATUS`` bit 0, interrupt status bit 5).
+
+.. list-table:: MPDU stream (AXI4-Stream master)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Beat valid.
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - MAC ready. The MAC may hold it low for any time.
+   * - ``m_axis_tdata``
+     - out
+     - 32
+     - Four MPDU bytes, the first in bits 7:0.
+   * - ``m_axis_tkeep``
+     - out
+     - 4
+     - Byte enables. All ones except on a last beat that holds fewer than
+       four bytes, where the low bytes are kept.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of an MPDU.
+   * - ``m_axis_tuser``
+     - out
+     - 14
+     - MPDU status, see below.
+
+.. list-table:: ``m_axis_tuser`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Valid on
+     - Description
+   * - 3:0
+     - ``seq``
+     - every beat
+     - PPDU sequence number, the same value as ``rxv_seq`` of the PPDU that
+       carried the MPDU.
+   * - 9:4
+     - ``subframe``
+     - every beat
+     - A-MPDU subframe index, counting delimited MPDUs from 0. Zero for an
+       unaggregated PPDU.
+   * - 10
+     - ``aggregated``
+     - every beat
+     - The MPDU came from an A-MPDU.
+   * - 11
+     - ``resync``
+     - every beat
+     - The MPDU was found by the delimiter signature scan after a delimiter
+       whose CRC-8 failed.
+   * - 12
+     - ``fcs_ok``
+     - last beat
+     - The FCS (CRC-32) matched. Zero on other beats.
+   * - 13
+     - ``truncated``
+     - last beat
+     - The MPDU was cut short (buffer overflow, carrier lost, or a PPDU that
+       ended before the MPDU's length). Zero on other beats.
+
+The MAC must take the MPDU's status from its last beat. No MPDU is ever left
+without its last beat, and MPDUs leave in air order, each at most once.
+``tdata``, ``tkeep``, ``tlast`` and ``tuser`` are stable while ``tvalid`` is
+high and ``tready`` is low. There is no flag for the last MPDU of a PPDU,
+because it cannot be known when the MPDU's first beats leave. The MAC
+separates PPDUs by ``seq``.
+
+.. list-table:: Receive events
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``rx_start``
+     - out
+     - 1
+     - One-cycle pulse per detected PPDU.
+   * - ``rx_end``
+     - out
+     - 1
+     - One-cycle pulse per detected PPDU, after its ``rx_start``.
+   * - ``rx_end_reason``
+     - out
+     - 3
+     - Valid with ``rx_end``: 0 good, 1 SIG CRC, 2 unsupported, 3 filtered,
+       4 carrier lost, 5 overflow.
+   * - ``cca_busy``
+     - out
+     - 1
+     - Energy detect, or a PPDU in progress up to its computed end.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table:: Receive vector
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Valid from
+     - Description
+   * - ``rxv_sig_valid``
+     - 1
+     - 
+     - One-cycle pulse when the SIG or SIG-A of a PPDU has passed its CRC.
+   * - ``rxv_seq``
+     - 4
+     - ``rx_start``
+     - PPDU sequence number, one more than the previous PPDU's (modulo 16).
+   * - ``rxv_format``
+     - 1
+     - ``rxv_sig_valid``
+     - 0 S1G_SHORT, 1 S1G_LONG.
+   * - ``rxv_bw``
+     - 2
+     - ``rxv_sig_valid``
+     - SIG bandwidth field: 0 2 MHz, 1 4 MHz, 2 8 MHz, 3 16 MHz.
+   * - ``rxv_mcs``, ``rxv_length``, ``rxv_aggregated``, ``rxv_short_gi``,
+       ``rxv_id``, ``rxv_uplink``, ``rxv_smoothing``,
+       ``rxv_traveling_pilots``, ``rxv_response``
+     - 4, 9, 1, 1, 9, 1, 1, 1, 2
+     - ``rxv_sig_valid``
+     - SIG or SIG-A fields as received.
+   * - ``rxv_rssi``
+     - 8
+     - ``rxv_sig_valid``
+     - Signed power at the antenna in dB, relative to the gain index 64
+       reference (0 dB is 1 ADC LSB squared at gain index 64). The stronger
+       chain in the access-point build.
+   * - ``rxv_cfo``
+     - 24
+     - ``rxv_sig_valid``
+     - Signed carrier offset as a phase step per sample, 2 pi = 2^24. At
+       2 Msps one LSB is 0.119 Hz.
+   * - ``rxv_quality_valid``
+     - 1
+     - 
+     - One-cycle pulse with ``rx_end`` of a PPDU that reached its data.
+   * - ``rxv_snr``
+     - 8
+     - ``rxv_quality_valid``
+     - Unsigned SNR in dB with two fraction bits.
+   * - ``rxv_sfo``
+     - 16
+     - ``rxv_quality_valid``
+     - Signed sampling offset in ppm with eight fraction bits.
+
+Every field holds its value until the next ``rx_start``.
+
+APB4 port
+---------
+
+``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits, byte address, word
+aligned), ``pwdata``, ``pstrb``, ``pprot``, ``prdata``, ``pready`` and
+``pslverr`` follow AMBA APB4. ``pstrb`` must be all ones for a write, and a
+partial write is answered with ``PSLVERR``. ``pprot`` is ignored. The
+registers and tables are specified in the Registers section below.
+
+Receive operation
+-----------------
+
+The receiver listens with only the gain loop, the energy detector and the
+STF correlator running. A qualified STF starts a PPDU: ``rx_start`` pulses,
+``cca_busy`` is asserted, the gain is frozen, and the PPDU gets the next
+sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
+
+.. list-table:: PPDU outcomes
+   :header-rows: 1
+
+   * - Case
+     - ``rx_end_reason``
+     - Stream
+     - Receiver
+   * - SIG CRC fails
+     - SIG CRC
+     - nothing
+     - back in listen at once
+   * - A reserved value, or a width and MCS pair that does not exist
+     - unsupported
+     - nothing
+     - back in listen at once
+   * - LDPC, STBC, MU, NDP, more than one stream, another width, an MCS
+       outside the build
+     - unsupported
+     - nothing
+     - sleeps to the computed end
+   * - ID filter on and the ID and uplink indication match no enabled pair
+     - filtered
+     - nothing
+     - sleeps to the computed end
+   * - RA filter on and a protocol version 0 data, management or control
+       frame whose receiver address is neither ``MAC_ADDR`` nor a group
+       address (unaggregated PPDUs only)
+     - filtered
+     - nothing
+     - sleeps to the computed end
+   * - Signal power falls below the noise floor plus ``CARRIER_CFG`` for two
+       symbols
+     - carrier lost
+     - the MPDU in flight closes as truncated
+     - back in listen at once, ``cca_busy`` held to the computed end
+   * - Buffer full under a MAC stall
+     - overflow
+     - see Output buffer
+     - the rest of the PPDU is dropped
+   * - Every decoded bit consumed
+     - good
+     - every MPDU found
+     - back in listen at the computed end
+
+Exactly one ``rx_end`` follows every ``rx_start``. The first terminal event
+of a PPDU decides its reason and later ones are ignored. A terminal event is
+taken in every state, including after the computed end has passed (the
+receiver address of a short frame at a high MCS can be decoded only after
+it). ``rx_end`` is issued when the last byte of the PPDU has been written to
+the output buffer or the PPDU was abandoned, so it never waits for a stalled
+MAC. A PPDU that yields no MPDU at all (an A-MPDU whose only delimiter is
+corrupt, say) still ends with ``rx_end`` good once its last decoded bit has
+been consumed.
+
+The computed end is the sample index of the first sample after the PPDU,
+derived from the SIG length, MCS, aggregation setting and guard interval. The
+receiver is back in listen within 64 cycles (2 us) of it. Decoding of the last
+symbols continues after that, and the last byte and ``rx_end`` arrive within
+768 cycles of the PPDU's last data sample.
+
+A detection while the previous PPDU is still being decoded is accepted. Its
+``rx_start`` is held until the previous PPDU's ``rx_end`` and follows it
+directly, so ``rx_start`` and ``rx_end`` always alternate.
+
+Inside a PPDU the detector needs a power rise of ``DET_CFG.RISE`` dB over the
+power of about one symbol earlier before it accepts a peak. The D-STF of an
+S1G_LONG PPDU therefore never restarts detection, even when a SIG-A CRC
+failure has sent the receiver back to listen in front of it.
+
+Filters
+-------
+
+The ID filter compares the SIG ID and uplink indication with two
+programmable pairs, ``ID_MATCH0`` and ``ID_MATCH1``, each with its own enable.
+A station typically programs its own ID in one pair and the ID used for group
+traffic in the other. With the filter on, a PPDU is filtered only if it
+matches no enabled pair.
+
+The receiver-address filter acts on unaggregated PPDUs only. It decodes the
+frame control field first. For protocol version 0 frames of the data,
+management and control types, it holds the first ten bytes until the first
+address is known. A group address (bit 0 of its first byte set) passes, as
+does ``MAC_ADDR``. Extension frames (the S1G Beacon) and protocol version 1
+frames always pass. A filtered PPDU delivers nothing.
+
+Output buffer
+-------------
+
+MPDU bytes pass through a 4 KiB buffer, so the MAC may stall while the air
+goes on. The last word of an MPDU is held back until it is known to be the
+last. The buffer counts as full while one word is still free, and that word
+is kept for closing an MPDU.
+
+When a word finds the buffer full in the middle of an MPDU, the held word is
+written as the MPDU's last beat with ``truncated`` set. When it happens at an
+MPDU boundary, the held word is written as the normal last beat of the
+complete MPDU. Either way the rest of the PPDU is dropped and ``rx_end``
+(overflow) follows that write. MPDUs already in the buffer are delivered
+normally.
+
+Reset
+-----
+
+While ``rst_n`` is low every output is inactive: ``m_axis_tvalid``,
+``rx_start``, ``rx_end``, ``rxv_sig_valid``, ``rxv_quality_valid``,
+``cca_busy``, ``irq``, ``pready`` and ``pslverr`` are low, ADC strobes are
+ignored, and the gain index is the manual gain reset value (64). No port
+accepts a transfer in reset. Reset clears all control state, the registers
+take their reset values, and the tables must be loaded again. The content of
+the output buffer is lost, so an MPDU that was in flight is never completed.
+The first APB access may start in the first cycle after ``rst_n`` rises, and
+the receiver listens as soon as ``CTRL.RX_EN`` is set.
+
+Collisions
+----------
+
+.. list-table:: Requests that meet on one register, table or buffer
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - APB write of 1 to an ``IRQ_STATUS`` or ``ERR_STATUS`` bit in the cycle
+       that hardware sets it
+     - The bit stays set, so the event is never lost.
+   * - ``COUNT_CLEAR`` in the cycle that a counter counts
+     - The counter reads zero afterwards; that count is lost.
+   * - APB write to ``CTRL``, ``CHAN``, ``ID_MATCH*``, ``MAC_ADDR*`` or the
+       thresholds during a PPDU
+     - Takes effect from the next detection, because configuration is
+       sampled at detection.
+   * - Clearing ``CTRL.RX_EN`` during a PPDU
+     - The PPDU completes with its ``rx_end``, then the receiver stops.
+   * - APB table write while the receiver is enabled or not idle
+     - Refused with ``PSLVERR``; the table is unchanged.
+   * - APB read of the traveling-pilot table while the equalizer reads it
+     - The equalizer goes first and ``pready`` is held low for that cycle.
+   * - MPDU write into a full buffer
+     - See Output buffer.
+
+.. include:: registers.rst

@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+
+
+def read_list(path):
+    if not path.exists():
+        return {}
+    entries = {}
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            key, _, reason = line.partition(" ")
+            entries[key] = reason.strip()
+    return entries
+
+
+def run_one(row, build):
+    name, unit, path, number, _, old, new, test = row
+    copy = build / name
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "doc"):
+        shutil.copytree(ROOT / item, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+    target = copy / path
+    lines = target.read_text().splitlines()
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != old:
+        return "line gone"
+    lines[index] = lines[index].replace(old, new, 1)
+    target.write_text("\n".join(lines) + "\n")
+    result = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--build",
+                             str(copy / "build"), "--only", f"^{test}$"], capture_output=True,
+                            text=True)
+    (copy / "run.log").write_text(result.stdout + result.stderr)
+    if "BUILD FAILED" in result.stdout:
+        return "does not build"
+    if "no test was found" in result.stdout:
+        return "test missing"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    group = parser.add_mutually_exclusive_group(required=True)
+    group.add_argument("--all", action="store_true")
+    group.add_argument("--ci", action="store_true", help="only the units listed in ci_units.txt")
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    if not TABLE.exists():
+        print("mutants: no table")
+        return 1
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    units = read_list(CI_UNITS)
+    waivers = read_list(WAIVERS)
+    if args.ci:
+        rows = [row for row in rows if row[1] in units]
+    print(f"mutants: {len(rows)} to run")
+    bad = 0
+    for row in rows:
+        outcome = run_one(row, build)
+        if outcome == "survived" and row[0] in waivers:
+            outcome = f"survived, waived: {waivers[row[0]]}"
+        elif outcome != "killed":
+            bad += 1
+        print(f"mutants: {row[0]} {row[2]}:{row[3]} by {row[7]}: {outcome}", flush=True)
+    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Build and run the unit benches and the top-level tests."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+TEST_TIMEOUT_S = 900
+
+
+def verilator_build(top, sources, build_dir, defines=(), extra=()):
+    """Compile one bench; return (ok, log path)."""
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / "build.log"
+    command = [VERILATOR, "--binary", "--assert", "--timing", "-j", "4", "-Wno-fatal",
+               "--top-module", top, "-Mdir", str(build_dir / "obj")]
+    command += [f"+define+{name}" for name in defines]
+    command += list(extra) + list(sources)
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, log
+
+
+def run(command, log, cwd=ROOT):
+    """Run one command under the wall-clock limit; a time-out fails."""
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=TEST_TIMEOUT_S)
+            return result.returncode == 0
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nwall-clock limit of {TEST_TIMEOUT_S} s reached\n")
+            return False
+
+
+def known_failures():
+    """Read the failing tests listed in the known-issues list."""
+    path = ROOT / "doc" / "known_issues.rst"
+    names = set()
+    if not path.exists():
+        return names
+    in_section = False
+    for line in path.read_text().splitlines():
+        if line.startswith("Failing tests"):
+            in_section = True
+        elif in_section and re.match(r"^[A-Z][A-Za-z ]+$", line):
+            in_section = False
+        match = re.match(r"^\s+\* - ``([\w./:-]+)``", line)
+        if in_section and match:
+            names.add(match.group(1))
+    return names
+
+
+def unit_tests(build):
+    """Find the unit benches: a tb_<unit>.sv or a test.py in dv/unit/<unit>."""
+    tests = []
+    for unit_dir in sorted((ROOT / "dv" / "unit").iterdir()):
+        unit = unit_dir.name
+        bench = unit_dir / f"tb_{unit}.sv"
+        if bench.exists():
+            tests.append(("unit", f"unit/{unit}", unit_dir, build / "unit" / unit))
+        elif (unit_dir / "test.py").exists():
+            tests.append(("python", f"unit/{unit}", unit_dir, build / "unit" / unit))
+    if (ROOT / "dv" / "model" / "test_model.py").exists():
+        tests.append(("model", "model/self", ROOT / "dv" / "model", build / "model"))
+    return tests
+
+
+def run_unit(kind, name, unit_dir, work):
+    """Build and run one unit bench with its optional generator and checker."""
+    work.mkdir(parents=True, exist_ok=True)
+    if kind == "python":
+        return run([sys.executable, str(unit_dir / "test.py"), str(work)], work / "run.log")
+    if kind == "model":
+        return run([sys.executable, str(unit_dir / "test_model.py")], work / "run.log")
+    generator = unit_dir / "gen.py"
+    if generator.exists():
+        if not run([sys.executable, str(generator), str(work)], work / "gen.log"):
+            return False
+    unit = unit_dir.name
+    sources = ["-f", "rtl/kd_rx_ap.f", "-f", "rtl/kd_check.f", str(unit_dir / f"tb_{unit}.sv")]
+    ok, _ = verilator_build(f"tb_{unit}", sources, work)
+    if not ok:
+        print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)
+        return False
+    if not run([str(work / "obj" / f"Vtb_{unit}"), f"+build={work}"], work / "run.log"):
+        return False
+    checker = unit_dir / "check.py"
+    if checker.exists():
+        return run([sys.executable, str(checker), str(work)], work / "check.log")
+    return True
+
+
+def top_tests():
+    """Read the top-level test list."""
+    path = ROOT / "dv" / "tests" / "tests.txt"
+    tests = []
+    if not path.exists():
+        return tests
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        tests.append((fields[0], fields[1], fields[2], fields[3:]))
+    return tests
+
+
+def build_top(build, variant):
+    defines = ["KD_BUILD_STA"] if variant == "sta" else []
+    sources = ["-f", f"rtl/kd_rx_{variant}.f", "-f", "rtl/kd_check.f", "-f", "dv/tb/tb.f"]
+    return verilator_build("tb_top", sources, build / f"top_{variant}", defines)
+
+
+def run_top(build, name, variant, stem, plusargs):
+    work = build / "top" / name
+    work.mkdir(parents=True, exist_ok=True)
+    binary = build / f"top_{variant}" / "obj" / "Vtb_top"
+    command = [str(binary), f"+test={name}", f"+case=dv/tests/cases/{stem}",
+               "+tables=dv/tables/kd_tables.txt", f"+out={work}"] + plusargs
+    if not run(command, work / "run.log"):
+        return False
+    pcap = work / f"{name}.pcap"
+    if pcap.exists() and (ROOT / "dv" / "tb" / "pcap_check.py").exists():
+        return run([sys.executable, "dv/tb/pcap_check.py", str(pcap), f"dv/tests/cases/{stem}.exp"],
+                   work / "pcap.log")
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    pattern = re.compile(args.only) if args.only else None
+    known = known_failures()
+    results = {}
+    started = time.time()
+
+    units = [test for test in unit_tests(build) if not pattern or pattern.search(test[1])]
+    tops = [test for test in top_tests() if not pattern or pattern.search(f"top/{test[0]}")]
+    variants = sorted({test[1] for test in tops})
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Start the top-level builds and the unit benches together
+        top_builds = {variant: pool.submit(build_top, build, variant) for variant in variants}
+        unit_jobs = {pool.submit(run_unit, *test): test[1] for test in units}
+
+        top_jobs = {}
+        for variant, future in top_builds.items():
+            ok, log = future.result()
+            print(f"build top {variant}: {'ok' if ok else 'BUILD FAILED, see ' + str(log)}", flush=True)
+            for name, test_variant, stem, plusargs in tops:
+                if test_variant != variant:
+                    continue
+                if ok:
+                    job = pool.submit(run_top, build, name, variant, stem, plusargs)
+                    top_jobs[job] = f"top/{name}"
+                else:
+                    results[f"top/{name}"] = False
+
+        for future in concurrent.futures.as_completed(list(unit_jobs) + list(top_jobs)):
+            name = unit_jobs.get(future) or top_jobs.get(future)
+            results[name] = future.result()
+            state = "PASS" if results[name] else ("FAIL (known issue)" if name in known else "FAIL")
+            print(f"{name}: {state}", flush=True)
+
+    passed = sorted(name for name, ok in results.items() if ok)
+    known_failed = sorted(name for name, ok in results.items() if not ok and name in known)
+    failed = sorted(name for name, ok in results.items() if not ok and name not in known)
+    for name in sorted(set(passed) & known):
+        print(f"{name}: passes but is still listed in doc/known_issues.rst")
+    print(f"logs in {build}, {time.time() - started:.0f} s")
+    if known_failed:
+        print(f"known issues, failing as listed: {' '.join(known_failed)}")
+    if failed:
+        print(f"unexpected failures: {' '.join(failed)}")
+    if not results:
+        print("no test was found")
+        return 1
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
