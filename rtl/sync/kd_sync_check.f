@@ -1,0 +1,2 @@
+rtl/sync/kd_sync_check.sv
+rtl/sync/kd_sync_bind.sv

@@ -1,0 +1,179 @@
+// Synchronizer assertions
+
+module kd_sync_check
+  import kd_pkg::*;
+#(
+    parameter int unsigned WORD_ADDR_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic flush,
+    input logic detect,
+
+    // Ring ports as a reader
+    input logic                   cfo_request,
+    input logic [WORD_ADDR_W-1:0] cfo_address,
+    input logic                   cfo_grant,
+    input logic                   cfo_read_valid,
+    input logic                   burst_request,
+    input logic [WORD_ADDR_W-1:0] burst_address,
+    input logic                   burst_grant,
+    input logic                   burst_read_valid,
+
+    // Window bursts
+    input logic       window_valid,
+    input logic       window_first,
+    input logic       window_last,
+    input logic [3:0] window_size_log2,
+    input logic       burst_gap,
+
+    // Schedule
+    input logic        window_issue,
+    input kd_sym_tag_t window_tag,
+    input logic        sig_start,
+    input logic        schedule_done
+);
+
+  localparam int unsigned COUNT_W = 9;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  // Ring ports: hold the request and address until granted
+  a_cfo_request_held :
+  assert property (cfo_request && !cfo_grant |=> cfo_request && $stable(cfo_address));
+
+  a_burst_request_held :
+  assert property (burst_request && !burst_grant |=> burst_request && $stable(burst_address));
+
+  a_cfo_grant_requested :
+  assert property (cfo_grant |-> cfo_request);
+
+  a_burst_grant_requested :
+  assert property (burst_grant |-> burst_request);
+
+  // Every returned word was asked for
+  logic [1:0] cfo_pending;
+  logic [1:0] burst_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cfo_pending   <= '0;
+      burst_pending <= '0;
+    end else if (enable) begin
+      cfo_pending   <= cfo_pending + 2'(cfo_grant) - 2'(cfo_read_valid);
+      burst_pending <= burst_pending + 2'(burst_grant) - 2'(burst_read_valid);
+    end
+  end
+
+  a_cfo_return_asked :
+  assert property (cfo_read_valid |-> cfo_pending != '0);
+
+  a_burst_return_asked :
+  assert property (burst_read_valid |-> burst_pending != '0);
+
+  // Window bursts: contiguous, 2^size samples, first and last at the ends
+  logic               burst_open;
+  logic [COUNT_W-1:0] burst_count;
+  logic [        3:0] burst_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      burst_open  <= 1'b0;
+      burst_count <= '0;
+      burst_size  <= '0;
+    end else if (window_valid) begin
+      burst_open  <= !window_last;
+      burst_count <= window_first ? COUNT_W'(1) : burst_count + 1'b1;
+      if (window_first) begin
+        burst_size <= window_size_log2;
+      end
+    end
+  end
+
+  a_window_contiguous :
+  assert property (burst_open && enable |-> window_valid);
+
+  a_window_first :
+  assert property (window_valid |-> window_first == !burst_open);
+
+  a_window_length :
+  assert property (window_valid && burst_open |->
+                   window_last == (burst_count == COUNT_W'((1 << burst_size) - 1)));
+
+  a_window_steady_size :
+  assert property (window_valid && burst_open |-> window_size_log2 == burst_size);
+
+  a_burst_no_gap :
+  assert property (!burst_gap);
+
+  // Schedule order
+  logic    issued_any;
+  kd_sym_e last_sym;
+  logic [DATA_INDEX_W-1:0] last_index;
+  logic    done_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      issued_any <= 1'b0;
+      last_sym   <= SYM_LTF1A;
+      last_index <= '0;
+      done_seen  <= 1'b0;
+    end else if (enable) begin
+      if (detect) begin
+        issued_any <= 1'b0;
+        done_seen  <= 1'b0;
+      end else begin
+        if (window_issue) begin
+          issued_any <= 1'b1;
+          last_sym   <= window_tag.sym;
+          last_index <= window_tag.data_index;
+        end
+        if (schedule_done) begin
+          done_seen <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic follows(kd_sym_e previous, logic [DATA_INDEX_W-1:0] previous_index,
+                                   kd_sym_e next, logic [DATA_INDEX_W-1:0] next_index);
+    case (next)
+      SYM_LTF1B: return previous == SYM_LTF1A;
+      SYM_SIG1:  return previous == SYM_LTF1B;
+      SYM_SIG2:  return previous == SYM_SIG1;
+      SYM_DLTF:  return previous == SYM_SIG2;
+      SYM_SIGB:  return previous == SYM_DLTF;
+      SYM_DATA: begin
+        if (next_index == '0) return previous == SYM_SIG2 || previous == SYM_SIGB;
+        return previous == SYM_DATA && next_index == previous_index + 1'b1;
+      end
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  a_schedule_starts_with_ltf1a :
+  assert property (window_issue && !issued_any |-> window_tag.sym == SYM_LTF1A);
+
+  a_schedule_order :
+  assert property (window_issue && issued_any |-> follows(
+      last_sym, last_index, window_tag.sym, window_tag.data_index
+  ));
+
+  a_no_dstf_window :
+  assert property (window_issue |-> window_tag.sym != SYM_DSTF);
+
+  a_sig_start_with_sig1 :
+  assert property (sig_start |-> window_issue && window_tag.sym == SYM_SIG1);
+
+  a_done_after_data :
+  assert property (schedule_done |->
+                   issued_any && (last_sym == SYM_DATA || last_sym == SYM_SIG2 || last_sym == SYM_SIGB));
+
+  a_nothing_after_done :
+  assert property (done_seen |-> !window_issue);
+
+endmodule
