@@ -59,14 +59,14 @@ def known_failures():
 
 
 def unit_tests(build):
-    """Find the unit benches: a tb_<unit>.sv or a test.py in dv/unit/<unit>."""
+    """Find the unit benches: a tb_<unit>.sv or a test*.py script in dv/unit/<unit>."""
     tests = []
     for unit_dir in sorted((ROOT / "dv" / "unit").iterdir()):
         unit = unit_dir.name
         bench = unit_dir / f"tb_{unit}.sv"
         if bench.exists():
             tests.append(("unit", f"unit/{unit}", unit_dir, build / "unit" / unit))
-        elif (unit_dir / "test.py").exists():
+        elif sorted(unit_dir.glob("test*.py")):
             tests.append(("python", f"unit/{unit}", unit_dir, build / "unit" / unit))
     if (ROOT / "dv" / "model" / "test_model.py").exists():
         tests.append(("model", "model/self", ROOT / "dv" / "model", build / "model"))
@@ -77,7 +77,8 @@ def run_unit(kind, name, unit_dir, work):
     """Build and run one unit bench with its optional generator and checker."""
     work.mkdir(parents=True, exist_ok=True)
     if kind == "python":
-        return run([sys.executable, str(unit_dir / "test.py"), str(work)], work / "run.log")
+        script = sorted(unit_dir.glob("test*.py"))[0]
+        return run([sys.executable, str(script), str(work)], work / "run.log")
     if kind == "model":
         return run([sys.executable, str(unit_dir / "test_model.py")], work / "run.log")
     generator = unit_dir / "gen.py"

@@ -1,4 +1,4 @@
-// Placeholder for kd_ctl
+// Receive controller
 
 module kd_ctl
   import kd_pkg::*;
@@ -8,13 +8,12 @@ module kd_ctl
     parameter int unsigned MAX_MCS = 9,
     parameter int unsigned FFT_LOG2_MAX = 8,
     parameter int unsigned VIT_LAYERS = 2
-)
-(
+) (
     input logic clk,
     input logic rst_n,
-    input  logic                    adc_valid[CHAINS],
-    input  logic signed [ADC_W-1:0] adc_re[CHAINS],
-    input  logic signed [ADC_W-1:0] adc_im[CHAINS],
+    input logic adc_valid[CHAINS],
+    input logic signed [ADC_W-1:0] adc_re[CHAINS],
+    input logic signed [ADC_W-1:0] adc_im[CHAINS],
     kd_sample_if.src samples,
     kd_apb_if.slave apb,
     kd_unit_if.ctl agc_unit,
@@ -47,5 +46,401 @@ module kd_ctl
     output logic cca_busy,
     output logic irq
 );
+
+  localparam int unsigned ERR_W = 3;
+  localparam int unsigned ERR_CHAIN = 0;
+  localparam int unsigned ERR_FORCED_END = 1;
+  localparam int unsigned ERR_PREAMBLE_TIMEOUT = 2;
+
+  // Timebase
+  logic                         sample_valid;
+  logic        [   INDEX_W-1:0] sample_index;
+  logic        [   INDEX_W-1:0] next_index;
+  logic                         chain_error;
+  logic                         end_load;
+  logic                         end_clear;
+  logic                         end_armed;
+  logic                         end_reached;
+
+  // Front
+  kd_front_e                    front_state;
+  logic        [     TAG_W-1:0] front_tag;
+  logic        [     TAG_W-1:0] next_tag;
+  logic                         det_enable;
+  logic                         detect_accept;
+  logic                         sig_window;
+  logic                         ppdu_busy;
+  logic                         preamble_abort;
+  logic                         data_abort;
+  logic                         enter_data;
+  logic                         leave_data;
+  logic                         local_event_valid;
+  kd_event_e                    local_event_code;
+  logic                         sig_known;
+  logic                         carrier_lost;
+  logic                         preamble_timeout;
+
+  // Back
+  kd_back_e                     back_state;
+  logic        [     TAG_W-1:0] back_tag;
+  logic                         sig_drain;
+  logic                         flush_busy;
+  logic                         forced_end_valid;
+  logic                         unit_idle           [         NUM_UNITS];
+  logic                         unit_enable         [         NUM_UNITS];
+  logic                         unit_flush          [         NUM_UNITS];
+  logic        [     TAG_W-1:0] unit_tag            [         NUM_UNITS];
+
+  // PPDU bookkeeping
+  logic                         front_ended;
+  logic                         front_open;
+  logic                         start_pending;
+  logic                         outstanding;
+  logic                         ra_accept;
+  logic        [     TAG_W-1:0] ra_accept_tag;
+  logic                         forced_accept;
+  logic signed [     CFO_W-1:0] cfo_held;
+
+  // Registers and counters
+  kd_cfg_t                      reg_cfg;
+  kd_cfg_t                      cfg_held;
+  logic                         count_clear;
+  logic                         table_hit;
+  logic                         table_ready;
+  logic        [APB_DATA_W-1:0] table_read_data;
+  logic                         table_write_allowed;
+  logic                         event_pulse         [NUM_EVENT_COUNTERS];
+  logic        [          31:0] duty_count          [         NUM_UNITS];
+  logic        [          31:0] event_count         [NUM_EVENT_COUNTERS];
+  logic        [  IRQ_BITS-1:0] irq_set;
+  logic        [     ERR_W-1:0] err_set;
+  logic                         unused_inputs;
+  logic                         unused_agc;
+
+  // Stamp samples
+  kd_ctl_timebase #(
+      .CHAINS(CHAINS)
+  ) u_timebase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_valid(adc_valid),
+      .adc_re(adc_re),
+      .adc_im(adc_im),
+      .sample_valid(sample_valid),
+      .sample_re(samples.re),
+      .sample_im(samples.im),
+      .sample_index(sample_index),
+      .next_index(next_index),
+      .chain_error(chain_error),
+      .end_load(end_load),
+      .end_value(sig_result.end_index),
+      .end_clear(end_clear),
+      .end_armed(end_armed),
+      .end_reached(end_reached)
+  );
+
+  assign samples.valid = sample_valid;
+  assign samples.index = sample_index;
+
+  // Sample configuration at detection
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_held <= '0;
+    end else if (detect_accept) begin
+      cfg_held <= reg_cfg;
+    end
+  end
+
+  assign cfg = (front_state == FRONT_LISTEN) ? reg_cfg : cfg_held;
+
+  // Run the front state machine
+  kd_ctl_front u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample_valid(sample_valid),
+      .rx_enable(reg_cfg.rx_enable),
+      .id_filter_enable(cfg.id_filter_enable),
+      .start_blocked(start_pending),
+      .detect(detection.detect),
+      .sig_start(sync_status.sig_start),
+      .sig_done(sig_result.done),
+      .sig_crc_ok(sig_result.crc_ok),
+      .sig_supported(sig_result.supported),
+      .sig_id_match(sig_result.id_match),
+      .sig_end_valid(sig_result.end_valid),
+      .end_reached(end_reached),
+      .end_load(end_load),
+      .end_clear(end_clear),
+      .front_ended(front_ended),
+      .symbol_power_valid(agc.symbol_power_valid),
+      .symbol_power_db(agc.symbol_power_db),
+      .noise_floor_db(agc.noise_floor_db),
+      .carrier_margin_db(cfg.carrier_margin_db),
+      .front_state(front_state),
+      .front_tag(front_tag),
+      .next_tag(next_tag),
+      .det_enable(det_enable),
+      .detect_accept(detect_accept),
+      .sig_window(sig_window),
+      .ppdu_busy(ppdu_busy),
+      .preamble_abort(preamble_abort),
+      .data_abort(data_abort),
+      .enter_data(enter_data),
+      .leave_data(leave_data),
+      .local_event_valid(local_event_valid),
+      .local_event_code(local_event_code),
+      .sig_known(sig_known),
+      .carrier_lost(carrier_lost),
+      .preamble_timeout(preamble_timeout)
+  );
+
+  // Steer the gain loops
+  assign agc.freeze = (front_state != FRONT_LISTEN) || detect_accept;
+  assign agc.data_phase = (front_state == FRONT_DATA);
+
+  // Gather unit idles
+  assign unit_idle[UNIT_AGC] = agc_unit.idle;
+  assign unit_idle[UNIT_RING] = ring_unit.idle;
+  assign unit_idle[UNIT_DET] = det_unit.idle;
+  assign unit_idle[UNIT_SYNC] = sync_unit.idle;
+  assign unit_idle[UNIT_FFT] = fft_unit.idle;
+  assign unit_idle[UNIT_CHEST] = chest_unit.idle;
+  assign unit_idle[UNIT_EQ] = eq_unit.idle;
+  assign unit_idle[UNIT_DEMAP] = demap_unit.idle;
+  assign unit_idle[UNIT_DINT] = dint_unit.idle;
+  assign unit_idle[UNIT_VIT] = vit_unit.idle;
+  assign unit_idle[UNIT_SIG] = sig_unit.idle;
+  assign unit_idle[UNIT_MPDU] = mpdu_unit.idle;
+
+  // Run the back state machine and unit enables
+  kd_ctl_back u_back (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_enable(reg_cfg.rx_enable),
+      .front_state(front_state),
+      .front_tag(front_tag),
+      .det_enable(det_enable),
+      .detect_accept(detect_accept),
+      .sig_window(sig_window),
+      .preamble_abort(preamble_abort),
+      .data_abort(data_abort),
+      .enter_data(enter_data),
+      .leave_data(leave_data),
+      .ra_accept(ra_accept),
+      .ra_accept_tag(ra_accept_tag),
+      .unit_idle(unit_idle),
+      .unit_enable(unit_enable),
+      .unit_flush(unit_flush),
+      .unit_tag(unit_tag),
+      .back_state(back_state),
+      .back_tag(back_tag),
+      .sig_drain(sig_drain),
+      .flush_busy(flush_busy),
+      .forced_end_valid(forced_end_valid)
+  );
+
+  // Drive the unit controls
+  assign agc_unit.enable = unit_enable[UNIT_AGC];
+  assign agc_unit.flush = unit_flush[UNIT_AGC];
+  assign agc_unit.tag = unit_tag[UNIT_AGC];
+  assign ring_unit.enable = unit_enable[UNIT_RING];
+  assign ring_unit.flush = unit_flush[UNIT_RING];
+  assign ring_unit.tag = unit_tag[UNIT_RING];
+  // Drive the detector enable straight from the front state. Through the enable vector it
+  // would close a false loop with the detect pulse, which kd_det gates with its own enable.
+  assign det_unit.enable = det_enable;
+  assign det_unit.flush = unit_flush[UNIT_DET];
+  assign det_unit.tag = unit_tag[UNIT_DET];
+  assign sync_unit.enable = unit_enable[UNIT_SYNC];
+  assign sync_unit.flush = unit_flush[UNIT_SYNC];
+  assign sync_unit.tag = unit_tag[UNIT_SYNC];
+  assign fft_unit.enable = unit_enable[UNIT_FFT];
+  assign fft_unit.flush = unit_flush[UNIT_FFT];
+  assign fft_unit.tag = unit_tag[UNIT_FFT];
+  assign chest_unit.enable = unit_enable[UNIT_CHEST];
+  assign chest_unit.flush = unit_flush[UNIT_CHEST];
+  assign chest_unit.tag = unit_tag[UNIT_CHEST];
+  assign eq_unit.enable = unit_enable[UNIT_EQ];
+  assign eq_unit.flush = unit_flush[UNIT_EQ];
+  assign eq_unit.tag = unit_tag[UNIT_EQ];
+  assign demap_unit.enable = unit_enable[UNIT_DEMAP];
+  assign demap_unit.flush = unit_flush[UNIT_DEMAP];
+  assign demap_unit.tag = unit_tag[UNIT_DEMAP];
+  assign dint_unit.enable = unit_enable[UNIT_DINT];
+  assign dint_unit.flush = unit_flush[UNIT_DINT];
+  assign dint_unit.tag = unit_tag[UNIT_DINT];
+  assign vit_unit.enable = unit_enable[UNIT_VIT];
+  assign vit_unit.flush = unit_flush[UNIT_VIT];
+  assign vit_unit.tag = unit_tag[UNIT_VIT];
+  assign sig_unit.enable = unit_enable[UNIT_SIG];
+  assign sig_unit.flush = unit_flush[UNIT_SIG];
+  assign sig_unit.tag = unit_tag[UNIT_SIG];
+  assign mpdu_unit.enable = unit_enable[UNIT_MPDU];
+  assign mpdu_unit.flush = unit_flush[UNIT_MPDU];
+  assign mpdu_unit.tag = unit_tag[UNIT_MPDU];
+
+  // Hold the latest CFO estimate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfo_held <= '0;
+    end else if (sync_status.cfo_valid) begin
+      cfo_held <= sync_status.cfo;
+    end
+  end
+
+  // Track PPDUs and issue receive events
+  kd_ctl_ppdu u_ppdu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .detect_accept(detect_accept),
+      .new_tag(next_tag),
+      .local_event_valid(local_event_valid),
+      .local_event_tag(front_tag),
+      .local_event_code(local_event_code),
+      .sig_event_valid(sig_event.valid),
+      .sig_event_tag(sig_event.tag),
+      .sig_event_code(sig_event.event_code),
+      .mpdu_event_valid(mpdu_event.valid),
+      .mpdu_event_tag(mpdu_event.tag),
+      .mpdu_event_code(mpdu_event.event_code),
+      .forced_end_valid(forced_end_valid),
+      .forced_end_tag(back_tag),
+      .sig_known(sig_known),
+      .sig_known_tag(front_tag),
+      .sig_fields(sig_result.fields),
+      .rssi(agc.rssi),
+      .cfo(cfo_held),
+      .quality_valid(eq_status.quality_valid),
+      .snr(eq_status.snr),
+      .sfo(eq_status.sfo),
+      .query_tag(front_tag),
+      .query_ended(front_ended),
+      .query_open(front_open),
+      .start_pending(start_pending),
+      .outstanding(outstanding),
+      .ra_accept(ra_accept),
+      .ra_accept_tag(ra_accept_tag),
+      .forced_accept(forced_accept),
+      .rx_start(rx_start),
+      .rx_end(rx_end),
+      .rx_end_reason(rx_end_reason),
+      .rxv_sig_valid(rxv_sig_valid),
+      .rxv_quality_valid(rxv_quality_valid),
+      .rxv(rxv)
+  );
+
+  // Report clear channel assessment
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cca_busy <= 1'b0;
+    end else begin
+      cca_busy <= agc.energy_busy || ppdu_busy;
+    end
+  end
+
+  // Count duty and events
+  assign event_pulse[0] = detect_accept;
+  for (genvar reason = 0; reason < NUM_EVENT_COUNTERS - 1; reason++) begin : g_event
+    assign event_pulse[reason+1] = rx_end && (rx_end_reason == kd_end_e'(reason));
+  end
+
+  kd_ctl_counters u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(count_clear),
+      .unit_enable(unit_enable),
+      .event_pulse(event_pulse),
+      .duty_count(duty_count),
+      .event_count(event_count)
+  );
+
+  // Collect status bits
+  assign irq_set[IRQ_RX_START] = rx_start;
+  assign irq_set[IRQ_SIG_VALID] = rxv_sig_valid;
+  assign irq_set[IRQ_RX_END] = rx_end;
+  assign irq_set[IRQ_RX_ERROR] = rx_end && (rx_end_reason != END_GOOD);
+  assign irq_set[IRQ_OVERFLOW] = rx_end && (rx_end_reason == END_OVERFLOW);
+  assign irq_set[IRQ_CHAIN_ERROR] = chain_error;
+  assign err_set[ERR_CHAIN] = chain_error;
+  assign err_set[ERR_FORCED_END] = forced_accept;
+  assign err_set[ERR_PREAMBLE_TIMEOUT] = preamble_timeout;
+
+  // Decode registers
+  kd_ctl_regs #(
+      .CHAINS(CHAINS),
+      .MAX_BW(MAX_BW),
+      .MAX_MCS(MAX_MCS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .ERR_W(ERR_W)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb(apb),
+      .table_hit(table_hit),
+      .table_ready(table_ready),
+      .table_read_data(table_read_data),
+      .table_write_allowed(table_write_allowed),
+      .front_state(front_state),
+      .back_state(back_state),
+      .outstanding(outstanding),
+      .cca_busy(cca_busy),
+      .rxv(rxv),
+      .sample_count(next_index),
+      .duty_count(duty_count),
+      .event_count(event_count),
+      .irq_set(irq_set),
+      .err_set(err_set),
+      .reg_cfg(reg_cfg),
+      .count_clear(count_clear),
+      .irq(irq)
+  );
+
+  // Hold the tables
+  kd_ctl_tables u_tables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(apb.psel),
+      .penable(apb.penable),
+      .pwrite(apb.pwrite),
+      .paddr(apb.paddr),
+      .pwdata(apb.pwdata),
+      .pstrb(apb.pstrb),
+      .write_allowed(table_write_allowed),
+      .hit(table_hit),
+      .ready(table_ready),
+      .read_data(table_read_data),
+      .eq_enable(unit_enable[UNIT_EQ]),
+      .tables(tables)
+  );
+
+  // Mark inputs the controller does not use
+  always_comb begin
+    unused_agc = 1'b0;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      unused_agc = unused_agc ^ (^{agc.gain[chain], agc.saturation_count[chain]});
+    end
+  end
+
+  assign unused_inputs = ^{
+    detection.stf_end,
+    detection.coarse_cfo,
+    detection.metric,
+    detection.ready,
+    sync_status.window_issue,
+    sync_status.window_tag,
+    sync_status.schedule_done,
+    sig_result.data_start,
+    sig_result.ctx,
+    eq_status.format_valid,
+    eq_status.format,
+    agc.settled,
+    apb.pprot,
+    end_armed,
+    front_open,
+    flush_busy,
+    sig_drain,
+    carrier_lost,
+    VIT_LAYERS
+  };
 
 endmodule

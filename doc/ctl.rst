@@ -1,0 +1,210 @@
+Controller (kd_ctl)
+===================
+
+``kd_ctl`` stamps the ADC samples, runs the front and back receive state machines, drives the
+enable, flush and tag of every unit, issues ``rx_start``, ``rx_end`` and the receive vector, and
+holds the APB registers, the tables, the counters and the interrupt. The register map is in the
+Registers section of the interface specification.
+
+The controller is split into ``kd_ctl_timebase`` (samples and end comparator), ``kd_ctl_front``
+and ``kd_ctl_back`` (state machines, enables and flushes), ``kd_ctl_ppdu`` (PPDU bookkeeping and
+receive events), ``kd_ctl_regs``, ``kd_ctl_tables`` and ``kd_ctl_counters``.
+
+Timebase
+--------
+
+The timebase runs whenever ``rst_n`` is high, whatever the receiver state. A chain-0 strobe is
+the sample instant: one cycle later ``samples.valid`` is high for one cycle with both chains'
+data and the 24-bit ``samples.index``. The first sample after reset gets index 0. A chain-1
+strobe without a chain-0 strobe is dropped and sets ERR_STATUS bit 0 and IRQ_STATUS bit 5. A
+chain-0 strobe without a chain-1 strobe is taken as a sample and is not flagged.
+
+The end comparator holds the computed end (``sig_result.end_index``) from the SIG report until
+the next detection. It reports the end as reached once ``samples.index`` has reached or passed
+it, modulo 2^24.
+
+Receive state machines
+----------------------
+
+Each detection gets a 4-bit tag, the PPDU sequence number, which counts up from 0 after reset.
+The front state machine follows the air, and the back state machine follows the decoding.
+
+.. list-table:: Front states
+   :header-rows: 1
+
+   * - State
+     - Enabled units
+     - Leaves on
+   * - LISTEN
+     - agc, ring, det (while ``CTRL.RX_EN`` is set)
+     - ``detection.detect``
+   * - PREAMBLE
+     - agc (frozen), ring, sync, fft, chest; eq, demap, dint, vit and sig from
+       ``sync_status.sig_start`` until ``sig_result.done``
+     - ``sig_result.done``, or 4,096 samples without it
+   * - DATA
+     - agc (frozen, ``data_phase``), ring, sync, fft, chest; the back end
+     - computed end, terminal event, carrier loss
+   * - SLEEP
+     - agc (frozen), ring
+     - computed end
+
+.. list-table:: Back states
+   :header-rows: 1
+
+   * - State
+     - Enabled units
+     - Leaves on
+   * - IDLE
+     - none
+     - front enters DATA
+   * - RUN
+     - sync, fft, chest, eq, demap, dint, vit, mpdu
+     - front leaves DATA
+   * - DRAIN
+     - the same
+     - all of them idle for 4 cycles in a row (to IDLE), or the front enters DATA again (to RUN)
+
+The sync, fft and chest units stay enabled while the back state is RUN or DRAIN, because the
+last data symbol is still in the FFT and the equalizer still reads the channel weights after the
+computed end. The units in the detection cycle itself are the PREAMBLE set, so that ``kd_sync``
+sees the ``detect`` pulse. The sig unit stays enabled after a good SIG until it reports idle.
+``agc.freeze`` is high from the detection cycle until the front is back in LISTEN.
+
+The SIG report moves the front as follows. A CRC failure, or a SIG with ``end_valid`` low,
+returns to LISTEN at once. An unsupported PPDU, or one refused by the ID filter
+(``cfg.id_filter_enable`` and not ``id_match``), sleeps to the computed end. Any other PPDU
+enters DATA, and the back state goes to RUN.
+
+Terminal events
+---------------
+
+The first terminal event of a tag decides its ``rx_end_reason``. Later events of that tag, and
+events whose tag belongs to no outstanding PPDU, are ignored. Events are accepted in every state,
+also after the computed end. When several arrive in one cycle for one PPDU, the controller's own
+decision (SIG report, carrier loss) wins over ``sig_event``, which wins over ``mpdu_event``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``rx_end_reason``
+     - Front
+     - Back end
+   * - ``sig_result.done`` with CRC failure, or ``EV_SIG_CRC``
+     - SIG CRC
+     - LISTEN at once
+     - sync, fft, chest and sig flushed
+   * - No ``done`` within 4,096 samples of the detection
+     - SIG CRC, ERR_STATUS bit 2
+     - LISTEN at once
+     - as above
+   * - ``done`` with ``end_valid`` low
+     - unsupported
+     - LISTEN at once
+     - as above
+   * - ``done`` unsupported, or ``EV_UNSUPPORTED``
+     - unsupported
+     - SLEEP to the end
+     - as above
+   * - ``done`` refused by the ID filter, or ``EV_ID_FILTER``
+     - filtered
+     - SLEEP to the end
+     - as above
+   * - ``EV_RA_FILTER``
+     - filtered
+     - SLEEP to the end, or LISTEN if it has passed
+     - flushed
+   * - Carrier loss
+     - carrier lost
+     - LISTEN at once, ``cca_busy`` held to the end
+     - flushed
+   * - ``EV_OVERFLOW``
+     - overflow
+     - SLEEP to the end, or LISTEN if it has passed
+     - flushed while in DATA
+   * - ``EV_DONE``
+     - good
+     - SLEEP to the end, or LISTEN if it has passed
+     - flushed while in DATA
+   * - Back end idle with no terminal event
+     - carrier lost, ERR_STATUS bit 1
+     - unchanged
+     - back to IDLE
+
+On a SIG failure the decode units (eq, demap, dint, vit) are flushed too when the back state is
+IDLE. When the back end is still draining an earlier PPDU they are left to finish it.
+
+Carrier loss is two consecutive ``agc.symbol_power_valid`` reports in DATA whose
+``symbol_power_db`` is below ``noise_floor_db + cfg.carrier_margin_db``.
+
+At the computed end the front returns to LISTEN one cycle after ``samples.index`` reaches the
+end, well inside the bound of 64 cycles, and a RUN back end moves to DRAIN.
+
+Receive events
+--------------
+
+``rx_start`` comes two cycles after the ``detect`` pulse. ``rxv_sig_valid`` follows for every
+PPDU whose SIG passes its CRC, at least one cycle after that PPDU's ``rx_start``, with
+``rxv.sig`` from ``sig_result.fields``, ``rxv.rssi`` from ``agc.rssi`` at the SIG report and
+``rxv.cfo`` from the last ``sync_status.cfo_valid``. ``rx_end`` comes at least one cycle after
+``rxv_sig_valid`` and always with ``rxv_quality_valid``, which carries the SNR and SFO of the
+last ``eq_status.quality_valid``. If a terminal event arrives before the SIG report of its PPDU,
+``rx_end`` is not delayed and no ``rxv_sig_valid`` is given. Every field holds until it is next
+written.
+
+A detection while the previous PPDU has its ``rx_end`` outstanding is held: its ``rx_start``
+comes in the cycle after that ``rx_end``. At most two PPDUs are outstanding. While a second one
+waits for its ``rx_start``, the detector stays disabled, so its enable rises again when the
+second PPDU starts.
+
+``cca_busy`` is registered: it is ``agc.energy_busy`` or a PPDU in progress, one cycle late. A
+PPDU is in progress from its detection to its computed end, or until its SIG fails.
+
+Unit control
+------------
+
+A flush is a one-cycle ``flush`` pulse with the enable high, and the enable then stays high until
+the unit reports ``idle`` in a later cycle. The controller relies on these unit properties:
+
+* ``idle`` is low while a unit holds work for the next unit, including its output registers,
+* ``kd_det`` holds its outputs while disabled, so ``stf_end`` is valid from detection until the
+  front is back in LISTEN,
+* a flush of ``kd_mpdu`` closes an open MPDU as truncated and keeps bytes already in its output
+  buffer, and ``kd_mpdu`` stays not idle until that buffer is empty,
+* ``kd_mpdu`` raises its terminal event before it reports idle,
+* the decode units are idle when the next PPDU's SIG starts, which holds because the back end
+  finishes within 768 cycles of a PPDU end and the next SIG starts at least an STF and an LTF1
+  later.
+
+``tables.tp_read`` is honoured only while the eq enable is high.
+
+Configuration ``cfg`` follows the registers in LISTEN and holds the values sampled in the
+detection cycle until the front is back in LISTEN. ``CTRL.RX_EN`` cleared during a PPDU
+therefore takes effect when it has ended.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/ctl/tb_ctl.sv`` drives ``kd_ctl`` alone through its interfaces and
+models every unit's idle and flush response. It covers the reset value of every register and
+counter, read and write of every writable register, byte strobes, each ``PSLVERR`` case, table
+writes and read-back including the equalizer port, a pilot-table read held off by equalizer
+reads, table writes refused while enabled and during a PPDU, each terminal event, a terminal
+event after the computed end, a detection while the previous PPDU drains, a SIG that never
+comes, the return to LISTEN within 64 cycles after every kind of end, ``RX_EN`` cleared in
+mid-PPDU, the ID filter with two pairs, and a reset in mid-PPDU followed by a transfer that
+starts in the first cycle after reset. The bound checker ``kd_ctl_check`` runs in it.
+
+The SymbiYosys proof ``dv/formal/ctl/ctl.sby`` takes the front, back and PPDU modules with every
+input free and the end comparator replaced by a free input that stays high once it rises until
+the next detection or end load. Run it from the repository root with an output folder outside
+it, for example ``sby -f -d <build>/ctl_formal dv/formal/ctl/ctl.sby``. It proves three
+properties with the ``abc pdr`` engine, which is an unbounded proof, not a bounded one:
+
+* the front state is LISTEN at most 64 cycles after the computed end is reached in DATA or SLEEP,
+* ``rx_end`` is given only while exactly one ``rx_start`` is unmatched, so the count of
+  ``rx_end`` never exceeds the count of ``rx_start``,
+* a detection never takes a tag that an outstanding PPDU holds.
+
+The same three properties are concurrent assertions in ``kd_ctl_check``.

@@ -1,0 +1,475 @@
+Registers
+=========
+
+The receiver has one APB4 slave port with a 12-bit byte address and 32-bit data. Registers sit
+below 0x400 and the tables loaded at boot sit from 0x400 up. The C header ``sw/kd_regs.h``
+carries every address, field and reset value listed here.
+
+Access rules
+------------
+
+A transfer completes in its first access cycle (``PREADY`` high, no wait state), except a
+transfer to the traveling-pilot table, which can wait as described under `Concurrent requests`_.
+Every writable register honours ``PSTRB``: a byte lane whose strobe is low keeps its old value.
+``PPROT`` is ignored. While ``rst_n`` is low, ``PREADY`` and ``PSLVERR`` stay low and no
+transfer completes. A transfer can start in the first cycle after reset.
+
+``PSLVERR`` is asserted, and nothing is written, for:
+
+* an address that is not in the map below, including any address with ``PADDR[1:0]`` not zero,
+* a write to a read-only register,
+* a write to ``CHAN`` with a width the build lacks (the access-point build refuses 3, the
+  station build refuses 2 and 3),
+* a write to any table unless the receiver is disabled and idle, which means ``CTRL.RX_EN`` is 0,
+  the front state is LISTEN, the back state is IDLE and no PPDU is outstanding (``STATUS`` bits
+  4 and 0 to 3 show this).
+
+Reads of the tables are allowed at any time.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - BUILD
+     - RO
+     - see below
+     - Build identification
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x00000010
+     - Receive enable, filters, smoothing, gain loop
+   * - 0x008
+     - CHAN
+     - RW
+     - 0x00000000
+     - [1:0] channel width (0: 2 MHz, 1: 4 MHz, 2: 8 MHz)
+   * - 0x00C
+     - ID_MATCH0
+     - RW
+     - 0x00000000
+     - First ID filter pair
+   * - 0x010
+     - ID_MATCH1
+     - RW
+     - 0x00000000
+     - Second ID filter pair
+   * - 0x014
+     - MAC_LO
+     - RW
+     - 0x00000000
+     - Station address bytes 0 to 3 (byte 0 in [7:0], first on air)
+   * - 0x018
+     - MAC_HI
+     - RW
+     - 0x00000000
+     - [15:0] station address bytes 4 and 5
+   * - 0x01C
+     - DET_CFG
+     - RW
+     - 0x00000680
+     - Detector threshold and power-rise margin
+   * - 0x020
+     - AGC_CFG
+     - RW
+     - 0x00402833
+     - Gain loop target, energy-detect threshold, manual gain
+   * - 0x024
+     - CARRIER_CFG
+     - RW
+     - 0x00000006
+     - [7:0] carrier-loss margin in dB
+   * - 0x028
+     - STATUS
+     - RO
+     - 0x00000010
+     - Receiver state
+   * - 0x02C
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - [5:0] interrupt enables, same bits as IRQ_STATUS
+   * - 0x030
+     - IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - [5:0] interrupt status
+   * - 0x034
+     - RXV0
+     - RO
+     - 0x00000000
+     - Receive vector, SIG fields
+   * - 0x038
+     - RXV1
+     - RO
+     - 0x00000000
+     - Receive vector, RSSI and CFO
+   * - 0x03C
+     - RXV2
+     - RO
+     - 0x00000000
+     - Receive vector, SNR, SFO, sequence number and more SIG fields
+   * - 0x040
+     - ERR_STATUS
+     - W1C
+     - 0x00000000
+     - Error flags
+   * - 0x044
+     - COUNT_CLEAR
+     - WO
+     - 0x00000000
+     - Writing 1 to bit 0 clears every counter; reads return 0
+   * - 0x048
+     - SAMPLE_COUNT
+     - RO
+     - 0x00000000
+     - [23:0] index of the next sample, which is the number of samples since reset modulo
+       2^24
+   * - 0x080 + 4u
+     - DUTY[u]
+     - RO
+     - 0x00000000
+     - Cycles with the enable of unit u high, u = 0 to 11
+   * - 0x0C0 + 4k
+     - EVENT[k]
+     - RO
+     - 0x00000000
+     - Event counter k, k = 0 to 6
+
+A write to ``COUNT_CLEAR`` is not an error, and a read of it returns 0.
+
+BUILD
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access-point build
+     - Station build
+   * - [31:16]
+     - Magic
+     - 0x4B44
+     - 0x4B44
+   * - [15:12]
+     - Version
+     - 1
+     - 1
+   * - [11:10]
+     - Receive chains
+     - 2
+     - 1
+   * - [9:8]
+     - Widest channel (``CHAN`` coding)
+     - 2
+     - 1
+   * - [7:4]
+     - Highest MCS
+     - 9
+     - 7
+   * - [3:0]
+     - log2 of the largest FFT
+     - 8
+     - 7
+   * - Value
+     -
+     - 0x4B441A98
+     - 0x4B441577
+
+CTRL
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Reset
+     - Meaning
+   * - 0
+     - RX_EN
+     - 0
+     - Receiver enabled. Clearing it takes effect when the current PPDU has ended.
+   * - 1
+     - ID_FILTER
+     - 0
+     - Drop PPDUs whose ID and uplink indication match no enabled ID_MATCH pair
+   * - 2
+     - RA_FILTER
+     - 0
+     - Drop unaggregated frames addressed to another station
+   * - 3
+     - SMOOTHING
+     - 0
+     - Allow channel smoothing when the SIG asks for it
+   * - 4
+     - AGC_EN
+     - 1
+     - Gain loop on; with 0 the manual gain of AGC_CFG is used
+
+ID_MATCH0 and ID_MATCH1
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits [8:0] hold the ID, bit 9 the uplink indication and bit 10 enables the pair. With
+``CTRL.ID_FILTER`` set, a PPDU is received when it matches either enabled pair, so you can program
+the station ID in one pair and a group ID in the other.
+
+DET_CFG, AGC_CFG and CARRIER_CFG
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+   * - DET_CFG
+     - [7:0]
+     - Detection threshold
+     - 0x80
+   * - DET_CFG
+     - [15:8]
+     - Power-rise margin in dB
+     - 6
+   * - AGC_CFG
+     - [6:0]
+     - Target power in dB re 1 LSB^2
+     - 51
+   * - AGC_CFG
+     - [14:8]
+     - Energy-detect threshold in dB, antenna referred
+     - 40
+   * - AGC_CFG
+     - [22:16]
+     - Manual gain index
+     - 64
+   * - CARRIER_CFG
+     - [7:0]
+     - Carrier-loss margin in dB over the noise floor
+     - 6
+
+STATUS
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [1:0]
+     - Front state (0 LISTEN, 1 PREAMBLE, 2 DATA, 3 SLEEP)
+   * - [3:2]
+     - Back state (0 IDLE, 1 RUN, 2 DRAIN)
+   * - 4
+     - Idle: front LISTEN, back IDLE and no PPDU outstanding
+   * - 5
+     - ``cca_busy``
+   * - 6
+     - A PPDU is outstanding (detected and its ``rx_end`` not yet given)
+
+IRQ_STATUS, IRQ_ENABLE and ERR_STATUS
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status bit is set in the
+cycle after its cause and cleared by writing 1 to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bit
+     - Set by
+   * - IRQ_STATUS
+     - 0
+     - ``rx_start``
+   * - IRQ_STATUS
+     - 1
+     - ``rxv_sig_valid``
+   * - IRQ_STATUS
+     - 2
+     - ``rx_end``
+   * - IRQ_STATUS
+     - 3
+     - ``rx_end`` with a reason other than good
+   * - IRQ_STATUS
+     - 4
+     - ``rx_end`` with reason overflow
+   * - IRQ_STATUS
+     - 5
+     - A chain-1 strobe without a chain-0 strobe (same cause as ERR_STATUS bit 0)
+   * - ERR_STATUS
+     - 0
+     - A chain-1 strobe without a chain-0 strobe; the sample is dropped
+   * - ERR_STATUS
+     - 1
+     - The back end went idle before any terminal event of its PPDU, and the controller ended
+       the PPDU with reason carrier lost
+   * - ERR_STATUS
+     - 2
+     - No SIG report came within 4,096 samples of a detection, and the controller ended the PPDU
+       with reason SIG CRC
+
+Receive vector
+~~~~~~~~~~~~~~
+
+The RXV registers mirror the receive vector ports. The sequence number changes at ``rx_start``,
+the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - RXV0
+     - [8:0]
+     - LENGTH
+   * - RXV0
+     - [12:9]
+     - MCS
+   * - RXV0
+     - [14:13]
+     - Bandwidth as coded in the SIG
+   * - RXV0
+     - 15
+     - Format (0 S1G_SHORT, 1 S1G_LONG)
+   * - RXV0
+     - 16
+     - Aggregation
+   * - RXV0
+     - 17
+     - Short guard interval
+   * - RXV0
+     - 18
+     - Smoothing
+   * - RXV0
+     - 19
+     - Traveling pilots
+   * - RXV0
+     - [21:20]
+     - Response indication
+   * - RXV0
+     - 22
+     - Uplink indication
+   * - RXV0
+     - [31:23]
+     - ID
+   * - RXV1
+     - [23:0]
+     - CFO, 2 pi = 2^24 per sample, signed
+   * - RXV1
+     - [31:24]
+     - RSSI, signed
+   * - RXV2
+     - [15:0]
+     - SFO in ppm, signed Q8.8
+   * - RXV2
+     - [23:16]
+     - SNR in dB, unsigned Q6.2
+   * - RXV2
+     - [27:24]
+     - PPDU sequence number
+   * - RXV2
+     - 28
+     - Coding (1 LDPC)
+   * - RXV2
+     - 29
+     - STBC
+   * - RXV2
+     - 30
+     - MU
+   * - RXV2
+     - 31
+     - NDP
+
+The SIG fields NSTS and LDPC extra symbol are not mirrored.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide and saturates at 0xFFFFFFFF. Duty counter u counts the cycles in
+which the enable of unit u is high, in the order agc, ring, det, sync, fft, chest, eq, demap,
+dint, vit, sig, mpdu. The post-FFT duty is the sum of counters 5 to 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Event counter k counts
+   * - 0
+     - Detections
+   * - 1
+     - ``rx_end`` with reason good
+   * - 2
+     - ``rx_end`` with reason SIG CRC
+   * - 3
+     - ``rx_end`` with reason unsupported
+   * - 4
+     - ``rx_end`` with reason filtered
+   * - 5
+     - ``rx_end`` with reason carrier lost
+   * - 6
+     - ``rx_end`` with reason overflow
+
+Tables
+------
+
+The tables are written at boot while the receiver is disabled. The flop tables reset to zero.
+The traveling-pilot positions sit in a RAM that is not reset, so their contents are undefined
+until you write them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Table
+     - Bits
+   * - 0x400 + 0x80 f + 4 k
+     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 17 in
+       ``kd_sig_field_e`` order
+     - [5:0] offset of the first air bit, [11:8] width
+   * - 0x500
+     - SIG CRC
+     - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits
+   * - 0x600 + 4 w
+     - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz)
+     - [5:0] count, 1 to 32
+   * - 0x800 + 0x200 w + 0x10 m + 4 j
+     - Pilots 2j and 2j+1 of pattern m of width w
+     - [8:0] pilot 2j, [24:16] pilot 2j+1, signed subcarrier indices
+
+Addresses 0x448 to 0x47F, 0x4C8 to 0x4FF, 0x504 to 0x5FF, 0x60C to 0x7FF and 0xE00 up are
+unmapped. Unused bits read as 0.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - Hardware sets a bit of IRQ_STATUS or ERR_STATUS while an APB write clears it
+     - The bit ends set. Bits the hardware does not set are cleared as written.
+   * - An event or enabled cycle is counted while COUNT_CLEAR is written with bit 0 set
+     - The counter ends at 0, so that count is lost.
+   * - The equalizer reads the pilot table while an APB transfer needs it
+     - The equalizer is served and ``PREADY`` stays low. A read of the pilot table needs one
+       free RAM cycle, which it takes in the setup phase when it can, and a write needs one free
+       cycle for the read and one for the write of its 72-bit word. The transfer therefore waits
+       one cycle for each equalizer read that takes its cycle, and completes with no wait state
+       when the equalizer is quiet.
+   * - An APB write to a configuration register during a PPDU
+     - The register changes at once and is read back, but the datapath keeps the configuration
+       sampled at detection until the front state is back in LISTEN.

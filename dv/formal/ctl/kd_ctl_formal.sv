@@ -1,0 +1,277 @@
+// Controller proof harness
+
+`default_nettype none
+
+module kd_ctl_formal
+  import kd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Free stimulus
+    input logic                         sample_valid,
+    input logic                         rx_enable,
+    input logic                         id_filter_enable,
+    input logic                         detect,
+    input logic                         sig_start,
+    input logic                         sig_done,
+    input logic                         sig_crc_ok,
+    input logic                         sig_supported,
+    input logic                         sig_id_match,
+    input logic                         sig_end_valid,
+    input logic                         end_reached,
+    input logic                         symbol_power_valid,
+    input logic           [POWER_W-1:0] symbol_power_db,
+    input logic           [POWER_W-1:0] noise_floor_db,
+    input logic           [        7:0] carrier_margin_db,
+    input logic                         sig_event_valid,
+    input logic           [  TAG_W-1:0] sig_event_tag,
+    input kd_event_e                    sig_event_code,
+    input logic                         mpdu_event_valid,
+    input logic           [  TAG_W-1:0] mpdu_event_tag,
+    input kd_event_e                    mpdu_event_code,
+    input kd_sig_fields_t               sig_fields,
+    input logic signed    [ RSSI_W-1:0] rssi,
+    input logic signed    [  CFO_W-1:0] cfo,
+    input logic                         quality_valid,
+    input logic           [  SNR_W-1:0] snr,
+    input logic signed    [  SFO_W-1:0] sfo,
+    input logic                         unit_idle         [NUM_UNITS]
+);
+
+  localparam int unsigned LISTEN_BOUND = 64;
+  localparam int unsigned TAGS = 1 << TAG_W;
+
+  // Front
+  kd_front_e             front_state;
+  logic      [TAG_W-1:0] front_tag;
+  logic      [TAG_W-1:0] next_tag;
+  logic                  det_enable;
+  logic                  detect_accept;
+  logic                  sig_window;
+  logic                  ppdu_busy;
+  logic                  preamble_abort;
+  logic                  data_abort;
+  logic                  enter_data;
+  logic                  leave_data;
+  logic                  local_event_valid;
+  kd_event_e             local_event_code;
+  logic                  sig_known;
+  logic                  carrier_lost;
+  logic                  preamble_timeout;
+  logic                  end_load;
+  logic                  end_clear;
+
+  // Back
+  kd_back_e              back_state;
+  logic      [TAG_W-1:0] back_tag;
+  logic                  sig_drain;
+  logic                  flush_busy;
+  logic                  forced_end_valid;
+  logic                  unit_enable       [NUM_UNITS];
+  logic                  unit_flush        [NUM_UNITS];
+  logic      [TAG_W-1:0] unit_tag          [NUM_UNITS];
+
+  // PPDU bookkeeping
+  logic                  front_ended;
+  logic                  front_open;
+  logic                  start_pending;
+  logic                  outstanding;
+  logic                  ra_accept;
+  logic      [TAG_W-1:0] ra_accept_tag;
+  logic                  forced_accept;
+  logic                  rx_start;
+  logic                  rx_end;
+  kd_end_e               rx_end_reason;
+  logic                  rxv_sig_valid;
+  logic                  rxv_quality_valid;
+  kd_rxv_t               rxv;
+
+  kd_ctl_front u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample_valid(sample_valid),
+      .rx_enable(rx_enable),
+      .id_filter_enable(id_filter_enable),
+      .start_blocked(start_pending),
+      .detect(detect),
+      .sig_start(sig_start),
+      .sig_done(sig_done),
+      .sig_crc_ok(sig_crc_ok),
+      .sig_supported(sig_supported),
+      .sig_id_match(sig_id_match),
+      .sig_end_valid(sig_end_valid),
+      .end_reached(end_reached),
+      .end_load(end_load),
+      .end_clear(end_clear),
+      .front_ended(front_ended),
+      .symbol_power_valid(symbol_power_valid),
+      .symbol_power_db(symbol_power_db),
+      .noise_floor_db(noise_floor_db),
+      .carrier_margin_db(carrier_margin_db),
+      .front_state(front_state),
+      .front_tag(front_tag),
+      .next_tag(next_tag),
+      .det_enable(det_enable),
+      .detect_accept(detect_accept),
+      .sig_window(sig_window),
+      .ppdu_busy(ppdu_busy),
+      .preamble_abort(preamble_abort),
+      .data_abort(data_abort),
+      .enter_data(enter_data),
+      .leave_data(leave_data),
+      .local_event_valid(local_event_valid),
+      .local_event_code(local_event_code),
+      .sig_known(sig_known),
+      .carrier_lost(carrier_lost),
+      .preamble_timeout(preamble_timeout)
+  );
+
+  kd_ctl_back u_back (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_enable(rx_enable),
+      .front_state(front_state),
+      .front_tag(front_tag),
+      .det_enable(det_enable),
+      .detect_accept(detect_accept),
+      .sig_window(sig_window),
+      .preamble_abort(preamble_abort),
+      .data_abort(data_abort),
+      .enter_data(enter_data),
+      .leave_data(leave_data),
+      .ra_accept(ra_accept),
+      .ra_accept_tag(ra_accept_tag),
+      .unit_idle(unit_idle),
+      .unit_enable(unit_enable),
+      .unit_flush(unit_flush),
+      .unit_tag(unit_tag),
+      .back_state(back_state),
+      .back_tag(back_tag),
+      .sig_drain(sig_drain),
+      .flush_busy(flush_busy),
+      .forced_end_valid(forced_end_valid)
+  );
+
+  kd_ctl_ppdu u_ppdu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .detect_accept(detect_accept),
+      .new_tag(next_tag),
+      .local_event_valid(local_event_valid),
+      .local_event_tag(front_tag),
+      .local_event_code(local_event_code),
+      .sig_event_valid(sig_event_valid),
+      .sig_event_tag(sig_event_tag),
+      .sig_event_code(sig_event_code),
+      .mpdu_event_valid(mpdu_event_valid),
+      .mpdu_event_tag(mpdu_event_tag),
+      .mpdu_event_code(mpdu_event_code),
+      .forced_end_valid(forced_end_valid),
+      .forced_end_tag(back_tag),
+      .sig_known(sig_known),
+      .sig_known_tag(front_tag),
+      .sig_fields(sig_fields),
+      .rssi(rssi),
+      .cfo(cfo),
+      .quality_valid(quality_valid),
+      .snr(snr),
+      .sfo(sfo),
+      .query_tag(front_tag),
+      .query_ended(front_ended),
+      .query_open(front_open),
+      .start_pending(start_pending),
+      .outstanding(outstanding),
+      .ra_accept(ra_accept),
+      .ra_accept_tag(ra_accept_tag),
+      .forced_accept(forced_accept),
+      .rx_start(rx_start),
+      .rx_end(rx_end),
+      .rx_end_reason(rx_end_reason),
+      .rxv_sig_valid(rxv_sig_valid),
+      .rxv_quality_valid(rxv_quality_valid),
+      .rxv(rxv)
+  );
+
+  // Start from reset
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Keep the end comparator reached until it is cleared or reloaded
+  logic end_held = 1'b0;
+
+  always @(posedge clk) begin
+    end_held <= rst_n && end_reached && !end_clear && !end_load;
+  end
+
+  always_comb begin
+    if (end_held && rst_n) begin
+      assume (end_reached);
+    end
+  end
+
+  // Count cycles from the computed end
+  logic [6:0] since_end = '0;
+  logic       front_busy;
+
+  assign front_busy = (front_state == FRONT_DATA) || (front_state == FRONT_SLEEP);
+
+  always @(posedge clk) begin
+    if (!rst_n || front_state == FRONT_LISTEN) begin
+      since_end <= '0;
+    end else if ((since_end != '0) || (front_busy && end_reached)) begin
+      if (since_end != '1) begin
+        since_end <= since_end + 1'b1;
+      end
+    end
+  end
+
+  // Balance rx_start against rx_end
+  logic [1:0] balance = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      balance <= '0;
+    end else begin
+      balance <= balance + 2'(rx_start) - 2'(rx_end);
+    end
+  end
+
+  // Track outstanding tags
+  logic [TAGS-1:0] tag_open = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_open <= '0;
+    end else begin
+      if (rx_end) begin
+        tag_open[rxv.seq] <= 1'b0;
+      end
+      if (detect_accept) begin
+        tag_open[next_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Properties
+  a_listen_bound :
+  assert property (@(posedge clk) !rst_n || since_end <= 7'(LISTEN_BOUND));
+
+  a_end_never_ahead :
+  assert property (@(posedge clk) !rst_n || !rx_end || (balance == 2'd1 && !rx_start));
+
+  a_one_per_tag :
+  assert property (@(posedge clk) !rst_n || !detect_accept || !tag_open[next_tag]);
+
+endmodule
+
+`default_nettype wire

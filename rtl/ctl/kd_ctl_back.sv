@@ -1,0 +1,201 @@
+// Back receive state machine, unit enables and flushes
+
+module kd_ctl_back
+  import kd_pkg::*;
+#(
+    parameter int unsigned DRAIN_QUIET = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Front state and requests
+    input logic                  rx_enable,
+    input kd_front_e             front_state,
+    input logic      [TAG_W-1:0] front_tag,
+    input logic                  det_enable,
+    input logic                  detect_accept,
+    input logic                  sig_window,
+    input logic                  preamble_abort,
+    input logic                  data_abort,
+    input logic                  enter_data,
+    input logic                  leave_data,
+
+    // First RA filter event of a PPDU
+    input logic             ra_accept,
+    input logic [TAG_W-1:0] ra_accept_tag,
+
+    // Units
+    input  logic             unit_idle  [NUM_UNITS],
+    output logic             unit_enable[NUM_UNITS],
+    output logic             unit_flush [NUM_UNITS],
+    output logic [TAG_W-1:0] unit_tag   [NUM_UNITS],
+
+    // State
+    output kd_back_e             back_state,
+    output logic     [TAG_W-1:0] back_tag,
+    output logic                 sig_drain,
+    output logic                 flush_busy,
+    output logic                 forced_end_valid
+);
+
+  localparam logic [NUM_UNITS-1:0] FRONT_GROUP =
+      (NUM_UNITS'(1) << UNIT_SYNC) | (NUM_UNITS'(1) << UNIT_FFT) | (NUM_UNITS'(1) << UNIT_CHEST);
+  localparam logic [NUM_UNITS-1:0] DECODE_GROUP =
+      (NUM_UNITS'(1) << UNIT_EQ) | (NUM_UNITS'(1) << UNIT_DEMAP) |
+      (NUM_UNITS'(1) << UNIT_DINT) | (NUM_UNITS'(1) << UNIT_VIT);
+  localparam logic [NUM_UNITS-1:0] BACK_GROUP = DECODE_GROUP | (NUM_UNITS'(1) << UNIT_MPDU);
+  localparam logic [NUM_UNITS-1:0] DRAIN_GROUP = FRONT_GROUP | BACK_GROUP;
+  localparam int unsigned QUIET_W = $clog2(DRAIN_QUIET + 1);
+
+  kd_back_e                 back_next;
+  logic                     back_flush;
+  logic     [NUM_UNITS-1:0] flush_request;
+  logic     [NUM_UNITS-1:0] flush_now;
+  logic     [NUM_UNITS-1:0] flush_pending;
+  logic     [NUM_UNITS-1:0] idle_mask;
+  logic     [NUM_UNITS-1:0] state_enable;
+  logic                     drain_idle;
+  logic     [  QUIET_W-1:0] quiet_count;
+  logic                     front_active;
+  logic                     back_active;
+
+  assign front_active = (front_state == FRONT_PREAMBLE) || (front_state == FRONT_DATA);
+  assign back_active  = (back_state != BACK_IDLE);
+
+  // Flush the back end on a late RA filter
+  assign back_flush   = ra_accept && (back_state == BACK_DRAIN) && (ra_accept_tag == back_tag);
+
+  always_comb begin
+    flush_request = '0;
+    if (preamble_abort) begin
+      flush_request = flush_request | FRONT_GROUP | (NUM_UNITS'(1) << UNIT_SIG);
+      if (!back_active) begin
+        flush_request = flush_request | DECODE_GROUP;
+      end
+    end
+    if (data_abort) begin
+      flush_request = flush_request | FRONT_GROUP | BACK_GROUP;
+    end
+    if (back_flush) begin
+      flush_request = flush_request | BACK_GROUP;
+      if (front_state == FRONT_LISTEN) begin
+        flush_request = flush_request | FRONT_GROUP;
+      end
+    end
+  end
+
+  // Hold each flushed unit enabled until it reports idle
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_flush
+    assign idle_mask[unit] = unit_idle[unit];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flush_now[unit]     <= 1'b0;
+        flush_pending[unit] <= 1'b0;
+      end else begin
+        flush_now[unit] <= flush_request[unit];
+        if (flush_now[unit]) begin
+          flush_pending[unit] <= 1'b1;
+        end else if (unit_idle[unit]) begin
+          flush_pending[unit] <= 1'b0;
+        end
+      end
+    end
+
+    assign unit_flush[unit]  = flush_now[unit];
+    assign unit_enable[unit] = state_enable[unit] || flush_now[unit] || flush_pending[unit];
+  end
+
+  assign flush_busy = |(flush_now | flush_pending);
+
+  // Enable units by state
+  always_comb begin
+    state_enable = '0;
+    state_enable[UNIT_AGC] = rx_enable || (front_state != FRONT_LISTEN);
+    state_enable[UNIT_RING] = rx_enable || (front_state != FRONT_LISTEN);
+    state_enable[UNIT_DET] = det_enable;
+    if (front_active || detect_accept || back_active) begin
+      state_enable = state_enable | FRONT_GROUP;
+    end
+    if (sig_window || back_active) begin
+      state_enable = state_enable | DECODE_GROUP;
+    end
+    state_enable[UNIT_SIG]  = sig_window || sig_drain;
+    state_enable[UNIT_MPDU] = back_active;
+  end
+
+  // Tag each unit with the PPDU it works on
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_tag
+    if (BACK_GROUP[unit]) begin : g_back
+      assign unit_tag[unit] = back_active ? back_tag : front_tag;
+    end else begin : g_front
+      assign unit_tag[unit] = front_tag;
+    end
+  end
+
+  // Let the SIG parser finish after a good SIG
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_drain <= 1'b0;
+    end else if (enter_data) begin
+      sig_drain <= 1'b1;
+    end else if (unit_idle[UNIT_SIG]) begin
+      sig_drain <= 1'b0;
+    end
+  end
+
+  // Count quiet cycles while draining
+  assign drain_idle = ((idle_mask & DRAIN_GROUP) == DRAIN_GROUP) && !flush_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_count <= '0;
+    end else if ((back_state == BACK_DRAIN) && drain_idle && !enter_data) begin
+      if (quiet_count != QUIET_W'(DRAIN_QUIET)) begin
+        quiet_count <= quiet_count + 1'b1;
+      end
+    end else begin
+      quiet_count <= '0;
+    end
+  end
+
+  // Choose the next back state
+  always_comb begin
+    back_next = back_state;
+    forced_end_valid = 1'b0;
+    unique case (back_state)
+      BACK_IDLE: begin
+        if (enter_data) begin
+          back_next = BACK_RUN;
+        end
+      end
+      BACK_RUN: begin
+        if (data_abort || leave_data) begin
+          back_next = BACK_DRAIN;
+        end
+      end
+      BACK_DRAIN: begin
+        if (enter_data) begin
+          back_next = BACK_RUN;
+        end else if (drain_idle && (quiet_count == QUIET_W'(DRAIN_QUIET))) begin
+          back_next = BACK_IDLE;
+          forced_end_valid = 1'b1;
+        end
+      end
+      default: back_next = BACK_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_state <= BACK_IDLE;
+      back_tag   <= '0;
+    end else begin
+      back_state <= back_next;
+      if (enter_data) begin
+        back_tag <= front_tag;
+      end
+    end
+  end
+
+endmodule

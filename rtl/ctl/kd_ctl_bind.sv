@@ -1,0 +1,31 @@
+// Controller checker binding
+
+bind kd_ctl kd_ctl_check u_kd_ctl_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(apb.psel),
+    .penable(apb.penable),
+    .pwrite(apb.pwrite),
+    .paddr(apb.paddr),
+    .pwdata(apb.pwdata),
+    .prdata(apb.prdata),
+    .pready(apb.pready),
+    .pslverr(apb.pslverr),
+    .rx_start(rx_start),
+    .rx_end(rx_end),
+    .rxv_seq(rxv.seq),
+    .new_tag(next_tag),
+    .front_state(front_state),
+    .back_state(back_state),
+    .end_reached(end_reached),
+    .rx_enable(reg_cfg.rx_enable),
+    .start_pending(start_pending),
+    .det_enable(det_enable),
+    .detect_accept(detect_accept),
+    .sig_window(sig_window),
+    .sig_drain(sig_drain),
+    .flush_busy(flush_busy),
+    .agc_freeze(agc.freeze),
+    .unit_enable(unit_enable),
+    .unit_flush(unit_flush)
+);

@@ -1,0 +1,203 @@
+// Controller assertions
+
+module kd_ctl_check
+  import kd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Register port
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic                  pready,
+    input logic                  pslverr,
+
+    // Receive events
+    input logic             rx_start,
+    input logic             rx_end,
+    input logic [TAG_W-1:0] rxv_seq,
+    input logic [TAG_W-1:0] new_tag,
+
+    // State
+    input kd_front_e front_state,
+    input kd_back_e  back_state,
+    input logic      end_reached,
+    input logic      rx_enable,
+    input logic      start_pending,
+    input logic      det_enable,
+    input logic      detect_accept,
+    input logic      sig_window,
+    input logic      sig_drain,
+    input logic      flush_busy,
+    input logic      agc_freeze,
+    input logic      unit_enable  [NUM_UNITS],
+    input logic      unit_flush   [NUM_UNITS]
+);
+
+  localparam int unsigned LISTEN_BOUND = 64;
+  localparam int unsigned TAGS = 1 << TAG_W;
+
+  logic [     1:0] open_count;
+  logic [TAGS-1:0] tag_open;
+  logic            front_busy;
+  logic            decode_enabled;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Register port protocol
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+
+  a_ready_in_access :
+  assert property (pready |-> psel && penable);
+
+  a_error_with_ready :
+  assert property (pslverr |-> pready);
+
+  a_responses_known :
+  assert property (!$isunknown({pready, pslverr}));
+
+  // Pilot words read before they are written come from an unreset RAM
+  a_read_data_known :
+  assert property (pready && !pwrite && (paddr < TBL_TP_PILOTS) |-> !$isunknown(prdata));
+
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+
+  a_request_stable :
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  // Pair rx_start and rx_end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + 2'(rx_start) - 2'(rx_end);
+    end
+  end
+
+  a_end_after_start :
+  assert property (rx_end |-> open_count == 2'd1);
+
+  a_one_start_open :
+  assert property (rx_start |-> open_count == 2'd0);
+
+  a_not_both :
+  assert property (!(rx_start && rx_end));
+
+  a_open_bounded :
+  assert property (open_count <= 2'd1);
+
+  // Keep one outstanding PPDU per tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_open <= '0;
+    end else begin
+      if (rx_end) begin
+        tag_open[rxv_seq] <= 1'b0;
+      end
+      if (detect_accept) begin
+        tag_open[new_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_one_per_tag :
+  assert property (detect_accept |-> !tag_open[new_tag]);
+
+  // Return to listen after the computed end
+  assign front_busy = (front_state == FRONT_DATA) || (front_state == FRONT_SLEEP);
+
+  a_listen_after_end :
+  assert property (front_busy && end_reached |-> ##[1:LISTEN_BOUND] front_state == FRONT_LISTEN);
+
+  // Legal state moves
+  a_back_legal :
+  assert property (back_state inside {BACK_IDLE, BACK_RUN, BACK_DRAIN});
+
+  a_back_from_idle :
+  assert property (back_state == BACK_IDLE |=> back_state inside {BACK_IDLE, BACK_RUN});
+
+  a_back_from_run :
+  assert property (back_state == BACK_RUN |=> back_state inside {BACK_RUN, BACK_DRAIN});
+
+  a_run_with_data :
+  assert property (back_state == BACK_RUN |-> front_state == FRONT_DATA);
+
+  a_front_from_listen :
+  assert property (front_state == FRONT_LISTEN |=> front_state inside {FRONT_LISTEN,
+                                                                       FRONT_PREAMBLE});
+
+  a_front_from_data :
+  assert property (front_state == FRONT_DATA |=> front_state != FRONT_PREAMBLE);
+
+  a_front_from_sleep :
+  assert property (front_state == FRONT_SLEEP |=> front_state inside {FRONT_SLEEP, FRONT_LISTEN});
+
+  // Enables follow the states
+  a_detector_in_listen :
+  assert property (det_enable |-> front_state == FRONT_LISTEN);
+
+  a_detector_rises :
+  assert property (front_state == FRONT_LISTEN && $past(
+      front_state
+  ) != FRONT_LISTEN |-> !$past(
+      det_enable
+  ));
+
+  a_detector_on_in_listen :
+  assert property (front_state == FRONT_LISTEN && rx_enable && !start_pending |-> det_enable);
+
+  a_ring_runs :
+  assert property (front_state != FRONT_LISTEN |-> unit_enable[UNIT_AGC] && unit_enable[UNIT_RING]);
+
+  a_gain_frozen :
+  assert property (front_state != FRONT_LISTEN |-> agc_freeze);
+
+  a_gain_free_in_listen :
+  assert property (front_state == FRONT_LISTEN && !detect_accept |-> !agc_freeze);
+
+  assign decode_enabled = unit_enable[UNIT_EQ] || unit_enable[UNIT_DEMAP] ||
+      unit_enable[UNIT_DINT] || unit_enable[UNIT_VIT];
+
+  a_decode_enable :
+  assert property (decode_enabled |-> sig_window || back_state != BACK_IDLE || flush_busy);
+
+  a_sig_enable :
+  assert property (unit_enable[UNIT_SIG] |-> sig_window || sig_drain || flush_busy);
+
+  a_mpdu_enable :
+  assert property (unit_enable[UNIT_MPDU] |-> back_state != BACK_IDLE || flush_busy);
+
+  a_sig_window_in_preamble :
+  assert property (sig_window |-> front_state == FRONT_PREAMBLE);
+
+  a_quiet_sleep :
+  assert property (front_state == FRONT_SLEEP && back_state == BACK_IDLE && !flush_busy |->
+                   !unit_enable[UNIT_SYNC] && !unit_enable[UNIT_FFT] &&
+                   !unit_enable[UNIT_CHEST] && !decode_enabled && !unit_enable[UNIT_MPDU]);
+
+  a_quiet_listen :
+  assert property (front_state == FRONT_LISTEN && back_state == BACK_IDLE && !flush_busy &&
+                   !detect_accept |-> !unit_enable[UNIT_SYNC] && !unit_enable[UNIT_FFT] &&
+                   !unit_enable[UNIT_CHEST] && !decode_enabled && !unit_enable[UNIT_SIG]);
+
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit
+    a_flush_enabled :
+    assert property (unit_flush[unit] |-> unit_enable[unit]);
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+/* Kedainiai-PHY receiver registers */
+
+#ifndef KD_REGS_H
+#define KD_REGS_H
+
+#include <stdint.h>
+
+/* Register byte offsets */
+#define KD_REG_BUILD 0x000u
+#define KD_REG_CTRL 0x004u
+#define KD_REG_CHAN 0x008u
+#define KD_REG_ID_MATCH0 0x00Cu
+#define KD_REG_ID_MATCH1 0x010u
+#define KD_REG_MAC_LO 0x014u
+#define KD_REG_MAC_HI 0x018u
+#define KD_REG_DET_CFG 0x01Cu
+#define KD_REG_AGC_CFG 0x020u
+#define KD_REG_CARRIER_CFG 0x024u
+#define KD_REG_STATUS 0x028u
+#define KD_REG_IRQ_ENABLE 0x02Cu
+#define KD_REG_IRQ_STATUS 0x030u
+#define KD_REG_RXV0 0x034u
+#define KD_REG_RXV1 0x038u
+#define KD_REG_RXV2 0x03Cu
+#define KD_REG_ERR_STATUS 0x040u
+#define KD_REG_COUNT_CLEAR 0x044u
+#define KD_REG_SAMPLE_COUNT 0x048u
+#define KD_REG_DUTY_BASE 0x080u
+#define KD_REG_EVENT_BASE 0x0C0u
+
+/* Counters */
+#define KD_DUTY_COUNTERS 12u
+#define KD_EVENT_COUNTERS 7u
+#define KD_REG_DUTY(unit) (KD_REG_DUTY_BASE + 4u * (uint32_t)(unit))
+#define KD_REG_EVENT(k) (KD_REG_EVENT_BASE + 4u * (uint32_t)(k))
+
+#define KD_UNIT_AGC 0u
+#define KD_UNIT_RING 1u
+#define KD_UNIT_DET 2u
+#define KD_UNIT_SYNC 3u
+#define KD_UNIT_FFT 4u
+#define KD_UNIT_CHEST 5u
+#define KD_UNIT_EQ 6u
+#define KD_UNIT_DEMAP 7u
+#define KD_UNIT_DINT 8u
+#define KD_UNIT_VIT 9u
+#define KD_UNIT_SIG 10u
+#define KD_UNIT_MPDU 11u
+
+#define KD_EVENT_DETECTIONS 0u
+#define KD_EVENT_END_GOOD 1u
+#define KD_EVENT_END_SIG_CRC 2u
+#define KD_EVENT_END_UNSUPPORTED 3u
+#define KD_EVENT_END_FILTERED 4u
+#define KD_EVENT_END_CARRIER_LOST 5u
+#define KD_EVENT_END_OVERFLOW 6u
+
+/* BUILD */
+#define KD_BUILD_MAGIC 0x4B44u
+#define KD_BUILD_MAGIC_SHIFT 16u
+#define KD_BUILD_MAGIC_MASK 0xFFFF0000u
+#define KD_BUILD_VERSION_SHIFT 12u
+#define KD_BUILD_VERSION_MASK 0x0000F000u
+#define KD_BUILD_CHAINS_SHIFT 10u
+#define KD_BUILD_CHAINS_MASK 0x00000C00u
+#define KD_BUILD_MAX_BW_SHIFT 8u
+#define KD_BUILD_MAX_BW_MASK 0x00000300u
+#define KD_BUILD_MAX_MCS_SHIFT 4u
+#define KD_BUILD_MAX_MCS_MASK 0x000000F0u
+#define KD_BUILD_FFT_LOG2_SHIFT 0u
+#define KD_BUILD_FFT_LOG2_MASK 0x0000000Fu
+
+/* CTRL */
+#define KD_CTRL_RX_ENABLE (1u << 0)
+#define KD_CTRL_ID_FILTER (1u << 1)
+#define KD_CTRL_RA_FILTER (1u << 2)
+#define KD_CTRL_SMOOTHING (1u << 3)
+#define KD_CTRL_AGC_ENABLE (1u << 4)
+#define KD_CTRL_RESET 0x00000010u
+
+/* CHAN */
+#define KD_CHAN_WIDTH_MASK 0x00000003u
+#define KD_CHAN_2MHZ 0u
+#define KD_CHAN_4MHZ 1u
+#define KD_CHAN_8MHZ 2u
+#define KD_CHAN_RESET 0x00000000u
+
+/* ID_MATCH0 and ID_MATCH1 */
+#define KD_ID_MATCH_ID_MASK 0x000001FFu
+#define KD_ID_MATCH_UPLINK (1u << 9)
+#define KD_ID_MATCH_ENABLE (1u << 10)
+#define KD_ID_MATCH_RESET 0x00000000u
+
+/* MAC_LO holds address bytes 0 to 3, MAC_HI bytes 4 and 5; byte 0 is first on air */
+#define KD_MAC_HI_MASK 0x0000FFFFu
+
+/* DET_CFG */
+#define KD_DET_CFG_THRESHOLD_SHIFT 0u
+#define KD_DET_CFG_THRESHOLD_MASK 0x000000FFu
+#define KD_DET_CFG_RISE_DB_SHIFT 8u
+#define KD_DET_CFG_RISE_DB_MASK 0x0000FF00u
+#define KD_DET_CFG_RESET 0x00000680u
+
+/* AGC_CFG */
+#define KD_AGC_CFG_TARGET_DB_SHIFT 0u
+#define KD_AGC_CFG_TARGET_DB_MASK 0x0000007Fu
+#define KD_AGC_CFG_ED_THRESHOLD_DB_SHIFT 8u
+#define KD_AGC_CFG_ED_THRESHOLD_DB_MASK 0x00007F00u
+#define KD_AGC_CFG_MANUAL_GAIN_SHIFT 16u
+#define KD_AGC_CFG_MANUAL_GAIN_MASK 0x007F0000u
+#define KD_AGC_CFG_RESET 0x00402833u
+
+/* CARRIER_CFG */
+#define KD_CARRIER_CFG_MARGIN_DB_MASK 0x000000FFu
+#define KD_CARRIER_CFG_RESET 0x00000006u
+
+/* STATUS */
+#define KD_STATUS_FRONT_SHIFT 0u
+#define KD_STATUS_FRONT_MASK 0x00000003u
+#define KD_STATUS_BACK_SHIFT 2u
+#define KD_STATUS_BACK_MASK 0x0000000Cu
+#define KD_STATUS_IDLE (1u << 4)
+#define KD_STATUS_CCA_BUSY (1u << 5)
+#define KD_STATUS_OUTSTANDING (1u << 6)
+#define KD_FRONT_LISTEN 0u
+#define KD_FRONT_PREAMBLE 1u
+#define KD_FRONT_DATA 2u
+#define KD_FRONT_SLEEP 3u
+#define KD_BACK_IDLE 0u
+#define KD_BACK_RUN 1u
+#define KD_BACK_DRAIN 2u
+
+/* IRQ_ENABLE and IRQ_STATUS */
+#define KD_IRQ_RX_START (1u << 0)
+#define KD_IRQ_SIG_VALID (1u << 1)
+#define KD_IRQ_RX_END (1u << 2)
+#define KD_IRQ_RX_ERROR (1u << 3)
+#define KD_IRQ_OVERFLOW (1u << 4)
+#define KD_IRQ_CHAIN_ERROR (1u << 5)
+#define KD_IRQ_MASK 0x0000003Fu
+
+/* ERR_STATUS */
+#define KD_ERR_CHAIN (1u << 0)
+#define KD_ERR_FORCED_END (1u << 1)
+#define KD_ERR_PREAMBLE_TIMEOUT (1u << 2)
+
+/* COUNT_CLEAR */
+#define KD_COUNT_CLEAR_ALL (1u << 0)
+
+/* SAMPLE_COUNT */
+#define KD_SAMPLE_COUNT_MASK 0x00FFFFFFu
+
+/* RXV0 */
+#define KD_RXV0_LENGTH_SHIFT 0u
+#define KD_RXV0_LENGTH_MASK 0x000001FFu
+#define KD_RXV0_MCS_SHIFT 9u
+#define KD_RXV0_MCS_MASK 0x00001E00u
+#define KD_RXV0_BW_SHIFT 13u
+#define KD_RXV0_BW_MASK 0x00006000u
+#define KD_RXV0_FORMAT (1u << 15)
+#define KD_RXV0_AGGREGATION (1u << 16)
+#define KD_RXV0_SHORT_GI (1u << 17)
+#define KD_RXV0_SMOOTHING (1u << 18)
+#define KD_RXV0_TRAVELING (1u << 19)
+#define KD_RXV0_RESPONSE_SHIFT 20u
+#define KD_RXV0_RESPONSE_MASK 0x00300000u
+#define KD_RXV0_UPLINK (1u << 22)
+#define KD_RXV0_ID_SHIFT 23u
+#define KD_RXV0_ID_MASK 0xFF800000u
+
+/* RXV1 */
+#define KD_RXV1_CFO_SHIFT 0u
+#define KD_RXV1_CFO_MASK 0x00FFFFFFu
+#define KD_RXV1_RSSI_SHIFT 24u
+#define KD_RXV1_RSSI_MASK 0xFF000000u
+
+/* RXV2 */
+#define KD_RXV2_SFO_SHIFT 0u
+#define KD_RXV2_SFO_MASK 0x0000FFFFu
+#define KD_RXV2_SNR_SHIFT 16u
+#define KD_RXV2_SNR_MASK 0x00FF0000u
+#define KD_RXV2_SEQ_SHIFT 24u
+#define KD_RXV2_SEQ_MASK 0x0F000000u
+#define KD_RXV2_CODING (1u << 28)
+#define KD_RXV2_STBC (1u << 29)
+#define KD_RXV2_MU (1u << 30)
+#define KD_RXV2_NDP (1u << 31)
+
+/* End reasons */
+#define KD_END_GOOD 0u
+#define KD_END_SIG_CRC 1u
+#define KD_END_UNSUPPORTED 2u
+#define KD_END_FILTERED 3u
+#define KD_END_CARRIER_LOST 4u
+#define KD_END_OVERFLOW 5u
+
+/* SIG layout table */
+#define KD_TBL_SIG_LAYOUT 0x400u
+#define KD_SIG_FORMATS 2u
+#define KD_SIG_FIELDS 18u
+#define KD_SIG_FORMAT_STRIDE 0x80u
+#define KD_TBL_SIG_LAYOUT_ADDR(format, field) \
+  (KD_TBL_SIG_LAYOUT + KD_SIG_FORMAT_STRIDE * (uint32_t)(format) + 4u * (uint32_t)(field))
+#define KD_SIG_LAYOUT_OFFSET_SHIFT 0u
+#define KD_SIG_LAYOUT_OFFSET_MASK 0x0000003Fu
+#define KD_SIG_LAYOUT_WIDTH_SHIFT 8u
+#define KD_SIG_LAYOUT_WIDTH_MASK 0x00000F00u
+
+/* SIG CRC table */
+#define KD_TBL_SIG_CRC 0x500u
+#define KD_SIG_CRC_POLYNOMIAL_SHIFT 0u
+#define KD_SIG_CRC_POLYNOMIAL_MASK 0x000000FFu
+#define KD_SIG_CRC_INIT_SHIFT 8u
+#define KD_SIG_CRC_INIT_MASK 0x0000FF00u
+#define KD_SIG_CRC_XOR_OUT_SHIFT 16u
+#define KD_SIG_CRC_XOR_OUT_MASK 0x00FF0000u
+#define KD_SIG_CRC_COVERED_SHIFT 24u
+#define KD_SIG_CRC_COVERED_MASK 0x3F000000u
+
+/* Traveling-pilot tables */
+#define KD_TBL_TP_COUNT 0x600u
+#define KD_TBL_TP_PILOTS 0x800u
+#define KD_TP_WIDTHS 3u
+#define KD_TP_MAX_PATTERNS 32u
+#define KD_TP_MAX_PILOTS 8u
+#define KD_TP_COUNT_MASK 0x0000003Fu
+#define KD_TBL_TP_COUNT_ADDR(width) (KD_TBL_TP_COUNT + 4u * (uint32_t)(width))
+#define KD_TP_WIDTH_STRIDE 0x200u
+#define KD_TP_PATTERN_STRIDE 0x10u
+#define KD_TBL_TP_PILOTS_ADDR(width, pattern, pair)                           \
+  (KD_TBL_TP_PILOTS + KD_TP_WIDTH_STRIDE * (uint32_t)(width) +                \
+   KD_TP_PATTERN_STRIDE * (uint32_t)(pattern) + 4u * (uint32_t)(pair))
+#define KD_TP_PILOT_EVEN_SHIFT 0u
+#define KD_TP_PILOT_ODD_SHIFT 16u
+#define KD_TP_PILOT_MASK 0x1FFu
+
+#endif
