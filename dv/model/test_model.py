@@ -62,7 +62,8 @@ def test_delimiter_crc_and_fcs():
     assert zlib.crc32(frame[:-4]).to_bytes(4, "little") == frame[-4:]
     word = mac.delimiter(100)
     assert mac.delimiter_valid(word)
-    assert independent_crc(coding.bytes_to_bits(word[:2]), covered=16) == word[2]
+    # The CRC byte carries c7 in its first air bit (bit 0)
+    assert mac.reverse_byte(independent_crc(coding.bytes_to_bits(word[:2]), covered=16)) == word[2]
 
 
 def test_viterbi_decisions():

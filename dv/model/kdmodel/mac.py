@@ -45,10 +45,15 @@ def frame_with_length(receiver, transmitter, total_length, sequence=0, fill=0x30
     return frame
 
 
+def reverse_byte(value):
+    return int(f"{value:08b}"[::-1], 2)
+
+
 def delimiter(length, eof=False):
-    word = (int(eof) & 1) | ((length & 0x3FFF) << 2)
+    # Length bits 13:12 sit in bits 2-3 and bits 11:0 in bits 4-15; c7 of the CRC is sent first
+    word = (int(eof) & 1) | (((length >> 12) & 3) << 2) | ((length & 0xFFF) << 4)
     first = struct.pack("<H", word)
-    return first + bytes((coding.delimiter_crc(first), DELIMITER_SIGNATURE))
+    return first + bytes((reverse_byte(coding.delimiter_crc(first)), DELIMITER_SIGNATURE))
 
 
 def build_ampdu(mpdus, capacity, eof_single=True):
@@ -69,11 +74,11 @@ def build_ampdu(mpdus, capacity, eof_single=True):
 
 def delimiter_valid(word):
     return (len(word) == 4 and word[3] == DELIMITER_SIGNATURE
-            and coding.delimiter_crc(word[:2]) == word[2])
+            and reverse_byte(coding.delimiter_crc(word[:2])) == word[2])
 
 
 def parse_ampdu(psdu):
-    """Return (index, resync, fcs_ok, mpdu) tuples in air order."""
+    """Return (index, resync, fcs_ok, truncated, mpdu) tuples in air order."""
     found = []
     offset = 0
     resync = False
@@ -86,18 +91,18 @@ def parse_ampdu(psdu):
             continue
         value = struct.unpack("<H", word[:2])[0]
         eof = value & 1
-        length = (value >> 2) & 0x3FFF
+        length = (((value >> 2) & 3) << 12) | ((value >> 4) & 0xFFF)
         if length == 0:
             if eof:
                 break
             offset += 4
             continue
         if offset + 4 + length > len(psdu):
-            resync = True
-            offset += 4
-            continue
+            # A length that runs past the PSDU closes the MPDU as truncated
+            found.append((index, resync, False, True, psdu[offset + 4:]))
+            break
         mpdu = psdu[offset + 4:offset + 4 + length]
-        found.append((index, resync, coding.fcs_ok(mpdu), mpdu))
+        found.append((index, resync, coding.fcs_ok(mpdu), False, mpdu))
         index += 1
         resync = False
         offset += 4 + length + (-length % 4)

@@ -365,8 +365,8 @@ class Receiver:
         result.psdu = psdu
         truncated = lost_at is not None
         if fields["AGGREGATION"]:
-            for index, resync, ok, mpdu in mac.parse_ampdu(psdu):
-                result.mpdus.append(RxMpdu(index, True, resync, ok, False, mpdu))
+            for index, resync, ok, cut, mpdu in mac.parse_ampdu(psdu):
+                result.mpdus.append(RxMpdu(index, True, resync, ok, cut, mpdu))
         else:
             if self.config.ra_filter and len(psdu) >= 10 and not mac.receiver_address_check(
                     psdu, self.config.mac_address):
