@@ -1,0 +1,2 @@
+rtl/sig/kd_sig_check.sv
+rtl/sig/kd_sig_bind.sv

@@ -1,0 +1,147 @@
+SIG parser
+==========
+
+``kd_sig`` collects the 48 decoded bits of the SIG (S1G_SHORT) or SIG-A
+(single-user S1G_LONG) field from ``kd_vit``, parses them with the layout
+table, checks the CRC-4, decides whether the receiver can decode the PPDU and
+whether it is addressed to it, and computes the symbol count and the PPDU end
+as a sample index. The result is published with one ``done`` pulse.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``unit``
+     - in/out
+     - enable, flush, tag, idle
+   * - ``cfg``
+     - in
+     - ``bw``, ``id_filter_enable`` and the two ID/uplink match pairs
+   * - ``tables``
+     - in
+     - ``sig_layout`` and ``crc``
+   * - ``detection``
+     - in
+     - ``detect`` and ``stf_end``
+   * - ``eq_status``
+     - in
+     - ``format_valid`` and ``format`` from the SIG2 rotation test
+   * - ``bits``
+     - in
+     - decoded bits, taken only with ``sig_mode`` set
+   * - ``result``
+     - out
+     - ``done`` with the flags, ``end_index``, ``data_start``, ``fields``, ``ctx``
+   * - ``event_out``
+     - out
+     - EV_SIG_CRC, EV_UNSUPPORTED or EV_ID_FILTER with the unit tag
+
+Operation
+---------
+
+Bits are stored in air order, bit 0 first, up to 48. The CRC register runs as
+the bits arrive over the first ``crc.covered_bits`` of them. The parse starts
+once all 48 bits (or a beat with ``last``) and the format have been seen, in
+either order. The format selects ``sig_layout[0]`` (short) or
+``sig_layout[1]`` (long). The first air bit of a field is its least
+significant bit, and a field of width 0 reads as 0. The CRC field of width W
+must equal result bits 7 down to 8-W, bit 7 first in air. A SIG that ended
+with fewer than 48 bits fails the CRC.
+
+The STF end is latched from ``detection.stf_end`` on ``detect`` if the unit is
+enabled then. Otherwise it is taken from the same port when the first SIG bit
+arrives, which relies on the detector holding its report until the receiver is
+back in listen.
+
+``done`` follows the 48th bit (or the format, whichever comes last) by seven
+enabled cycles. ``ctx`` and the other result fields hold until the next
+``done``. ``done`` and the event are one-cycle pulses even if the enable drops
+right after them.
+
+Checks and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Condition
+   * - ``crc_ok = 0``
+     - CRC mismatch, or fewer than 48 bits
+   * - ``end_valid = 0``
+     - CRC fails, MCS above 9, STBC with an odd N_STS, or a width, MCS and
+       stream count whose N_DBPS is not an integer (2 MHz MCS 9 with one, two
+       or four streams)
+   * - ``supported = 0``
+     - any of the above, coding = 1 (LDPC), MU/SU = 1, STBC, N_STS above 1,
+       NDP indication, a SIG bandwidth other than ``cfg.bw`` or above
+       ``MAX_BW``, an MCS above ``MAX_MCS``
+   * - ``id_match = 0``
+     - ``cfg.id_filter_enable`` set and no enabled pair has the same ID and
+       uplink indication
+
+At most one event is raised per SIG, with ``done``: EV_SIG_CRC if the CRC
+fails, else EV_UNSUPPORTED if unsupported, else EV_ID_FILTER if the ID does
+not match. A PPDU that passes every check raises no event.
+
+Symbol count
+------------
+
+N_DBPS comes from a constant table over the four SIG widths (2, 4, 8 and
+16 MHz), MCS 0 to 9 and one to four spatial streams (N_STS, or N_STS / 2
+with STBC). With aggregation 1 the LENGTH field is the symbol count. With
+aggregation 0 and BCC:
+
+    N_sym = ceil((SERVICE + 8 LENGTH + 6) / N_DBPS)
+
+where SERVICE is ``kd_pkg::SERVICE_BITS``. The quotient is estimated with a
+table of floor(2^26 / N_DBPS), which is low by at most one for any numerator
+below 2^13, and corrected from the remainder. LDPC leaves out the 6 tail bits
+and adds one symbol when the extra-symbol bit is set. STBC rounds the count up
+to an even number, and the LDPC extra symbol then counts twice. The NDP
+indication gives N_sym = 0.
+
+``ctx.n_data_bits`` is ``SERVICE + 8 LENGTH`` for aggregation 0 and
+``N_sym * N_DBPS - 6`` for aggregation 1. ``ctx.n_dbps`` and
+``ctx.n_data_bits`` are meaningful only for a supported PPDU.
+
+PPDU end
+--------
+
+Durations are counted in samples of the configured channel (``cfg.bw``), with
+T_u = 64, 128 or 256 samples at 2, 4 or 8 MHz, T_cp = T_u / 4 and
+T_s = T_u + T_cp:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Duration
+   * - LTF1
+     - 2 T_cp + 2 T_u
+   * - SIG or SIG-A
+     - 2 T_s
+   * - S1G_SHORT extra LTFs
+     - (N_LTF - 1) T_s
+   * - S1G_LONG D-STF, D-LTFs and SIG-B
+     - (N_LTF + 2) T_s
+   * - Data
+     - T_s for the first symbol, then T_s, or T_s - T_cp / 2 with short GI
+
+N_LTF is 1, 2, 4 and 4 for N_STS of 1 to 4. ``data_start`` is the STF end
+plus the preamble rows, and ``end_index`` adds the data, both modulo 2^24.
+
+Testbench
+---------
+
+``dv/unit/sig/gen.py`` builds SIG vectors from the boot table file
+``dv/tables/kd_tables.txt`` and computes the expected results on its own.
+``tb_sig`` runs each vector through an access-point (8 MHz, MCS 9) and a
+station (4 MHz, MCS 7) parameter set at once, with random beat sizes, enable
+gaps, late formats, missing detection pulses, and flushes and resets in the
+middle of a SIG followed by a new SIG in the next cycle.

@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Write SIG vectors and their expected parse, rate and PPDU end for tb_sig."""
+
+import math
+import random
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+TABLE_FILE = ROOT / "dv" / "tables" / "kd_tables.txt"
+
+FIELDS = ("MU_SU", "STBC", "UPLINK", "BW", "NSTS", "ID", "SGI", "CODING", "LDPC_EXTRA", "MCS",
+          "SMOOTHING", "AGGREGATION", "LENGTH", "RESPONSE", "TRAVELING", "NDP", "CRC", "TAIL")
+SERVICE_BITS = 8
+TAIL_BITS = 6
+DATA_TONES = {0: 52, 1: 108, 2: 234, 3: 468}
+MCS_RATES = [(1, Fraction(1, 2)), (2, Fraction(1, 2)), (2, Fraction(3, 4)), (4, Fraction(1, 2)),
+             (4, Fraction(3, 4)), (6, Fraction(2, 3)), (6, Fraction(3, 4)), (6, Fraction(5, 6)),
+             (8, Fraction(3, 4)), (8, Fraction(5, 6))]
+NO_EVENT = 7
+EV_SIG_CRC, EV_UNSUPPORTED, EV_ID_FILTER = 0, 1, 2
+BUILDS = {"ap": (2, 9), "sta": (1, 7)}
+
+
+def read_tables():
+    memory = {}
+    for line in TABLE_FILE.read_text().splitlines():
+        text = line.split("#", 1)[0].split()
+        if len(text) == 2:
+            memory[int(text[0], 16)] = int(text[1], 16)
+    layout = []
+    for fmt in range(2):
+        entries = {}
+        for index, name in enumerate(FIELDS):
+            data = memory.get(0x400 + fmt * 0x80 + index * 4, 0)
+            entries[name] = (data & 0x3F, (data >> 8) & 0xF)
+        layout.append(entries)
+    crc = memory[0x500]
+    return layout, crc
+
+
+def crc_value(bits, crc):
+    polynomial, init, xor_out, covered = crc & 0xFF, (crc >> 8) & 0xFF, (crc >> 16) & 0xFF, \
+        (crc >> 24) & 0x3F
+    register = init
+    for bit in bits[:covered]:
+        feedback = bit ^ (register >> 7)
+        register = (register << 1) & 0xFF
+        if feedback:
+            register ^= polynomial
+    return register ^ xor_out
+
+
+def pack(layout, crc, fmt, values):
+    bits = [0] * 48
+    for name in FIELDS[:-2]:
+        offset, width = layout[fmt][name]
+        for i in range(width):
+            bits[offset + i] = (values.get(name, 0) >> i) & 1
+    result = crc_value(bits, crc)
+    offset, width = layout[fmt]["CRC"]
+    for i in range(width):
+        bits[offset + i] = (result >> (7 - i)) & 1
+    return bits
+
+
+def unpack(layout, crc, fmt, bits):
+    """Fields and CRC check of 48 received bits, a truncated CRC can miss an error."""
+    values = {"FMT": fmt}
+    for name in FIELDS[:-2]:
+        offset, width = layout[fmt][name]
+        values[name] = sum(bits[offset + i] << i for i in range(width))
+    result = crc_value(bits, crc)
+    offset, width = layout[fmt]["CRC"]
+    crc_ok = int(all(bits[offset + i] == (result >> (7 - i)) & 1 for i in range(width)))
+    return values, crc_ok
+
+
+def n_dbps(width, mcs, streams):
+    if mcs > 9 or streams == 0:
+        return None
+    bits, rate = MCS_RATES[mcs]
+    value = DATA_TONES[width] * bits * streams * rate
+    return int(value) if value.denominator == 1 else None
+
+
+def expected(values, cfg, build):
+    """Return the expected result of one SIG, parsed from its own fields."""
+    max_bw, max_mcs = BUILDS[build]
+    n_sts = values["NSTS"] + 1
+    stbc = values["STBC"]
+    streams = n_sts // 2 if stbc and n_sts % 2 == 0 else (0 if stbc else n_sts)
+    rate = n_dbps(values["BW"], values["MCS"], streams)
+    length = values["LENGTH"]
+    ldpc = values["CODING"]
+    n_sym = 0
+    if rate is not None:
+        if values["AGGREGATION"]:
+            n_sym = length
+        else:
+            tail = 0 if ldpc else TAIL_BITS
+            n_sym = math.ceil((SERVICE_BITS + 8 * length + tail) / rate)
+            if stbc:
+                n_sym += n_sym % 2
+            if ldpc and values["LDPC_EXTRA"]:
+                n_sym += 2 if stbc else 1
+        if values["NDP"]:
+            n_sym = 0
+    supported = (rate is not None and not ldpc and not values["MU_SU"] and not stbc
+                 and values["NSTS"] == 0 and not values["NDP"] and values["BW"] == cfg["bw"]
+                 and values["BW"] <= max_bw and values["MCS"] <= max_mcs)
+    pairs = [(cfg["en0"], cfg["id0"], cfg["ul0"]), (cfg["en1"], cfg["id1"], cfg["ul1"])]
+    id_match = not cfg["id_filter"] or any(
+        en and ident == values["ID"] and up == values["UPLINK"] for en, ident, up in pairs)
+    t_u = 64 << cfg["bw"]
+    t_cp = t_u // 4
+    t_s = t_u + t_cp
+    n_ltf = {1: 1, 2: 2, 3: 4, 4: 4}[n_sts]
+    preamble = 2 * t_cp + 2 * t_u + 2 * t_s
+    if values["FMT"]:
+        preamble += t_s * (2 + n_ltf)
+    else:
+        preamble += t_s * (n_ltf - 1)
+    data = 0
+    if n_sym:
+        data = t_s + (n_sym - 1) * (t_s - t_cp // 2 if values["SGI"] else t_s)
+    if values["AGGREGATION"]:
+        data_bits = n_sym * (rate or 0) - TAIL_BITS
+    else:
+        data_bits = SERVICE_BITS + 8 * length
+    return {
+        "end_valid": int(rate is not None),
+        "supported": int(supported),
+        "id_match": int(id_match),
+        "end_index": (cfg["stf_end"] + preamble + data) % (1 << 24),
+        "data_start": (cfg["stf_end"] + preamble) % (1 << 24),
+        "n_sym": n_sym,
+        "n_dbps": rate or 0,
+        "n_data_bits": data_bits,
+    }
+
+
+def main():
+    build = Path(sys.argv[1])
+    build.mkdir(parents=True, exist_ok=True)
+    layout, crc = read_tables()
+    rng = random.Random(2024)
+
+    with open(build / "sig_tables.txt", "w") as handle:
+        for fmt in range(2):
+            for name in FIELDS:
+                offset, width = layout[fmt][name]
+                handle.write(f"{width:x} {offset:x}\n")
+        handle.write(f"{crc:08x}\n")
+
+    cases = []
+
+    def base(**changes):
+        values = {name: 0 for name in FIELDS[:-2]}
+        values.update(FMT=0, ID=90, MCS=0, LENGTH=100)
+        values.update(changes)
+        return values
+
+    def config(**changes):
+        cfg = dict(bw=0, id_filter=0, en0=1, id0=90, ul0=0, en1=0, id1=0, ul1=0,
+                   stf_end=rng.randrange(1 << 24))
+        cfg.update(changes)
+        return cfg
+
+    def add(name, values, cfg, corrupt=None):
+        cases.append((name, values, cfg, corrupt))
+
+    # Good SIGs over widths, MCS, lengths, aggregation and guard interval
+    for width in range(3):
+        for mcs in range(10):
+            for aggregation, length in ((0, 1), (0, 100), (0, 511), (1, 1), (1, 37), (1, 511)):
+                for sgi in (0, 1):
+                    fmt = (mcs + length + sgi) % 2
+                    add(f"rate_w{width}_m{mcs}_a{aggregation}_l{length}_g{sgi}",
+                        base(FMT=fmt, BW=width, MCS=mcs, AGGREGATION=aggregation, LENGTH=length,
+                             SGI=sgi, BW_DUMMY=0), config(bw=width))
+    # 16 MHz field and SIG bandwidth mismatch
+    add("bw16_mismatch", base(BW=3, MCS=2), config(bw=0))
+    add("bw_mismatch_4_in_2", base(BW=1, MCS=1), config(bw=0))
+    add("bw_mismatch_2_in_8", base(BW=0, MCS=1, FMT=1), config(bw=2))
+
+    # CRC failures: a data bit and a CRC bit flipped
+    add("crc_data_bit", base(MCS=3), config(), corrupt=5)
+    add("crc_field_bit", base(MCS=3), config(), corrupt=layout[0]["CRC"][0] + 1)
+    add("crc_long_bit", base(FMT=1, MCS=2), config(), corrupt=30)
+
+    # Each unsupported case
+    add("ldpc", base(CODING=1, MCS=2, LENGTH=103), config())
+    add("ldpc_extra", base(CODING=1, LDPC_EXTRA=1, MCS=2, LENGTH=103), config())
+    add("mu", base(FMT=1, MU_SU=1, MCS=1), config())
+    add("stbc", base(STBC=1, NSTS=1, MCS=1, LENGTH=200), config())
+    add("stbc_ldpc_extra", base(STBC=1, NSTS=1, CODING=1, LDPC_EXTRA=1, MCS=1), config())
+    add("stbc_odd_streams", base(STBC=1, NSTS=0, MCS=1), config())
+    add("two_streams", base(NSTS=1, MCS=0, LENGTH=256), config())
+    add("three_streams_long", base(FMT=1, NSTS=2, MCS=4, LENGTH=300), config(bw=1, bw_x=0))
+    add("four_streams", base(NSTS=3, MCS=9, LENGTH=300), config())
+    add("ndp", base(NDP=1, LENGTH=0), config())
+    add("mcs8_sta", base(MCS=8, BW=1), config(bw=1))
+    add("mcs9_2mhz_one_stream", base(MCS=9, BW=0), config(bw=0))
+    add("mcs9_2mhz_three_streams", base(MCS=9, BW=0, NSTS=2, FMT=1), config(bw=0))
+    for mcs in (10, 11, 15):
+        add(f"reserved_mcs{mcs}", base(MCS=mcs), config())
+
+    # ID filter pairs
+    add("id_pair0", base(ID=90), config(id_filter=1))
+    add("id_pair1", base(ID=17, UPLINK=1), config(id_filter=1, en1=1, id1=17, ul1=1))
+    add("id_pair1_uplink_differs", base(ID=17, UPLINK=0),
+        config(id_filter=1, en1=1, id1=17, ul1=1))
+    add("id_no_pair", base(ID=300), config(id_filter=1, en1=1, id1=17))
+    add("id_pair_disabled", base(ID=90), config(id_filter=1, en0=0))
+    add("id_filter_off", base(ID=300), config(id_filter=0))
+    add("id_unsupported_first", base(ID=300, CODING=1), config(id_filter=1))
+
+    # Random SIGs
+    for number in range(200):
+        values = base(FMT=rng.randrange(2))
+        for name in FIELDS[:-2]:
+            offset, width = layout[values["FMT"]][name]
+            if width:
+                values[name] = rng.randrange(1 << width)
+        values["MCS"] = rng.choice([rng.randrange(16), rng.randrange(10), rng.randrange(8)])
+        for name in ("MU_SU", "STBC", "CODING", "NDP"):
+            if layout[values["FMT"]][name][1] and rng.random() < 0.7:
+                values[name] = 0
+        if rng.random() < 0.6:
+            values["NSTS"] = 0
+        cfg = config(bw=rng.randrange(3), id_filter=rng.randrange(2), id0=values["ID"] ^ (
+            rng.randrange(2)), ul0=rng.randrange(2), en1=rng.randrange(2),
+            id1=rng.randrange(512), ul1=rng.randrange(2))
+        if rng.random() < 0.5:
+            values["BW"] = cfg["bw"]
+        add(f"random_{number}", values, cfg, corrupt=rng.randrange(48) if rng.random() < 0.1
+            else None)
+
+    with open(build / "sig_vectors.txt", "w") as handle:
+        for index, (name, values, cfg, corrupt) in enumerate(cases):
+            fmt = values["FMT"]
+            for field in FIELDS[:-2]:
+                if layout[fmt][field][1] == 0:
+                    values[field] = 0
+                else:
+                    values[field] &= (1 << layout[fmt][field][1]) - 1
+            bits = pack(layout, crc, fmt, values)
+            if corrupt is not None:
+                bits[corrupt] ^= 1
+            values, crc_ok = unpack(layout, crc, fmt, bits)
+            word = sum(bit << i for i, bit in enumerate(bits))
+            result = {build_name: expected(values, cfg, build_name) for build_name in BUILDS}
+            tag = index % 16
+            line = [name, fmt, f"{word:012x}", cfg["bw"], cfg["id_filter"], cfg["en0"], cfg["id0"],
+                    cfg["ul0"], cfg["en1"], cfg["id1"], cfg["ul1"], f"{cfg['stf_end']:06x}", tag,
+                    crc_ok]
+            for build_name in BUILDS:
+                r = result[build_name]
+                supported = r["supported"] and crc_ok
+                end_valid = r["end_valid"] and crc_ok
+                if not crc_ok:
+                    event = EV_SIG_CRC
+                elif not supported:
+                    event = EV_UNSUPPORTED
+                elif not r["id_match"]:
+                    event = EV_ID_FILTER
+                else:
+                    event = NO_EVENT
+                line += [supported, r["id_match"], end_valid, f"{r['end_index']:06x}",
+                         f"{r['data_start']:06x}", r["n_sym"], r["n_dbps"] if supported else 0,
+                         r["n_data_bits"] if supported else 0, event]
+            handle.write(" ".join(str(item) for item in line) + "\n")
+    print(f"gen: {len(cases)} SIG vectors written to {build}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,384 @@
+// SIG parser unit testbench
+
+module tb_sig;
+  import kd_pkg::*;
+
+  localparam int unsigned NO_EVENT = 7;
+  localparam int unsigned WATCHDOG_CYCLES = 200;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  kd_cfg_t cfg;
+  string build_dir;
+  int passed = 0;
+  int failed = 0;
+
+  always #5 clk = !clk;
+
+  kd_unit_if unit_ap ();
+  kd_unit_if unit_sta ();
+  kd_table_if tables ();
+  kd_det_if detection ();
+  kd_eq_status_if eq_status ();
+  kd_bit_if bits ();
+  kd_sig_if result_ap ();
+  kd_sig_if result_sta ();
+  kd_event_if event_ap ();
+  kd_event_if event_sta ();
+
+  // Access-point and station parameter sets side by side
+  kd_sig #(
+      .MAX_BW (BW_8MHZ),
+      .MAX_MCS(9)
+  ) u_sig_ap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(unit_ap),
+      .cfg(cfg),
+      .tables(tables),
+      .detection(detection),
+      .eq_status(eq_status),
+      .bits(bits),
+      .result(result_ap),
+      .event_out(event_ap)
+  );
+
+  kd_sig #(
+      .MAX_BW (BW_4MHZ),
+      .MAX_MCS(7)
+  ) u_sig_sta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(unit_sta),
+      .cfg(cfg),
+      .tables(tables),
+      .detection(detection),
+      .eq_status(eq_status),
+      .bits(bits),
+      .result(result_sta),
+      .event_out(event_sta)
+  );
+
+  assign unit_sta.enable = unit_ap.enable;
+  assign unit_sta.flush = unit_ap.flush;
+  assign unit_sta.tag = unit_ap.tag;
+
+  // Expected values of one build
+  typedef struct {
+    int supported;
+    int id_match;
+    int end_valid;
+    int end_index;
+    int data_start;
+    int n_sym;
+    int n_dbps;
+    int n_data_bits;
+    int event_code;
+  } expect_t;
+
+  // Captured result of one build
+  typedef struct {
+    logic done_seen;
+    logic crc_ok;
+    logic supported;
+    logic id_match;
+    logic end_valid;
+    logic [INDEX_W-1:0] end_index;
+    logic [INDEX_W-1:0] data_start;
+    kd_ppdu_ctx_t ctx;
+    int event_code;
+    logic [TAG_W-1:0] event_tag;
+  } capture_t;
+
+  capture_t seen[2];
+
+  task automatic capture_clear();
+    for (int b = 0; b < 2; b++) begin
+      seen[b].done_seen  = 1'b0;
+      seen[b].event_code = NO_EVENT;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (result_ap.done) begin
+      seen[0].done_seen <= 1'b1;
+      seen[0].crc_ok <= result_ap.crc_ok;
+      seen[0].supported <= result_ap.supported;
+      seen[0].id_match <= result_ap.id_match;
+      seen[0].end_valid <= result_ap.end_valid;
+      seen[0].end_index <= result_ap.end_index;
+      seen[0].data_start <= result_ap.data_start;
+      seen[0].ctx <= result_ap.ctx;
+    end
+    if (event_ap.valid) begin
+      seen[0].event_code <= int'(event_ap.event_code);
+      seen[0].event_tag  <= event_ap.tag;
+    end
+    if (result_sta.done) begin
+      seen[1].done_seen <= 1'b1;
+      seen[1].crc_ok <= result_sta.crc_ok;
+      seen[1].supported <= result_sta.supported;
+      seen[1].id_match <= result_sta.id_match;
+      seen[1].end_valid <= result_sta.end_valid;
+      seen[1].end_index <= result_sta.end_index;
+      seen[1].data_start <= result_sta.data_start;
+      seen[1].ctx <= result_sta.ctx;
+    end
+    if (event_sta.valid) begin
+      seen[1].event_code <= int'(event_sta.event_code);
+      seen[1].event_tag  <= event_sta.tag;
+    end
+  end
+
+  // Load the layout and CRC tables
+  task automatic load_tables();
+    int file;
+    int width;
+    int offset;
+    int crc;
+    file = $fopen({build_dir, "/sig_tables.txt"}, "r");
+    if (file == 0) $fatal(1, "tb_sig: cannot open sig_tables.txt");
+    for (int fmt = 0; fmt < SIG_FORMATS; fmt++) begin
+      for (int field = 0; field < SIG_FIELDS; field++) begin
+        if ($fscanf(file, "%h %h", width, offset) != 2) $fatal(1, "tb_sig: bad table line");
+        tables.sig_layout[fmt][field].width  = 4'(width);
+        tables.sig_layout[fmt][field].offset = 6'(offset);
+      end
+    end
+    if ($fscanf(file, "%h", crc) != 1) $fatal(1, "tb_sig: bad CRC line");
+    tables.crc = kd_crc_cfg_t'(crc[29:0]);
+    $fclose(file);
+  endtask
+
+  task automatic idle_inputs();
+    bits.valid <= 1'b0;
+    bits.sig_mode <= 1'b0;
+    bits.last <= 1'b0;
+    bits.count <= '0;
+    bits.bits <= '0;
+    bits.tag <= '0;
+    detection.detect <= 1'b0;
+    eq_status.format_valid <= 1'b0;
+    unit_ap.flush <= 1'b0;
+  endtask
+
+  // Drive one SIG: detection, format and the 48 bits in random beats
+  task automatic drive_sig(input logic [SIG_BITS-1:0] word, input int fmt, input int stf_end,
+                           input bit late_format, input bit use_detect, input int stop_after);
+    int position;
+    int count;
+    if (use_detect) begin
+      detection.stf_end <= INDEX_W'(stf_end);
+      detection.detect  <= 1'b1;
+      @(posedge clk);
+      detection.detect <= 1'b0;
+    end else begin
+      detection.stf_end <= INDEX_W'(stf_end);
+    end
+    if (!late_format) begin
+      eq_status.format <= kd_fmt_e'(fmt);
+      eq_status.format_valid <= 1'b1;
+      @(posedge clk);
+      eq_status.format_valid <= 1'b0;
+    end
+    position = 0;
+    while (position < SIG_BITS && position < stop_after) begin
+      count = $urandom_range(1, MAX_BITS_PER_BEAT);
+      if (position + count > SIG_BITS) count = SIG_BITS - position;
+      // Hold the enable low now and then, nothing may move
+      if ($urandom_range(0, 5) == 0) begin
+        bits.valid <= 1'b0;
+        unit_ap.enable <= 1'b0;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+        unit_ap.enable <= 1'b1;
+      end
+      bits.valid <= 1'b1;
+      bits.sig_mode <= 1'b1;
+      bits.count <= 4'(count);
+      bits.bits <= MAX_BITS_PER_BEAT'(word >> position);
+      bits.last <= position + count == SIG_BITS;
+      @(posedge clk);
+      position += count;
+      if ($urandom_range(0, 1) == 0 || position >= SIG_BITS || position >= stop_after) begin
+        bits.valid <= 1'b0;
+        bits.last  <= 1'b0;
+        @(posedge clk);
+      end
+    end
+    if (late_format && stop_after >= SIG_BITS) begin
+      repeat (3) @(posedge clk);
+      eq_status.format <= kd_fmt_e'(fmt);
+      eq_status.format_valid <= 1'b1;
+      @(posedge clk);
+      eq_status.format_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic check(input string name, input int build, input logic [TAG_W-1:0] tag,
+                       input int crc_ok, input expect_t expected);
+    string problem;
+    capture_t got;
+    got = seen[build];
+    problem = "";
+    if (!got.done_seen) problem = "no done";
+    else if (int'(got.crc_ok) != crc_ok) problem = $sformatf("crc_ok %0d", got.crc_ok);
+    else if (int'(got.supported) != expected.supported)
+      problem = $sformatf("supported %0d", got.supported);
+    else if (crc_ok != 0 && int'(got.id_match) != expected.id_match)
+      problem = $sformatf("id_match %0d", got.id_match);
+    else if (int'(got.end_valid) != expected.end_valid)
+      problem = $sformatf("end_valid %0d", got.end_valid);
+    else if (expected.end_valid != 0 && int'(got.end_index) != expected.end_index)
+      problem = $sformatf("end_index %06x, expected %06x", got.end_index, expected.end_index);
+    else if (expected.end_valid != 0 && int'(got.data_start) != expected.data_start)
+      problem = $sformatf("data_start %06x, expected %06x", got.data_start, expected.data_start);
+    else if (expected.end_valid != 0 && int'(got.ctx.n_sym) != expected.n_sym)
+      problem = $sformatf("n_sym %0d, expected %0d", got.ctx.n_sym, expected.n_sym);
+    else if (expected.supported != 0 && int'(got.ctx.n_dbps) != expected.n_dbps)
+      problem = $sformatf("n_dbps %0d", got.ctx.n_dbps);
+    else if (expected.supported != 0 && int'(got.ctx.n_data_bits) != expected.n_data_bits)
+      problem = $sformatf(
+          "n_data_bits %0d, expected %0d", got.ctx.n_data_bits, expected.n_data_bits
+      );
+    else if (got.ctx.tag != tag) problem = "ctx tag";
+    else if (got.event_code != expected.event_code)
+      problem = $sformatf("event %0d, expected %0d", got.event_code, expected.event_code);
+    else if (got.event_code != NO_EVENT && got.event_tag != tag) problem = "event tag";
+    if (problem == "") begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_sig: FAIL %s (%s build): %s", name, build == 0 ? "ap" : "sta", problem);
+    end
+  endtask
+
+  task automatic wait_done();
+    int cycles;
+    cycles = 0;
+    while (!(seen[0].done_seen && seen[1].done_seen) && cycles < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      cycles++;
+    end
+    @(posedge clk);
+  endtask
+
+  initial begin
+    int file;
+    int fields;
+    string name;
+    int fmt;
+    logic [SIG_BITS-1:0] word;
+    int bw;
+    int id_filter;
+    int en0;
+    int id0;
+    int ul0;
+    int en1;
+    int id1;
+    int ul1;
+    int stf_end;
+    int tag;
+    int crc_ok;
+    int vector;
+    expect_t expected[2];
+
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
+    $urandom(7);
+    load_tables();
+    idle_inputs();
+    cfg = '0;
+    unit_ap.enable <= 1'b1;
+    unit_ap.tag <= '0;
+    capture_clear();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    file = $fopen({build_dir, "/sig_vectors.txt"}, "r");
+    if (file == 0) $fatal(1, "tb_sig: cannot open sig_vectors.txt");
+    vector = 0;
+    while (!$feof(
+        file
+    )) begin
+      fields = $fscanf(
+          file,
+          "%s %d %h %d %d %d %d %d %d %d %d %h %d %d",
+          name,
+          fmt,
+          word,
+          bw,
+          id_filter,
+          en0,
+          id0,
+          ul0,
+          en1,
+          id1,
+          ul1,
+          stf_end,
+          tag,
+          crc_ok
+      );
+      if (fields != 14) break;
+      for (int b = 0; b < 2; b++) begin
+        if ($fscanf(
+                file,
+                " %d %d %d %h %h %d %d %d %d",
+                expected[b].supported,
+                expected[b].id_match,
+                expected[b].end_valid,
+                expected[b].end_index,
+                expected[b].data_start,
+                expected[b].n_sym,
+                expected[b].n_dbps,
+                expected[b].n_data_bits,
+                expected[b].event_code
+            ) != 9) begin
+          $fatal(1, "tb_sig: bad vector line %s", name);
+        end
+      end
+
+      cfg.bw <= kd_bw_e'(bw);
+      cfg.id_filter_enable <= id_filter[0];
+      cfg.match_enable0 <= en0[0];
+      cfg.match_id0 <= ID_W'(id0);
+      cfg.match_uplink0 <= ul0[0];
+      cfg.match_enable1 <= en1[0];
+      cfg.match_id1 <= ID_W'(id1);
+      cfg.match_uplink1 <= ul1[0];
+      unit_ap.tag <= TAG_W'(tag);
+      capture_clear();
+
+      // Vary the order of detection, format and bits, and interrupt some SIGs first
+      case (vector % 8)
+        3: begin
+          drive_sig(word, fmt, stf_end ^ 24'h5a5a5a, 1'b0, 1'b1, 20);
+          unit_ap.flush <= 1'b1;
+          @(posedge clk);
+          unit_ap.flush <= 1'b0;
+          @(posedge clk);
+        end
+        5: begin
+          drive_sig(word, fmt, stf_end ^ 24'h123456, 1'b0, 1'b1, 30);
+          rst_n <= 1'b0;
+          @(posedge clk);
+          rst_n <= 1'b1;
+        end
+        default: begin
+        end
+      endcase
+      drive_sig(word, fmt, stf_end, vector % 4 == 1, vector % 8 != 6, SIG_BITS);
+      wait_done();
+      check(name, 0, TAG_W'(tag), crc_ok, expected[0]);
+      check(name, 1, TAG_W'(tag), crc_ok, expected[1]);
+      vector++;
+      if (vector % 100 == 0) $display("tb_sig: %0d vectors run", vector);
+      repeat ($urandom_range(0, 2)) @(posedge clk);
+    end
+    $fclose(file);
+    if (vector == 0) $fatal(1, "tb_sig: no vectors read");
+
+    $display("tb_sig: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_sig: failures");
+    $finish;
+  end
+
+endmodule

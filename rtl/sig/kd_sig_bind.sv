@@ -1,0 +1,18 @@
+// SIG parser checker binding
+
+bind kd_sig kd_sig_check u_kd_sig_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(unit.enable),
+    .flush(unit.flush),
+    .idle(unit.idle),
+    .done(result.done),
+    .crc_ok(result.crc_ok),
+    .supported(result.supported),
+    .id_match(result.id_match),
+    .end_valid(result.end_valid),
+    .ctx_tag(result.ctx.tag),
+    .event_valid(event_out.valid),
+    .event_code(event_out.event_code),
+    .event_tag(event_out.tag)
+);
