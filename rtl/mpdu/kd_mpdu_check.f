@@ -1,0 +1,2 @@
+rtl/mpdu/kd_mpdu_check.sv
+rtl/mpdu/kd_mpdu_bind.sv

@@ -1,0 +1,181 @@
+MPDU unit
+=========
+
+``kd_mpdu`` turns the decoded data bits of a PPDU into MPDUs on the AXI4-Stream
+port. It descrambles the bits, packs them into bytes, frames the MPDUs
+(one PSDU for aggregation 0, delimited subframes for aggregation 1), checks
+each FCS, applies the early receiver-address filter, and writes the MPDUs
+with their status into a 4 KiB buffer that the MAC drains.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``unit``
+     - in/out
+     - enable, flush, tag (the PPDU sequence number), idle
+   * - ``cfg``
+     - in
+     - ``ra_filter_enable`` and ``mac_address``
+   * - ``sig_result``
+     - in
+     - ``ctx.aggregation`` and ``ctx.length``
+   * - ``bits``
+     - in
+     - decoded bits, taken only with ``sig_mode`` clear
+   * - ``axis``
+     - out
+     - MPDU stream, one MPDU per packet
+   * - ``event_out``
+     - out
+     - EV_RA_FILTER, EV_OVERFLOW or EV_DONE with the PPDU tag
+
+The PPDU context (aggregation, LENGTH, tag, RA filter enable and address) is
+latched with the first data beat after the unit was idle, so a later
+detection does not disturb a PPDU that is still draining.
+
+Bits to bytes
+-------------
+
+The first seven bits of the SERVICE field are zero before scrambling, so the
+received bits are the scrambler state and are used as the seed. From the
+eighth bit on, the descrambler (x^7 + x^4 + 1) runs from that state. The
+SERVICE field (``kd_pkg::SERVICE_BITS``) is dropped and the remaining bits are
+packed least significant bit first. Bits after the last whole byte are
+dropped.
+
+Framing
+-------
+
+With aggregation 0 the LENGTH bytes form one MPDU. With aggregation 1 the
+PSDU is parsed as delimiters on 4-byte boundaries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delimiter bits (air order)
+     - Field
+   * - 0
+     - EOF
+   * - 2 to 3
+     - MPDU length bits 13:12
+   * - 4 to 15
+     - MPDU length bits 11:0
+   * - 16 to 23
+     - CRC-8 over bits 0 to 15 (x^8 + x^2 + x + 1, preset to ones, output
+       complemented, c7 in bit 16)
+   * - 24 to 31
+     - signature 0x4E
+
+A delimiter is valid when its CRC and its signature are good. A valid
+delimiter with a nonzero length starts an MPDU, and the subframe index counts
+these MPDUs from 0. A valid delimiter with length 0 is skipped, and with EOF
+set it ends delivery for the PPDU. An invalid delimiter starts a scan of the
+following 4-byte words, and the next MPDU found is flagged as resynchronized.
+After an MPDU, bytes up to the next 4-byte boundary are skipped.
+
+Each MPDU is checked with the CRC-32 residue (0xDEBB20E3 after the FCS). An
+MPDU shorter than four bytes has a bad FCS.
+
+Receiver-address filter
+-----------------------
+
+With ``cfg.ra_filter_enable`` and aggregation 0, the first ten bytes of a
+frame of protocol version 0 whose type is data, management or control are
+held in the buffer, uncommitted, until the receiver address (bytes 4 to 9) is
+known. ``cfg.mac_address[7:0]`` is compared with byte 4. The frame is released
+if the address matches or has the group bit (bit 0 of byte 4) set. Otherwise
+the uncommitted words are dropped, nothing of the PPDU is delivered and
+EV_RA_FILTER is raised. Extension frames (type 3, such as the S1G Beacon) and
+protocol version 1 frames are released after byte 0. A PSDU that ends before
+byte 9 is released with its FCS result.
+
+Output stream
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - tuser bits
+     - Content
+   * - 3:0
+     - PPDU tag
+   * - 9:4
+     - subframe index (0 for aggregation 0)
+   * - 10
+     - aggregated
+   * - 11
+     - resynchronized
+   * - 12
+     - FCS good, last beat only
+   * - 13
+     - truncated, last beat only
+
+Byte 0 of each word is in ``tdata[7:0]``. Only the last beat of a packet can
+have a partial ``tkeep``. ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` hold
+while ``tvalid`` is high and ``tready`` low. The stream side runs whatever the
+unit enable, so the MAC can drain the buffer while the rest of the receiver
+sleeps, and ``idle`` does not wait for the buffer to empty.
+
+Buffer and overflow
+-------------------
+
+The buffer holds 1,024 words of data and status in one single-port RAM,
+followed by a four-word read FIFO ahead of the port. Reads take the RAM cycles
+that writes leave free. The latest word of an MPDU is held in a register and
+written only when the next byte of the same MPDU arrives, or as the last beat
+when the MPDU ends. The buffer counts as full with one word still free, which
+is kept for a close.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Full buffer met
+     - Result
+   * - In the middle of an MPDU that has words in the buffer
+     - The held word is written as the last beat with truncated set
+   * - By the first word of an MPDU (an MPDU boundary)
+     - The MPDU is not delivered, the previous one has already closed normally
+
+In both cases the rest of the PPDU is dropped and EV_OVERFLOW follows the last
+write. No later EV_DONE is raised for that PPDU.
+
+End of a PPDU
+-------------
+
+When the beat with ``bits.last`` has been consumed, an MPDU that is still open
+(a length running past the PPDU, or a PPDU cut short) is closed as truncated
+with FCS bad, held bytes are released, and EV_DONE follows the last write.
+A PPDU without a valid delimiter just raises EV_DONE. An MPDU whose delimiter
+was received but none of its bytes is not delivered.
+
+A flush closes an open MPDU as truncated and returns to idle within four
+cycles, with no event. Bytes still in the pipeline when the flush arrives are
+dropped. Reset empties the buffer.
+
+Verification
+------------
+
+``dv/unit/mpdu/gen.py`` builds frames with scapy, packs A-MPDUs, scrambles
+them with random seeds and writes the streams and the expected MPDUs.
+``tb_mpdu`` plays the streams with random beat sizes, enable gaps and sink
+stalls, and ``dv/unit/mpdu/check.py`` compares the recorded packets and
+events. The overflow cases stall the sink until the event and expect the
+MPDUs in order up to the overflow, with the last one truncated in the
+mid-MPDU case and the next one missing in the boundary case.
+
+``dv/formal/mpdu/mpdu.sby`` is a bounded proof (depth 26 cycles) of the
+framer and buffer with a 4-word buffer and a 2-word read FIFO, on free bytes,
+enables, flushes, resets and sink stalls. It proves that packets leave in
+increasing order of PPDU tag and subframe index (so each MPDU leaves at most
+once and in order), that every beat of a packet belongs to one MPDU with its
+status only on the last beat, that no MPDU is left open when the framer is
+idle, that the buffer never holds more than its size, that the stream holds
+under backpressure, and that at most one terminal event is raised per PPDU.
+Run it from the repository root with
+``sby -f -d <build>/formal/mpdu dv/formal/mpdu/mpdu.sby``.

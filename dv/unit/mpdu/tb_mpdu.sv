@@ -1,0 +1,233 @@
+// MPDU unit testbench
+
+module tb_mpdu;
+  import kd_pkg::*;
+
+  localparam int unsigned STALL_RANDOM = 0;
+  localparam int unsigned STALL_UNTIL_EVENT = 1;
+  localparam int unsigned STALL_NONE = 2;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned DRAIN_CYCLES = 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  kd_cfg_t cfg;
+  string build_dir;
+  int passed = 0;
+  int failed = 0;
+  int case_number = 0;
+  int out_file;
+  int stall_mode = STALL_RANDOM;
+  logic event_seen;
+  int event_code_seen;
+  int events_in_case;
+
+  always #5 clk = !clk;
+
+  kd_unit_if unit ();
+  kd_sig_if sig_result ();
+  kd_bit_if bits ();
+  kd_axis_if axis ();
+  kd_event_if event_out ();
+
+  kd_mpdu u_mpdu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(unit),
+      .cfg(cfg),
+      .sig_result(sig_result),
+      .bits(bits),
+      .axis(axis),
+      .event_out(event_out)
+  );
+
+  // Sink with the stall pattern of the case
+  always @(posedge clk) begin
+    case (stall_mode)
+      STALL_NONE: axis.tready <= 1'b1;
+      STALL_UNTIL_EVENT: axis.tready <= event_seen;
+      default: axis.tready <= $urandom_range(0, 9) < 7;
+    endcase
+  end
+
+  // Record beats and events for the checker
+  always @(posedge clk) begin
+    if (rst_n && axis.tvalid && axis.tready) begin
+      $fdisplay(out_file, "beat %0d %08x %x %0d %04x", case_number, axis.tdata, axis.tkeep,
+                axis.tlast, axis.tuser);
+    end
+    if (rst_n && event_out.valid) begin
+      $fdisplay(out_file, "event %0d %0d %0d", case_number, event_out.event_code, event_out.tag);
+      event_seen <= 1'b1;
+      event_code_seen <= int'(event_out.event_code);
+      events_in_case <= events_in_case + 1;
+    end
+  end
+
+  task automatic idle_inputs();
+    bits.valid <= 1'b0;
+    bits.sig_mode <= 1'b0;
+    bits.last <= 1'b0;
+    bits.count <= '0;
+    bits.bits <= '0;
+    bits.tag <= '0;
+    unit.flush <= 1'b0;
+  endtask
+
+  initial begin
+    int file;
+    string word;
+    int tag;
+    int aggregation;
+    int length;
+    int ra;
+    int stall;
+    int flush_bit;
+    int reset_bit;
+    int beats;
+    int count;
+    int value;
+    int last;
+    int start;
+    int cycles;
+    int own_file;
+    logic [47:0] own_address;
+    logic interrupted;
+
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
+    $urandom(3);
+    out_file = $fopen({build_dir, "/mpdu_out.txt"}, "w");
+    own_file = $fopen({build_dir, "/mpdu_own_address.txt"}, "r");
+    if (out_file == 0 || own_file == 0) $fatal(1, "tb_mpdu: cannot open files");
+    if ($fscanf(own_file, "%h", own_address) != 1) $fatal(1, "tb_mpdu: bad address file");
+    $fclose(own_file);
+
+    cfg = '0;
+    cfg.mac_address = own_address;
+    sig_result.ctx = '0;
+    idle_inputs();
+    unit.enable <= 1'b1;
+    unit.tag <= '0;
+    event_seen = 1'b0;
+    events_in_case = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    file = $fopen({build_dir, "/mpdu_stream.txt"}, "r");
+    if (file == 0) $fatal(1, "tb_mpdu: cannot open mpdu_stream.txt");
+    forever begin
+      if ($fscanf(
+              file,
+              "%s %d %d %d %d %d %d %d %d",
+              word,
+              tag,
+              aggregation,
+              length,
+              ra,
+              stall,
+              flush_bit,
+              reset_bit,
+              beats
+          ) != 9) begin
+        $fatal(1, "tb_mpdu: bad case header");
+      end
+      if (word == "end") break;
+
+      // Set up the PPDU context and configuration
+      stall_mode = stall;
+      event_seen = 1'b0;
+      events_in_case = 0;
+      unit.tag <= TAG_W'(tag);
+      sig_result.ctx.aggregation <= aggregation[0];
+      sig_result.ctx.length <= LENGTH_W'(length);
+      cfg.ra_filter_enable <= ra[0];
+      @(posedge clk);
+
+      // Feed the bits, with the enable dropped now and then
+      interrupted = 1'b0;
+      for (int b = 0; b < beats; b++) begin
+        if ($fscanf(file, "%d %h %d %d", count, value, last, start) != 4) begin
+          $fatal(1, "tb_mpdu: bad beat line");
+        end
+        if (interrupted) continue;
+        if ((flush_bit >= 0 && start >= flush_bit) || (reset_bit >= 0 && start >= reset_bit)) begin
+          bits.valid <= 1'b0;
+          repeat (3) @(posedge clk);
+          if (flush_bit >= 0) begin
+            unit.flush <= 1'b1;
+            @(posedge clk);
+            unit.flush <= 1'b0;
+          end else begin
+            rst_n <= 1'b0;
+            @(posedge clk);
+            rst_n <= 1'b1;
+          end
+          interrupted = 1'b1;
+          continue;
+        end
+        if ($urandom_range(0, 9) == 0) begin
+          bits.valid  <= 1'b0;
+          unit.enable <= 1'b0;
+          repeat ($urandom_range(1, 3)) @(posedge clk);
+          unit.enable <= 1'b1;
+        end
+        bits.valid <= 1'b1;
+        bits.count <= 4'(count);
+        bits.bits  <= MAX_BITS_PER_BEAT'(value);
+        bits.last  <= last[0];
+        @(posedge clk);
+        if ($urandom_range(0, 2) == 0 || last != 0) begin
+          bits.valid <= 1'b0;
+          bits.last  <= 1'b0;
+          @(posedge clk);
+        end
+      end
+      bits.valid <= 1'b0;
+      bits.last  <= 1'b0;
+
+      // Wait for the terminal event, or for idle after a flush or reset
+      cycles = 0;
+      if (interrupted) begin
+        while (!unit.idle && cycles < WATCHDOG_CYCLES) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end else begin
+        while (!event_seen && cycles < WATCHDOG_CYCLES) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end
+      stall_mode = STALL_NONE;
+      repeat (DRAIN_CYCLES) @(posedge clk);
+      while (axis.tvalid && cycles < WATCHDOG_CYCLES) begin
+        @(posedge clk);
+        cycles++;
+      end
+      repeat (DRAIN_CYCLES) @(posedge clk);
+
+      if (cycles >= WATCHDOG_CYCLES) begin
+        failed++;
+        $display("tb_mpdu: FAIL case %0d: watchdog", case_number);
+      end else if (events_in_case > 1) begin
+        failed++;
+        $display("tb_mpdu: FAIL case %0d: %0d terminal events", case_number, events_in_case);
+      end else if (!unit.idle) begin
+        failed++;
+        $display("tb_mpdu: FAIL case %0d: not idle at the end", case_number);
+      end else begin
+        passed++;
+      end
+      $display("tb_mpdu: case %0d done, event %0d", case_number, event_seen ? event_code_seen : -1);
+      case_number++;
+    end
+    $fclose(file);
+    $fclose(out_file);
+    if (case_number == 0) $fatal(1, "tb_mpdu: no cases read");
+
+    $display("tb_mpdu: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_mpdu: failures");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,152 @@
+// MPDU unit assertions
+
+module kd_mpdu_check
+  import kd_pkg::*;
+  import kd_mpdu_pkg::*;
+#(
+    parameter int unsigned WORDS = BUFFER_WORDS,
+    localparam int unsigned POINTER_W = $clog2(WORDS) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic flush,
+    input logic idle,
+
+    input logic                   tvalid,
+    input logic                   tready,
+    input logic [AXIS_DATA_W-1:0] tdata,
+    input logic [AXIS_KEEP_W-1:0] tkeep,
+    input logic                   tlast,
+    input logic [    TUSER_W-1:0] tuser,
+
+    input logic                 ppdu_start,
+    input logic                 framer_active,
+    input logic                 write_valid,
+    input logic                 write_last,
+    input logic                 rollback,
+    input logic [POINTER_W-1:0] write_pointer,
+    input logic [POINTER_W-1:0] commit_pointer,
+    input logic [POINTER_W-1:0] read_pointer,
+    input logic                 fifo_push,
+    input logic                 fifo_full,
+
+    input logic                  event_valid,
+    input kd_event_e             event_code,
+    input logic      [TAG_W-1:0] event_tag,
+    input logic      [TAG_W-1:0] ppdu_tag
+);
+
+  localparam int unsigned PACKET_ID_W = TAG_W + SUBFRAME_W;
+
+  logic in_packet;
+  logic [PACKET_ID_W-1:0] packet_id;
+  logic event_seen;
+  logic open_in_buffer;
+  logic [POINTER_W-1:0] occupancy;
+  logic [POINTER_W-1:0] committed;
+
+  assign occupancy = write_pointer - read_pointer;
+  assign committed = commit_pointer - read_pointer;
+
+  // Stream stability under backpressure
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tkeep
+  ) && $stable(
+      tlast
+  ) && $stable(
+      tuser
+  ));
+
+  a_axis_reset :
+  assert property (@(posedge clk) $past(!rst_n) |-> !tvalid);
+
+  // Status only on the last beat, and no last beat with a hole in tkeep
+  a_status_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tvalid && !tlast |-> !tuser[TUSER_FCS_OK] && !tuser[TUSER_TRUNCATED] && tkeep == '1);
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tvalid && tlast |-> tkeep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  // Every beat of a packet belongs to one MPDU, so tlast closes each MPDU once
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+    end else if (tvalid && tready) begin
+      in_packet <= !tlast;
+      packet_id <= tuser[PACKET_ID_W-1:0];
+    end
+  end
+
+  a_one_mpdu_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tvalid && in_packet |-> tuser[PACKET_ID_W-1:0] == packet_id);
+
+  // Buffer never over-full, pointers in order
+  a_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= POINTER_W'(WORDS));
+
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) committed <= occupancy);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid |-> occupancy < POINTER_W'(WORDS));
+
+  a_rollback_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rollback |-> !write_valid);
+
+  a_fifo_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full);
+
+  // At most one terminal event per PPDU
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_seen <= 1'b0;
+    end else if (ppdu_start && enable && !flush) begin
+      event_seen <= 1'b0;
+    end else if (event_valid) begin
+      event_seen <= 1'b1;
+    end
+  end
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> !event_seen);
+
+  a_event_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> event_tag == ppdu_tag);
+
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_valid |-> event_code inside {EV_RA_FILTER, EV_OVERFLOW, EV_DONE});
+
+  // Nothing is written after the end of a PPDU, and no MPDU is left open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_in_buffer <= 1'b0;
+    end else if (rollback) begin
+      open_in_buffer <= 1'b0;
+    end else if (write_valid) begin
+      open_in_buffer <= !write_last;
+    end
+  end
+
+  a_done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_valid && event_code == EV_DONE |-> !write_valid && !open_in_buffer);
+
+  a_closed_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle && !write_valid |-> !open_in_buffer);
+
+  a_new_ppdu_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ppdu_start |-> !framer_active);
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && flush |-> ##[1:4] idle);
+
+endmodule
