@@ -17,19 +17,23 @@ correlates STF samples that lie ``5L = T_s`` apart:
 
     C = sum over chains and pairs of conj(x[n]) * x[n + 5L]
 
-The pairs start at ``n0 = (E - 6L - L/8)`` rounded down to a multiple of 4
-and cover ``L - 4`` samples, so the late partners end ``L/8 + 4`` or more
-samples before ``E``. The sum is read from the ring over the CFO port once the
-last late sample has arrived. The vectoring CORDIC gives the angle of ``C``,
-the coarse part ``coarse_cfo * 5L`` is subtracted modulo a turn, and the
-residual is divided by ``5L`` (a multiplication by 13107 / 2^16 and a shift).
-The reported CFO is
+The pairs take their early samples from the fifth repetition, after the gain
+loop has settled, and their late partners from the tenth. With
+``n0 = E - 6L`` the pairs are ``n = n0 ... n0 + 3L/4 - 1`` (12, 24 and 48
+pairs at 2, 4 and 8 MHz), so the late partners end ``L/4`` samples before
+``E``. An STF end estimate that is late by up to ``L/4`` samples (4, 8 and 16)
+therefore keeps LTF1 out of the sum. The words are read from the ring over the
+CFO port once the last late sample has arrived, and the lanes of the first and
+last words that lie outside the pairs are skipped. The vectoring CORDIC gives
+the angle of ``C``, the coarse part ``coarse_cfo * 5L`` is subtracted modulo a
+turn, and the residual is divided by ``5L`` (a multiplication by 13107 / 2^16
+and a shift). The reported CFO is
 
     cfo = coarse_cfo + residual / 5L
 
-The residual must stay within half a turn over ``5L`` samples, that is
-+/-12.5, 25 and 50 kHz at 2, 4 and 8 MHz. The estimate is ready well before the
-LTF1A burst, and ``cfo_valid`` pulses with it.
+The residual must stay within half a turn over ``5L`` samples, which is
++/-12.5 kHz at every width (0.4 subcarrier spacings). The estimate is ready
+well before the LTF1A burst, and ``cfo_valid`` pulses with it.
 
 Derotation
 ----------
@@ -74,7 +78,9 @@ The order of the windows is LTF1A, LTF1B, SIG1, SIG2, then
 * S1G_LONG: D-LTF, SIG-B, data 0, 1, 2, and so on. The D-STF gets no window,
   but its ``T_s`` samples are counted.
 
-The unit waits for the timing offset after LTF1B before it starts the SIG1
+The unit takes the timing offset only when its ``tag`` equals the unit's
+``tag``, so that a late offset of an earlier PPDU is ignored. It waits for the
+timing offset after LTF1B before it starts the SIG1
 burst, and for ``format_valid`` after SIG2 before it starts the next burst.
 Data windows carry ``data_index`` 0, 1, 2, and so on. After ``n_sym`` data
 windows (from the SIG result) the unit pulses ``schedule_done`` and stops. It
@@ -85,35 +91,31 @@ Bursts
 
 A burst reads the window's words from the ring and emits one sample per cycle.
 It is timed to end about 12 cycles after the window's last sample arrives, so
-that the last word is read from the ring's assembly register. To hit that
-time, the unit waits for the sample that lies a fixed lead before the window's
-last sample and then for a fixed delay:
+that the last word is read from the ring's assembly register. The unit starts
+the burst once
 
-.. list-table:: Burst timing
-   :header-rows: 1
+    r * S - c <= 2^size_log2 - 12
 
-   * - Width
-     - Window size
-     - Lead (samples)
-     - Delay (cycles)
-   * - 2 MHz
-     - 64
-     - 4
-     - 12
-   * - 4 MHz
-     - 128
-     - 15
-     - 4
-   * - 8 MHz
-     - 256
-     - 61
-     - 0
+where ``r`` is the number of window samples still to come, ``c`` the cycles
+since the latest strobe and ``S`` the widest strobe spacing seen since the
+detection (at least 16, 8 or 4 cycles at 2, 4 and 8 MHz). With regular strobes
+this gives the nominal timing, and strobes that come late raise ``S`` so that
+later bursts start earlier. A strobe that comes later than ``S`` after the
+burst has started can still leave the burst without data, which the checker
+reports (``a_burst_no_gap``).
 
 A word is requested only after all its samples in the window have arrived,
 and the reader keeps up to four words buffered. If the unit reaches a window
-after its lead sample has passed (a late timing offset or format), it waits
-for the window's last sample and starts the burst at once. The rotation CORDIC
-adds 20 cycles between the ring read and the window port.
+whose last sample has already arrived (a late timing offset or format), it
+starts the burst at once. The rotation CORDIC adds 20 cycles between the ring
+read and the window port.
+
+Note that a word that the ring returns after ``enable`` has dropped is still
+taken, because the ring keeps running and will not send it again. The
+registers that capture ring words (the burst's word buffer and counter, the
+CFO reader's word registers) are therefore clocked on ``enable`` or
+``read_valid``, and a clock gate for the unit must keep them enabled for two
+cycles after the last granted request.
 
 Block exponent
 --------------
@@ -182,9 +184,76 @@ With the defaults, each output component is meant to be within 1 LSB of the
 exactly rotated, rounded and saturated value. No testbench in the repository
 measures this yet.
 
-Verification status
--------------------
+Testbench
+---------
 
-``kd_sync`` is lint-clean and its checker is bound, but no testbench in the
-repository drives it yet. Its schedule, burst timing and CFO estimate are
-not yet covered by a committed test.
+The unit bench (``dv/unit/sync``) connects ``kd_ring``, ``kd_sync`` and
+``kd_fft`` of the access-point build (two chains, 1,024-sample ring) and
+drives the detector, the timing offset, the format and the SIG result from
+stand-ins. ``gen.py`` writes the streams with the reference model's
+transmitter (MCS 0, chain 1 is chain 0 times 0.7 at 0.9 rad) and computes
+every window's first sample from the formulas above. The bench derotates the
+stream by the reported CFO and requires every window sample within 2 LSB of
+it, and it reports a misplaced window with the start it found. ``check.py``
+holds the tones of every complete window to NumPy (40 dB) and lists the CFO
+errors. You run it as the test runner does::
+
+    python3 dv/unit/sync/gen.py <build>
+    verilator --binary --assert --timing -j 0 -Wno-fatal --top-module tb_sync \
+        -Mdir <build>/obj -f rtl/kd_rx_ap.f -f rtl/kd_check.f dv/unit/sync/tb_sync.sv
+    <build>/obj/Vtb_sync +build=<build>
+    python3 dv/unit/sync/check.py <build>
+
+.. list-table:: Bench cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - CFO bound
+   * - ``short_2mhz_on_time``
+     - 2 MHz S1G_SHORT, indices wrap modulo 2^24, STO +1 in time
+     - 150 Hz
+   * - ``long_2mhz_late_sto``
+     - 2 MHz S1G_LONG, STO -2 after the SIG1 window's last sample, preceded by
+       an offset with the previous PPDU's tag
+     - 150 Hz
+   * - ``cfo_plus_50k``, ``cfo_minus_50k``
+     - +50 and -50 kHz, coarse part 6 kHz off toward zero
+     - 150 Hz
+   * - ``noise_10db``
+     - six PPDUs at 10 dB SNR on chain 0 (6.9 dB on chain 1)
+     - 1 kHz
+   * - ``gain_settling``
+     - first four STF repetitions 1.8 times larger and 0.6 rad rotated
+     - 150 Hz
+   * - ``stf_end_early``, ``stf_end_late``
+     - STF end reported 3 samples early and late
+     - 400 Hz
+   * - ``short_gi``
+     - short GI from the second data symbol
+     - 150 Hz
+   * - ``width_4mhz``, ``width_8mhz``
+     - 4 MHz S1G_SHORT, 8 MHz S1G_LONG with short GI and STO -3
+     - 150 Hz
+   * - ``strobe_jitter_8mhz``
+     - 8 MHz strobes 4 or 5 cycles apart at random
+     - 150 Hz
+   * - ``flush_mid_schedule``
+     - flush after the fifth window, then a clean PPDU
+     - 150 Hz
+   * - ``reset_mid_burst``
+     - reset of 3 cycles in a burst, the next PPDU detected in the first
+       cycle after it
+     - 150 Hz
+   * - ``enable_low``
+     - enable low for 300 cycles from the cycle after a burst read is granted
+     - 150 Hz
+
+The 1 kHz bound is about three standard deviations of the estimate for 12
+pairs on two chains at these SNRs. The other bounds cover quantization, and
+for the timing cases the STF samples lost to the shifted pairs. Every case
+also requires the window order and tags, ``sig_start`` with SIG1,
+``schedule_done`` after the last data window, ``idle`` within 64 cycles of
+``schedule_done`` and within 8 cycles of a flush, and no window after a flush
+or reset. The bench does not measure the rotation CORDIC alone, and it does
+not drive strobes that come late after a burst has started.

@@ -24,11 +24,12 @@ module kd_sync
 
   localparam int unsigned SIZE_W = 4;
   localparam int unsigned SIZE_MAX = fft_log2(MAX_BW);
-  localparam int unsigned COUNT_W = 4;
   localparam int unsigned PEAK_BITS_W = 4;
+  localparam int unsigned SPACING_W = 5;
+  localparam int unsigned REMAINING_W = 9;
+  localparam int unsigned ARRIVAL_W = REMAINING_W + SPACING_W;
 
-  // Cycles from the trigger sample to the burst start, so that the burst ends
-  // BURST_MARGIN cycles after the window's last sample arrives
+  // Cycles between the window's last sample and the end of its burst
   localparam int unsigned BURST_MARGIN = 12;
 
   typedef enum logic [3:0] {
@@ -36,7 +37,6 @@ module kd_sync
     SCHEDULE_CFO,
     SCHEDULE_PLAN,
     SCHEDULE_ARM,
-    SCHEDULE_COUNT,
     SCHEDULE_START,
     SCHEDULE_BURST,
     SCHEDULE_WAIT_STO,
@@ -70,12 +70,35 @@ module kd_sync
     if (!rst_n || clear) begin
       arrived_index <= '0;
       arrived_known <= 1'b0;
+    end else if (enable && samples.valid) begin
+      arrived_index <= samples.index;
+      arrived_known <= 1'b1;
+    end
+  end
+
+  // Track the widest strobe spacing of this PPDU. Bursts are timed with it, so that strobes
+  // that come later than the nominal rate do not let a burst overtake the samples it reads.
+  logic [SPACING_W-1:0] since_strobe;
+  logic [SPACING_W-1:0] spacing;
+  logic [SPACING_W-1:0] spacing_max;
+
+  assign spacing = (since_strobe == '1) ? since_strobe : since_strobe + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      since_strobe <= '0;
+      spacing_max  <= SPACING_W'(CYCLES_PER_SAMPLE_2MHZ);
     end else if (enable) begin
-      if (samples.valid) begin
-        arrived_index <= samples.index;
-        arrived_known <= 1'b1;
-      end else if (detect) begin
-        arrived_known <= 1'b0;
+      if (detect) begin
+        since_strobe <= '0;
+        spacing_max  <= SPACING_W'(cycles_per_sample(cfg.bw));
+      end else if (samples.valid) begin
+        since_strobe <= '0;
+        if (spacing > spacing_max) begin
+          spacing_max <= spacing;
+        end
+      end else if (since_strobe != '1) begin
+        since_strobe <= since_strobe + 1'b1;
       end
     end
   end
@@ -111,7 +134,7 @@ module kd_sync
         format_known <= 1'b0;
         sig_known <= 1'b0;
       end else if (state != SCHEDULE_IDLE) begin
-        if (timing_offset.valid) begin
+        if (timing_offset.valid && timing_offset.tag == unit.tag) begin
           sto <= timing_offset.offset;
           sto_known <= 1'b1;
         end
@@ -132,8 +155,6 @@ module kd_sync
   logic [INDEX_W-1:0] useful;
   logic [INDEX_W-1:0] guard;
   logic [INDEX_W-1:0] symbol_guard;
-  logic [INDEX_W-1:0] trigger_lead;
-  logic [COUNT_W-1:0] trigger_delay;
 
   assign useful = INDEX_W'(1) << size_log2;
   assign guard = useful >> 2;
@@ -142,40 +163,12 @@ module kd_sync
   assign symbol_guard = (kind == SYM_DATA && data_index != '0 && sig_known && short_gi) ?
       (guard >> 1) : guard;
 
-  function automatic int unsigned lead_samples(int unsigned points, int unsigned cycles);
-    return (points - BURST_MARGIN + cycles - 1) / cycles;
-  endfunction
-
-  function automatic int unsigned lead_delay(int unsigned points, int unsigned cycles);
-    return lead_samples(points, cycles) * cycles + BURST_MARGIN - points;
-  endfunction
-
-  always_comb begin
-    case (size_log2)
-      4'd6: begin
-        trigger_lead  = INDEX_W'(lead_samples(64, CYCLES_PER_SAMPLE_2MHZ));
-        trigger_delay = COUNT_W'(lead_delay(64, CYCLES_PER_SAMPLE_2MHZ));
-      end
-      4'd7: begin
-        trigger_lead  = INDEX_W'(lead_samples(128, CYCLES_PER_SAMPLE_4MHZ));
-        trigger_delay = COUNT_W'(lead_delay(128, CYCLES_PER_SAMPLE_4MHZ));
-      end
-      default: begin
-        trigger_lead  = INDEX_W'(lead_samples(256, CYCLES_PER_SAMPLE_8MHZ));
-        trigger_delay = COUNT_W'(lead_delay(256, CYCLES_PER_SAMPLE_8MHZ));
-      end
-    endcase
-  end
-
   // Plan the next window
   logic [INDEX_W-1:0] window_start;
   logic [INDEX_W-1:0] window_end;
   logic [INDEX_W-1:0] planned_start;
   logic [INDEX_W-1:0] planned_end;
-  logic [INDEX_W-1:0] planned_trigger;
-  logic               planned_late;
   logic [PHASE_W-1:0] planned_phase;
-  logic [COUNT_W-1:0] countdown;
   logic [INDEX_W-1:0] phase_product;
 
   always_comb begin
@@ -190,6 +183,19 @@ module kd_sync
 
   assign window_end = window_start + useful - 1'b1;
   assign phase_product = (window_start - stf_end) * INDEX_W'(cfo);
+
+  // Start a burst once the window's last sample is due within the burst length less the margin,
+  // counting every sample still to come at the widest spacing seen
+  logic [  INDEX_W-1:0] remaining;
+  logic [ARRIVAL_W-1:0] arrival_cycles;
+  logic [ARRIVAL_W-1:0] burst_budget;
+  logic                 window_due;
+
+  assign remaining = planned_end - arrived_index;
+  assign arrival_cycles = ARRIVAL_W'(remaining[REMAINING_W-1:0]) * ARRIVAL_W'(spacing_max);
+  assign burst_budget = ARRIVAL_W'(useful) - ARRIVAL_W'(BURST_MARGIN) + ARRIVAL_W'(since_strobe);
+  assign window_due = arrived_known && (remaining[INDEX_W-1] || (
+      remaining[INDEX_W-2:REMAINING_W] == '0 && arrival_cycles <= burst_budget));
 
   // Block exponent from the peak part read so far in this PPDU
   logic [      ADC_W-1:0] cfo_peak;
@@ -233,6 +239,7 @@ module kd_sync
       .coarse_cfo   (detection.coarse_cfo),
       .size_log2    (size_of(cfg.bw)),
       .arrived_index(arrived_index),
+      .arrived_known(arrived_known),
       .ring         (cfo_ring),
       .done         (cfo_done),
       .cfo          (cfo_estimate),
@@ -291,10 +298,7 @@ module kd_sync
       cfo <= '0;
       planned_start <= '0;
       planned_end <= '0;
-      planned_trigger <= '0;
-      planned_late <= 1'b0;
       planned_phase <= '0;
-      countdown <= '0;
     end else if (enable) begin
       if (detect) begin
         kind <= SYM_LTF1A;
@@ -317,30 +321,13 @@ module kd_sync
             end else begin
               planned_start <= window_start;
               planned_end <= window_end;
-              planned_trigger <= window_end - trigger_lead;
-              planned_late <= arrived_known && index_reached(
-                  arrived_index, window_end - trigger_lead
-              );
               planned_phase <= PHASE_W'(-phase_product);
               state <= SCHEDULE_ARM;
             end
           end
 
-          // Wait for the trigger sample, or for the last sample if the trigger has passed
           SCHEDULE_ARM: begin
-            if (planned_late) begin
-              if (arrived_known && index_reached(arrived_index, planned_end)) begin
-                state <= SCHEDULE_START;
-              end
-            end else if (samples.valid && index_reached(samples.index, planned_trigger)) begin
-              countdown <= trigger_delay;
-              state <= SCHEDULE_COUNT;
-            end
-          end
-
-          SCHEDULE_COUNT: begin
-            countdown <= countdown - 1'b1;
-            if (countdown == '0) begin
+            if (window_due) begin
               state <= SCHEDULE_START;
             end
           end

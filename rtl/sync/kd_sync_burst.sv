@@ -84,10 +84,12 @@ module kd_sync_burst
     end
   end
 
+  // Take every word the ring returns, even after the enable has dropped, because the ring keeps
+  // running and will not send it again. The capture registers are clocked on read_valid too.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       in_flight <= '0;
-    end else if (enable) begin
+    end else if (enable || ring.read_valid) begin
       in_flight <= in_flight + 2'(ring.grant) - 2'(ring.read_valid);
     end
   end
@@ -105,7 +107,7 @@ module kd_sync_burst
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (clear),
-      .push     (enable && ring.read_valid),
+      .push     (ring.read_valid),
       .push_data(buffer_in),
       .full     (buffer_full),
       .pop      (enable && unpack_pop),

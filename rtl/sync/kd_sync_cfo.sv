@@ -15,6 +15,7 @@ module kd_sync_cfo
     input  logic signed         [  CFO_W-1:0] coarse_cfo,
     input  logic                [        3:0] size_log2,
     input  logic                [INDEX_W-1:0] arrived_index,
+    input  logic                              arrived_known,
            kd_ring_rd_if.reader               ring,
     output logic                              done,
     output logic signed         [  CFO_W-1:0] cfo,
@@ -59,19 +60,24 @@ module kd_sync_cfo
   logic        [             3:0] size_q;
   logic        [     INDEX_W-1:0] repetition;
   logic        [     INDEX_W-1:0] lag;
+  logic        [     INDEX_W-1:0] pair_count;
   logic        [     INDEX_W-1:0] first_pair;
   logic        [     INDEX_W-1:0] last_needed;
   logic        [     INDEX_W-1:0] aligned_pair;
+  logic        [WORD_COUNT_W-1:0] word_count;
 
   // STF repetition L and the lag 5L
   assign repetition = INDEX_W'(1) << (size_q - 4'd2);
   assign lag = (repetition << 2) + repetition;
 
-  // Pairs start L/8 before the seventh repetition from the end, word aligned, so that the late
-  // partners keep clear of a late STF end estimate; L/4 - 1 words are paired
-  assign first_pair = stf_end_q - (repetition << 2) - (repetition << 1) - (repetition >> 3);
+  // Pair the fifth repetition with the tenth, after the gain loop has settled. The last L/4
+  // samples before the STF end are left out, so that a late STF end estimate of up to L/4
+  // samples keeps LTF1 out of the sum.
+  assign pair_count = repetition - (repetition >> 2);
+  assign first_pair = stf_end_q - (repetition << 2) - (repetition << 1);
   assign aligned_pair = first_pair & ~INDEX_W'(LANES - 1);
-  assign last_needed = aligned_pair + lag + repetition - INDEX_W'(LANES + 1);
+  assign last_needed = first_pair + lag + pair_count - 1'b1;
+  assign word_count = WORD_COUNT_W'((pair_count >> 2) + INDEX_W'(first_pair[1:0] != 2'd0));
 
   // Words of the early and late halves of the current pair
   logic [LANES*LANE_W-1:0] early_word[CHAINS];
@@ -106,9 +112,9 @@ module kd_sync_cfo
         CFO_WAIT: begin
           early_index <= aligned_pair;
           late_index <= aligned_pair + lag;
-          words_left <= WORD_COUNT_W'((repetition >> 2) - INDEX_W'(1));
+          words_left <= word_count;
           lane <= '0;
-          if (index_reached(arrived_index, last_needed)) begin
+          if (arrived_known && index_reached(arrived_index, last_needed)) begin
             state <= CFO_READ_EARLY;
           end
         end
@@ -153,22 +159,21 @@ module kd_sync_cfo
     end
   end
 
-  // Count the returned words of the pair: the early one comes back first
+  // Count the returned words of the pair, the early one first. A word that returns after the
+  // enable has dropped is still taken, because the ring keeps running and will not send it again.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       returned <= '0;
-    end else if (enable) begin
-      if (state == CFO_READ_EARLY && ring.grant) begin
-        returned <= '0;
-      end else if (ring.read_valid) begin
-        returned <= returned + 1'b1;
-      end
+    end else if (enable && state == CFO_READ_EARLY && ring.grant) begin
+      returned <= '0;
+    end else if (ring.read_valid) begin
+      returned <= returned + 1'b1;
     end
   end
 
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_capture
     always_ff @(posedge clk) begin
-      if (enable && ring.read_valid) begin
+      if (ring.read_valid) begin
         if (returned == '0) begin
           early_word[chain] <= ring.read_data[chain];
         end else begin
@@ -179,14 +184,20 @@ module kd_sync_cfo
   end
 
   // Sum conj(early) * late over chains and lanes
-  logic                    accumulate;
-  logic signed [SUM_W-1:0] sum_re;
-  logic signed [SUM_W-1:0] sum_im;
-  logic signed [SUM_W-1:0] lane_re;
-  logic signed [SUM_W-1:0] lane_im;
-  logic        [ADC_W-1:0] lane_peak;
+  logic                      accumulate;
+  logic signed [  SUM_W-1:0] sum_re;
+  logic signed [  SUM_W-1:0] sum_im;
+  logic signed [  SUM_W-1:0] lane_re;
+  logic signed [  SUM_W-1:0] lane_im;
+  logic        [  ADC_W-1:0] lane_peak;
 
-  assign accumulate = enable && state == CFO_ACCUMULATE && returned == 2'd2;
+  // Lanes of the first and last words outside the pairs are skipped
+  logic        [INDEX_W-1:0] pair_offset;
+  logic                      lane_used;
+
+  assign pair_offset = early_index + INDEX_W'(lane) - first_pair;
+  assign lane_used   = pair_offset < pair_count;
+  assign accumulate  = enable && state == CFO_ACCUMULATE && returned == 2'd2 && lane_used;
 
   always_comb begin
     lane_re   = '0;

@@ -28,6 +28,11 @@ module kd_sync_check
     input logic [3:0] window_size_log2,
     input logic       burst_gap,
 
+    // Timing offset
+    input logic                    offset_valid,
+    input logic                    offset_foreign,
+    input logic signed [STO_W-1:0] offset_taken,
+
     // Schedule
     input logic        window_issue,
     input kd_sym_tag_t window_tag,
@@ -109,6 +114,10 @@ module kd_sync_check
 
   a_burst_no_gap :
   assert property (!burst_gap);
+
+  // An offset with another PPDU's tag is ignored
+  a_offset_foreign_ignored :
+  assert property (offset_valid && offset_foreign && enable |=> $stable(offset_taken));
 
   // Schedule order
   logic    issued_any;

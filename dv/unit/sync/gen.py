@@ -1,0 +1,299 @@
+#!/usr/bin/env python3
+"""Write the synchronizer bench's sample streams and expected schedules.
+
+Every case is one sample stream with one or more PPDUs from the reference
+model's transmitter, and the stand-in values the bench drives for the
+detector, the timing offset, the format and the SIG result. The expected
+window of every symbol is computed here from the window formulas of the
+interface specification, never from the RTL. The file cases.txt in the build
+folder holds, per case:
+
+    case <name> <bw> <base> <strobe jitter> <ppdus> <events> <samples file>
+    ppdu <detect at> <stf_end> <coarse> <true cfo> <bound> <sto> <sto delay>
+         <stale sto> <format> <format delay> <n_sym> <sgi> <sig delay>
+         <windows> <complete>
+    win <sym> <data index> <first sample index>
+    event <kind> <at sample> <length>
+
+Sample positions count from the start of the stream, and sample indices are
+(base + position) mod 2^24. A detection position of -1 puts the detection in
+the first cycle after the reset event that comes before it.
+"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from kdmodel import tx  # noqa: E402
+
+CHAINS = 2
+INDEX_MOD = 1 << 24
+TURN = 1 << 24
+SCALE = 300.0
+FULL_SCALE = 2047
+RATES = {2: 2e6, 4: 4e6, 8: 8e6}
+BW_CODE = {2: 0, 4: 1, 8: 2}
+SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA": 7}
+EVENT = {"flush": 1, "reset": 2, "disable": 3}
+LEAD_IN = 240
+DETECT_LATENCY = {2: 6, 4: 10, 8: 20}
+CHAIN1_GAIN = 0.7 * np.exp(0.9j)
+
+# CFO error bounds in Hz: quantization only without noise, and about four
+# standard deviations of the fine estimate (12 pairs on two chains) at 10 dB
+BOUND_CLEAN_HZ = 150.0
+BOUND_NOISE_HZ = 1000.0
+BOUND_TIMING_HZ = 400.0
+
+
+def hz_to_units(hz, width):
+    return int(round(hz / RATES[width] * TURN))
+
+
+def lengths(width):
+    n = 64 * width // 2
+    return n, n // 4
+
+
+def expected_windows(width, fmt, n_sym, sgi, stf_end, sto):
+    """First sample of every window, from the formulas of the interface."""
+    n, t_cp = lengths(width)
+    windows = [("LTF1A", 0, stf_end + 2 * t_cp - t_cp // 2),
+               ("LTF1B", 0, stf_end + 2 * t_cp - t_cp // 2 + n)]
+    symbols = [("SIG1", 0), ("SIG2", 0)]
+    if fmt == "long":
+        symbols += [("DSTF", 0), ("DLTF", 0), ("SIGB", 0)]
+    symbols += [("DATA", index) for index in range(n_sym)]
+    begin = stf_end + 2 * t_cp + 2 * n
+    starts = []
+    for sym, index in symbols:
+        guard = t_cp // 2 if (sym == "DATA" and index > 0 and sgi) else t_cp
+        starts.append(begin)
+        if sym != "DSTF":
+            windows.append((sym, index, begin + guard - t_cp // 4 + sto))
+        begin += guard + n
+    return windows, starts
+
+
+def coarse_estimate(x, width, stf_start):
+    """Detector stand-in: lag-L autocorrelation over the last six repetitions."""
+    n, _ = lengths(width)
+    lag = n // 4
+    first = stf_start + 4 * lag
+    last = stf_start + 10 * lag - lag
+    product = np.sum(np.conj(x[0, first:last]) * x[0, first + lag:last + lag])
+    product += np.sum(np.conj(x[1, first:last]) * x[1, first + lag:last + lag])
+    return int(round(np.angle(product) / (2 * np.pi) / lag * TURN))
+
+
+class Stream:
+    """One case: a sample stream with its PPDUs and events."""
+
+    def __init__(self, name, width, base=4096, jitter=0):
+        self.name = name
+        self.width = width
+        self.base = base
+        self.jitter = jitter
+        self.parts = [np.zeros((CHAINS, LEAD_IN), dtype=complex)]
+        self.ppdus = []
+        self.events = []
+
+    @property
+    def length(self):
+        return sum(part.shape[1] for part in self.parts)
+
+    def add_ppdu(self, psdu_bytes=8, fmt="short", sgi=False, cfo_hz=10e3, coarse_bias_hz=0.0,
+                 snr_db=None, seed=1, stf_error=0, sto=1, sto_delay=60, stale_sto=0,
+                 format_delay=200, sig_delay=260, claimed_n_sym=None, complete=1,
+                 detect_at=None, gain_step=None, gap=160, trailing=None):
+        rng = np.random.default_rng(seed)
+        ppdu = tx.Ppdu(fmt=fmt, width=self.width, mcs=0, sgi=sgi,
+                       psdu=bytes(rng.integers(0, 256, psdu_bytes, dtype=np.uint8)))
+        result = tx.transmit(ppdu)
+        n, t_cp = lengths(self.width)
+        start = self.length
+        signal = result.samples.copy()
+
+        # Gain loop still moving in the first repetitions
+        if gain_step is not None:
+            reps, factor = gain_step
+            signal[:reps * n // 4] *= factor
+
+        tail = trailing if trailing is not None else 2 * (n + t_cp)
+        signal = np.concatenate((signal, np.zeros(tail, dtype=complex)))
+        chains = np.vstack((signal, signal * CHAIN1_GAIN))
+        rate = RATES[self.width]
+        absolute = np.arange(start, start + chains.shape[1])
+        chains = chains * np.exp(2j * np.pi * cfo_hz / rate * absolute)
+        if snr_db is not None:
+            sigma = np.sqrt(0.5 / 10 ** (snr_db / 10))
+            chains = chains + sigma * (rng.standard_normal(chains.shape)
+                                       + 1j * rng.standard_normal(chains.shape))
+        self.parts.append(chains)
+
+        # Timing of the detector stand-in
+        stf_end_true = start + 2 * (n + t_cp)
+        stf_end = stf_end_true + stf_error
+        n_sym = claimed_n_sym if claimed_n_sym is not None else result.n_sym
+        windows, starts = expected_windows(self.width, fmt, n_sym, sgi, stf_end, sto)
+        if stf_error == 0:
+            # The formulas must land on the model's own symbol starts
+            data_starts = [begin - start for begin in starts[-n_sym:]][:result.n_sym]
+            assert data_starts == list(result.symbol_starts), f"{self.name}: symbol starts"
+        self.ppdus.append({
+            "start": start,
+            "detect_at": detect_at if detect_at is not None
+            else stf_end_true + DETECT_LATENCY[self.width],
+            "stf_end": stf_end,
+            "cfo_hz": cfo_hz,
+            "coarse_bias": hz_to_units(coarse_bias_hz, self.width),
+            "stf_start": start,
+            "bound": BOUND_NOISE_HZ if snr_db is not None else
+            (BOUND_TIMING_HZ if stf_error else BOUND_CLEAN_HZ),
+            "sto": sto,
+            "sto_delay": sto_delay,
+            "stale_sto": stale_sto,
+            "format": 1 if fmt == "long" else 0,
+            "format_delay": format_delay,
+            "n_sym": n_sym,
+            "sgi": int(sgi),
+            "sig_delay": sig_delay,
+            "windows": windows,
+            "complete": complete,
+        })
+        self.parts.append(np.zeros((CHAINS, gap), dtype=complex))
+        return self.ppdus[-1]
+
+    def add_event(self, kind, at, length):
+        self.events.append((EVENT[kind], at, length))
+
+    def write(self, build, handle):
+        stream = np.hstack(self.parts)
+        scaled = stream * SCALE
+        re = np.clip(np.round(scaled.real), -FULL_SCALE - 1, FULL_SCALE).astype(int)
+        im = np.clip(np.round(scaled.imag), -FULL_SCALE - 1, FULL_SCALE).astype(int)
+        quantized = re + 1j * im
+        file_name = f"sync_{self.name}.txt"
+        with open(build / file_name, "w") as samples:
+            for position in range(stream.shape[1]):
+                samples.write(" ".join(f"{re[c, position]} {im[c, position]}" for c in range(CHAINS))
+                              + "\n")
+        handle.write(f"case {self.name} {BW_CODE[self.width]} {self.base} {self.jitter} "
+                     f"{len(self.ppdus)} {len(self.events)} {file_name}\n")
+        for ppdu in self.ppdus:
+            coarse = coarse_estimate(quantized, self.width, ppdu["stf_start"]) + ppdu["coarse_bias"]
+            true_units = ppdu["cfo_hz"] / RATES[self.width] * TURN
+            bound = max(1, hz_to_units(ppdu["bound"], self.width))
+            detect_at = ppdu["detect_at"]
+            handle.write(
+                f"ppdu {detect_at} {(self.base + ppdu['stf_end']) % INDEX_MOD} {coarse} "
+                f"{int(round(true_units))} {bound} {ppdu['sto']} {ppdu['sto_delay']} "
+                f"{ppdu['stale_sto']} {ppdu['format']} {ppdu['format_delay']} {ppdu['n_sym']} "
+                f"{ppdu['sgi']} {ppdu['sig_delay']} {len(ppdu['windows'])} {ppdu['complete']}\n")
+            for sym, index, first in ppdu["windows"]:
+                handle.write(f"win {SYM[sym]} {index} {(self.base + first) % INDEX_MOD}\n")
+        for kind, at, length in self.events:
+            handle.write(f"event {kind} {at} {length}\n")
+        print(f"gen: {self.name}: {self.width} MHz, {stream.shape[1]} samples, "
+              f"{len(self.ppdus)} PPDUs, {len(self.events)} events", flush=True)
+
+
+def cases():
+    out = []
+
+    # Normal operation
+    case = Stream("short_2mhz_on_time", 2, base=INDEX_MOD - 500)
+    case.add_ppdu(seed=1)
+    out.append(case)
+
+    case = Stream("long_2mhz_late_sto", 2, base=100000)
+    case.add_ppdu(fmt="long", seed=2, sto=-2, sto_delay=2200, stale_sto=1)
+    out.append(case)
+
+    # Frequency offset, coarse part off by a few kHz
+    case = Stream("cfo_plus_50k", 2)
+    case.add_ppdu(seed=3, cfo_hz=50e3, coarse_bias_hz=-6e3)
+    out.append(case)
+
+    case = Stream("cfo_minus_50k", 2)
+    case.add_ppdu(seed=4, cfo_hz=-50e3, coarse_bias_hz=6e3)
+    out.append(case)
+
+    # Noise: six PPDUs at 10 dB SNR
+    case = Stream("noise_10db", 2)
+    for seed in range(6):
+        case.add_ppdu(seed=20 + seed, cfo_hz=20e3 - 8e3 * seed, snr_db=10.0)
+    out.append(case)
+
+    # Gain still settling in the first four repetitions
+    case = Stream("gain_settling", 2)
+    case.add_ppdu(seed=5, cfo_hz=15e3, gain_step=(4, 1.8 * np.exp(0.6j)))
+    out.append(case)
+
+    # Detector timing errors
+    case = Stream("stf_end_early", 2)
+    case.add_ppdu(seed=6, stf_error=-3)
+    out.append(case)
+
+    case = Stream("stf_end_late", 2)
+    case.add_ppdu(seed=7, stf_error=3)
+    out.append(case)
+
+    # Short GI from the second data symbol
+    case = Stream("short_gi", 2)
+    case.add_ppdu(seed=8, psdu_bytes=12, sgi=True)
+    out.append(case)
+
+    # Wider channels
+    case = Stream("width_4mhz", 4)
+    case.add_ppdu(seed=9, psdu_bytes=12, cfo_hz=40e3, coarse_bias_hz=5e3, sto_delay=120,
+                  format_delay=300, sig_delay=400)
+    out.append(case)
+
+    case = Stream("width_8mhz", 8, base=INDEX_MOD - 2000)
+    case.add_ppdu(seed=10, psdu_bytes=20, fmt="long", sgi=True, cfo_hz=-45e3, coarse_bias_hz=5e3,
+                  sto=-3, sto_delay=200, format_delay=400, sig_delay=500)
+    out.append(case)
+
+    case = Stream("strobe_jitter_8mhz", 8, jitter=1)
+    case.add_ppdu(seed=11, psdu_bytes=20, cfo_hz=30e3, sto_delay=200, format_delay=400,
+                  sig_delay=500)
+    out.append(case)
+
+    # Flush in mid-schedule, then a clean PPDU
+    case = Stream("flush_mid_schedule", 2)
+    first = case.add_ppdu(seed=12, psdu_bytes=12, complete=0)
+    case.add_event("flush", first["stf_end"] + 420, 1)
+    case.add_ppdu(seed=13)
+    out.append(case)
+
+    # Reset in mid-burst, the next PPDU detected in the first cycle after it
+    case = Stream("reset_mid_burst", 2)
+    case.add_ppdu(seed=14, psdu_bytes=8, claimed_n_sym=20, complete=0, gap=0, trailing=0)
+    second = case.add_ppdu(seed=15, detect_at=-1)
+    case.add_event("reset", second["stf_end"] + 4, 3)
+    out.append(case)
+
+    # Enable low while a ring read is in flight
+    case = Stream("enable_low", 2)
+    first = case.add_ppdu(seed=16, psdu_bytes=12)
+    case.add_event("disable", first["stf_end"] + 250, 300)
+    out.append(case)
+    return out
+
+
+def main():
+    build = Path(sys.argv[1])
+    build.mkdir(parents=True, exist_ok=True)
+    with open(build / "cases.txt", "w") as handle:
+        for case in cases():
+            case.write(build, handle)
+        handle.write("end\n")
+
+
+if __name__ == "__main__":
+    main()
