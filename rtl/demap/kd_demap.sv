@@ -1,4 +1,4 @@
-// Placeholder for kd_demap
+// Soft demapper
 
 module kd_demap
   import kd_pkg::*;
@@ -9,5 +9,230 @@ module kd_demap
     kd_eq_if.dst in,
     kd_llr_if.src out
 );
+
+  localparam int unsigned AXIS_BITS = MAX_BPSCS / 2;
+  localparam int unsigned METRIC_W = EQ_W + 1;
+  localparam int unsigned SPACING_W = 13;
+  localparam int unsigned PRODUCT_W = SPACING_W + CSI_W + SCALE_W;
+  localparam int unsigned BIT_WEIGHT_W = 19;
+  localparam int unsigned LLR_PRODUCT_W = METRIC_W + BIT_WEIGHT_W + 1;
+  localparam int signed LLR_LIMIT = 31;
+
+  // LLR = spacing * metric * csi * scale / 2^35, which is twice the max-log LLR
+  localparam int unsigned WEIGHT_SHIFT = 15;
+  localparam int unsigned LLR_SHIFT = 20;
+  localparam int unsigned WEIGHT_SCALED_W = PRODUCT_W - WEIGHT_SHIFT;
+
+  // Half the distance between neighbouring levels, Q3.12 at unit average energy
+  localparam logic [SPACING_W-1:0] SPACING_BPSK = 13'd4096;
+  localparam logic [SPACING_W-1:0] SPACING_QPSK = 13'd2896;
+  localparam logic [SPACING_W-1:0] SPACING_16QAM = 13'd1295;
+  localparam logic [SPACING_W-1:0] SPACING_64QAM = 13'd632;
+  localparam logic [SPACING_W-1:0] SPACING_256QAM = 13'd314;
+
+  // Decision thresholds, Q3.12
+  localparam int signed EDGE_16QAM = 2591;
+  localparam int signed OUTER_64QAM = 2528;
+  localparam int signed INNER_64QAM = 1264;
+  localparam int signed OUTER_256QAM = 2513;
+  localparam int signed MIDDLE_256QAM = 1257;
+  localparam int signed INNER_256QAM = 628;
+
+  // Metric stage
+  logic                              metric_valid;
+  logic signed [       METRIC_W-1:0] metric             [MAX_BPSCS];
+  logic        [   BIT_WEIGHT_W-1:0] bit_weight;
+  logic        [                3:0] metric_count;
+  logic                              metric_sig_mode;
+  logic                              metric_symbol_last;
+  kd_sym_tag_t                       metric_tag;
+
+  // Output stage
+  logic                              out_valid;
+
+  logic                              advance_out;
+  logic                              accept;
+  kd_mod_e                           modulation;
+  logic        [      SPACING_W-1:0] spacing;
+  logic        [WEIGHT_SCALED_W-1:0] weight_scaled;
+  logic        [   BIT_WEIGHT_W-1:0] bit_weight_next;
+  logic signed [       METRIC_W-1:0] axis_metric        [        2] [AXIS_BITS];
+  logic signed [       METRIC_W-1:0] tone_metric        [MAX_BPSCS];
+  logic signed [  LLR_PRODUCT_W-1:0] llr_product        [MAX_BPSCS];
+  logic signed [          LLR_W-1:0] llr_value          [MAX_BPSCS];
+
+  assign advance_out = metric_valid && (!out_valid || out.ready);
+  assign in.ready = rst_n && unit.enable && !unit.flush && (!metric_valid || advance_out);
+  assign accept = in.valid && in.ready;
+
+  // Pick the constellation, SIG tones are BPSK
+  always_comb begin
+    modulation = in.sig_mode ? MOD_BPSK : in.modulation;
+    case (modulation)
+      MOD_BPSK:  spacing = SPACING_BPSK;
+      MOD_QPSK:  spacing = SPACING_QPSK;
+      MOD_16QAM: spacing = SPACING_16QAM;
+      MOD_64QAM: spacing = SPACING_64QAM;
+      default:   spacing = SPACING_256QAM;
+    endcase
+  end
+
+  // Scale the tone weight
+  always_comb begin
+    weight_scaled = WEIGHT_SCALED_W'((PRODUCT_W'(spacing) * PRODUCT_W'(in.csi) *
+                                      PRODUCT_W'(in.scale)) >> WEIGHT_SHIFT);
+    if (weight_scaled[WEIGHT_SCALED_W-1:BIT_WEIGHT_W] != '0) begin
+      bit_weight_next = '1;
+    end else begin
+      bit_weight_next = weight_scaled[BIT_WEIGHT_W-1:0];
+    end
+  end
+
+  // Form piecewise-linear metrics per axis
+  for (genvar axis = 0; axis < 2; axis++) begin : g_axis
+    logic signed [METRIC_W-1:0] level;
+    logic signed [METRIC_W-1:0] magnitude;
+    logic signed [METRIC_W-1:0] fold_outer;
+    logic signed [METRIC_W-1:0] fold_middle;
+
+    assign level = (axis == 0) ? METRIC_W'(in.re) : METRIC_W'(in.im);
+
+    always_comb begin
+      magnitude = (level < 0) ? -level : level;
+      for (int bit_index = 0; bit_index < AXIS_BITS; bit_index++) begin
+        axis_metric[axis][bit_index] = '0;
+      end
+      axis_metric[axis][0] = level;
+      fold_outer = '0;
+      fold_middle = '0;
+      case (modulation)
+        MOD_16QAM: begin
+          axis_metric[axis][1] = METRIC_W'(EDGE_16QAM) - magnitude;
+        end
+        MOD_64QAM: begin
+          fold_outer = magnitude - METRIC_W'(OUTER_64QAM);
+          axis_metric[axis][1] = -fold_outer;
+          axis_metric[axis][2] = METRIC_W'(INNER_64QAM) - ((fold_outer < 0) ? -fold_outer : fold_outer);
+        end
+        MOD_256QAM: begin
+          fold_outer = magnitude - METRIC_W'(OUTER_256QAM);
+          axis_metric[axis][1] = -fold_outer;
+          fold_middle = ((fold_outer < 0) ? -fold_outer : fold_outer) - METRIC_W'(MIDDLE_256QAM);
+          axis_metric[axis][2] = -fold_middle;
+          axis_metric[axis][3] = METRIC_W'(INNER_256QAM) - ((fold_middle < 0) ? -fold_middle :
+              fold_middle);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Order bits: the first half on I, the second on Q
+  always_comb begin
+    for (int bit_index = 0; bit_index < MAX_BPSCS; bit_index++) begin
+      tone_metric[bit_index] = '0;
+    end
+    case (modulation)
+      MOD_BPSK: begin
+        tone_metric[0] = axis_metric[0][0];
+      end
+      MOD_QPSK: begin
+        tone_metric[0] = axis_metric[0][0];
+        tone_metric[1] = axis_metric[1][0];
+      end
+      MOD_16QAM: begin
+        for (int bit_index = 0; bit_index < 2; bit_index++) begin
+          tone_metric[bit_index]   = axis_metric[0][bit_index];
+          tone_metric[bit_index+2] = axis_metric[1][bit_index];
+        end
+      end
+      MOD_64QAM: begin
+        for (int bit_index = 0; bit_index < 3; bit_index++) begin
+          tone_metric[bit_index]   = axis_metric[0][bit_index];
+          tone_metric[bit_index+3] = axis_metric[1][bit_index];
+        end
+      end
+      default: begin
+        for (int bit_index = 0; bit_index < 4; bit_index++) begin
+          tone_metric[bit_index]   = axis_metric[0][bit_index];
+          tone_metric[bit_index+4] = axis_metric[1][bit_index];
+        end
+      end
+    endcase
+  end
+
+  // Register metrics and weight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      metric_valid <= 1'b0;
+    end else if (unit.enable) begin
+      if (unit.flush) begin
+        metric_valid <= 1'b0;
+      end else if (accept) begin
+        metric_valid <= 1'b1;
+      end else if (advance_out) begin
+        metric_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit.enable && accept) begin
+      metric <= tone_metric;
+      bit_weight <= bit_weight_next;
+      metric_count <= 4'(bits_per_tone(modulation));
+      metric_sig_mode <= in.sig_mode;
+      metric_symbol_last <= in.symbol_last;
+      metric_tag <= in.tag;
+    end
+  end
+
+  // Weight, round and saturate
+  always_comb begin
+    for (int bit_index = 0; bit_index < MAX_BPSCS; bit_index++) begin
+      llr_product[bit_index] = (LLR_PRODUCT_W'(metric[bit_index]) *
+                                LLR_PRODUCT_W'(signed'({1'b0, bit_weight})) +
+                                LLR_PRODUCT_W'(1 << (LLR_SHIFT - 1))) >>> LLR_SHIFT;
+      if (llr_product[bit_index] > LLR_PRODUCT_W'(LLR_LIMIT)) begin
+        llr_value[bit_index] = LLR_W'(LLR_LIMIT);
+      end else if (llr_product[bit_index] < -LLR_PRODUCT_W'(LLR_LIMIT)) begin
+        llr_value[bit_index] = -LLR_W'(LLR_LIMIT);
+      end else begin
+        llr_value[bit_index] = LLR_W'(llr_product[bit_index]);
+      end
+      if (4'(bit_index) >= metric_count) begin
+        llr_value[bit_index] = '0;
+      end
+    end
+  end
+
+  // Register the tone
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (unit.enable) begin
+      if (unit.flush) begin
+        out_valid <= 1'b0;
+      end else if (advance_out) begin
+        out_valid <= 1'b1;
+      end else if (out.ready) begin
+        out_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit.enable && advance_out) begin
+      out.llr <= llr_value;
+      out.count <= metric_count;
+      out.sig_mode <= metric_sig_mode;
+      out.symbol_last <= metric_symbol_last;
+      out.tag <= metric_tag;
+    end
+  end
+
+  assign out.valid = rst_n && unit.enable && out_valid;
+  assign unit.idle = !metric_valid && !out_valid;
 
 endmodule

@@ -1,0 +1,2 @@
+rtl/dint/kd_dint_check.sv
+rtl/dint/kd_dint_bind.sv

@@ -1,0 +1,2 @@
+rtl/vit/kd_vit_check.sv
+rtl/vit/kd_vit_bind.sv

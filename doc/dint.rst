@@ -1,0 +1,103 @@
+Deinterleaver and depuncturer
+=============================
+
+``kd_dint`` turns the demapper's per-tone LLRs into depunctured trellis steps
+for ``kd_vit``. Tones arrive in interleaver column order, so every ``N_COL``
+tones (one tone of each column) hold a contiguous range of
+``N_COL x N_BPSCS`` code bits. The unit collects such a group in one half of
+a ping-pong block buffer while it reads the other half in code order.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - ``N_COL``
+     - Tones per column
+     - Rate
+   * - SIG (``sig_mode``)
+     - 16
+     - 3
+     - 1/2
+   * - Data, 2 MHz
+     - 13
+     - 4
+     - ``ctx.rate``
+   * - Data, 4 MHz
+     - 18
+     - 6
+     - ``ctx.rate``
+   * - Data, 8 MHz
+     - 26
+     - 9
+     - ``ctx.rate``
+
+``N_BPSCS`` is the tone's ``count``. The width and rate are taken from
+``sig_result.ctx`` at the first tone of every group, so the context must be
+valid before the first data tone.
+
+Operation
+---------
+
+Each accepted tone is written as one column of the free half. Bit ``p`` of
+the tone goes to row ``s * floor(p / s) + (p mod s + c) mod s``, where ``c``
+is the tone's column within the group and ``s = max(N_BPSCS / 2, 1)``. This
+undoes the second permutation. The row index is the position of the code bit
+within its row of the first permutation, so reading the half row by row gives
+code order. A group closes after ``N_COL`` tones.
+
+The reader copies up to ``4 x STEPS`` LLRs of one row per cycle into a code
+bit queue of ``6 x STEPS`` entries. The depuncturer takes ``STEPS`` steps per
+beat from the queue and inserts zero LLRs where the pattern punctures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Kept outputs per period (A, B)
+   * - 1/2
+     - (1, 1)
+   * - 2/3
+     - (1, 1), (1, 0)
+   * - 3/4
+     - (1, 1), (1, 0), (0, 1)
+   * - 5/6
+     - (1, 1), (1, 0), (0, 1), (1, 0), (0, 1)
+
+The pattern runs on across symbols and restarts at a new stream (a change of
+``sig_mode`` or PPDU tag, or the first group after reset or flush). After the
+last group of a symbol the queue drains. The beat that empties it carries
+``symbol_last`` and may hold fewer than ``STEPS`` steps. Every valid width,
+MCS and stream count ends a symbol on a whole puncturing period.
+
+``in.ready`` is low when both halves are full, in reset, during ``flush`` and
+while ``enable`` is low. ``out.valid`` is gated with ``unit.enable``, and a
+held beat is presented again unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Block buffer
+     - 2 x 8 rows x ``max(16, N_COL)`` columns of 6-bit LLRs, flops
+   * - Code bit queue
+     - ``6 x STEPS`` LLRs, filled with up to ``4 x STEPS`` per cycle
+
+Verification
+------------
+
+The chain bench (``dv/unit/dint``) runs ``kd_demap``, ``kd_dint`` and
+``kd_vit`` together, once with the access-point parameters and once with the
+station parameters. ``gen.py`` encodes SIG and data symbols with the reference
+model's encoder, puncturer and interleaver, maps them with the model's
+constellations and writes the tones in column order. The bench checks every
+demapper LLR, every depunctured step and the symbol ends against the
+generator, and the decoded bits against the transmitted bits, with random
+gaps and random enable drops on the deinterleaver and the decoder. Before the
+checked run, each chain gets a flush of all three units in mid-traffic (they
+must be idle three cycles later) and a reset with tones still offered (every
+port must stay quiet), and the checked run presents its first tone in the
+first cycle after that reset.

@@ -1,0 +1,16 @@
+// Demapper checker binding
+
+bind kd_demap kd_demap_check u_kd_demap_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(unit.enable),
+    .flush(unit.flush),
+    .in_valid(in.valid),
+    .in_ready(in.ready),
+    .in_modulation(in.modulation),
+    .out_valid(out.valid),
+    .out_ready(out.ready),
+    .out_count(out.count),
+    .out_symbol_last(out.symbol_last),
+    .out_payload({>>{out.llr}})
+);

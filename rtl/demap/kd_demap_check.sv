@@ -1,0 +1,61 @@
+// Demapper assertions
+
+module kd_demap_check
+  import kd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic flush,
+
+    // Tone input
+    input logic    in_valid,
+    input logic    in_ready,
+    input kd_mod_e in_modulation,
+
+    // LLR output
+    input logic                       out_valid,
+    input logic                       out_ready,
+    input logic [                3:0] out_count,
+    input logic                       out_symbol_last,
+    input logic [MAX_BPSCS*LLR_W-1:0] out_payload
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  // Handshakes
+  a_no_accept_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !in_ready);
+
+  a_out_stable :
+  assert property (out_valid && !out_ready |=> !enable || (out_valid && $stable(
+      out_payload
+  ) && $stable(
+      out_count
+  ) && $stable(
+      out_symbol_last
+  )));
+
+  a_modulation :
+  assert property (in_valid |-> in_modulation inside {MOD_BPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM,
+                                                      MOD_256QAM});
+
+  // LLRs saturate symmetrically and unused entries are zero
+  for (genvar index = 0; index < MAX_BPSCS; index++) begin : g_llr
+    logic signed [LLR_W-1:0] value;
+    assign value = out_payload[(MAX_BPSCS-1-index)*LLR_W+:LLR_W];
+
+    a_llr_range :
+    assert property (out_valid |-> value != -LLR_W'(32));
+
+    a_llr_unused :
+    assert property (out_valid && 4'(index) >= out_count |-> value == '0);
+  end
+
+  a_count :
+  assert property (out_valid |-> out_count inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
+
+endmodule
