@@ -39,6 +39,35 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 	$(SYNTH_LINT) --top kd_rx_$* -f rtl/kd_rx_$*.f > $(BUILD)/elab/kd_rx_$*.log 2>&1 || { cat $(BUILD)/elab/kd_rx_$*.log; exit 1; }
 	@echo "elab: kd_rx_$* has no latch, loop, undriven or multiply driven net"
 
+# Synthesis of each build, and layout and equivalence of one block, outside CI
+PNR_BLOCK ?= kd_ring_pnr
+PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_BLOCK))
+
+.PHONY: synth pnr $(addprefix synth-,$(VARIANTS))
+
+synth: $(addprefix synth-,$(VARIANTS))
+
+$(addprefix synth-,$(VARIANTS)): synth-%:
+	@$(if $(SYNTH),true,echo "synth: tools/tools.mk defines no SYNTH"; exit 1)
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: kd_rx_$*, log in $(BUILD)/synth/$*.log"
+	@$(SYNTH) kd_rx_$* rtl/kd_rx_$*.f syn/kd_rx.sdc $(BUILD)/synth/$* > $(BUILD)/synth/$*.log 2>&1 || { tail -20 $(BUILD)/synth/$*.log; exit 1; }
+	@$(SYNTH_REPORT) $(BUILD)/synth/$*
+
+pnr:
+	@$(if $(and $(SYNTH),$(ROUTER_EXE),$(EQUIV)),true,echo "pnr: tools/tools.mk defines no SYNTH, ROUTER_EXE or EQUIV"; exit 1)
+	@rm -rf $(PNR_BUILD)
+	@mkdir -p $(PNR_BUILD)
+	@echo "pnr: synthesizing $(PNR_BLOCK), log in $(PNR_BUILD)/synth.log"
+	@$(SYNTH) $(PNR_BLOCK) syn/$(PNR_BLOCK).f syn/kd_rx.sdc $(PNR_BUILD)/synth > $(PNR_BUILD)/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/synth.log; exit 1; }
+	@$(SYNTH_REPORT) $(PNR_BUILD)/synth
+	@echo "pnr: placing and routing $(PNR_BLOCK), log in $(PNR_BUILD)/flow.log"
+	@cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		DESIGN_NAME=$(PNR_BLOCK) SYNTH_NETLIST_FILES=$(PNR_BUILD)/synth/$(PNR_BLOCK).v \
+		OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(JOBS) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	@$(PYTHON) syn/pnr_summary.py $(PNR_BUILD)
+	@$(EQUIV) $(PNR_BLOCK) syn/$(PNR_BLOCK).f $(PNR_BUILD)/synth $(PNR_BUILD)/results/asap7/$(PNR_BLOCK)/base/6_final.v
+
 # Formal proofs
 formal:
 	@mkdir -p $(BUILD)/formal

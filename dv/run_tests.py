@@ -87,6 +87,9 @@ def run_unit(kind, name, unit_dir, work):
             return False
     unit = unit_dir.name
     sources = ["-f", "rtl/kd_rx_ap.f", "-f", "rtl/kd_check.f", str(unit_dir / f"tb_{unit}.sv")]
+    file_list = unit_dir / f"tb_{unit}.f"
+    if file_list.exists():
+        sources += ["-f", str(file_list)]
     ok, _ = verilator_build(f"tb_{unit}", sources, work)
     if not ok:
         print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)

@@ -2,3 +2,11 @@
 
 // Shared constants: each build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kd_pkg.sv"
+
+// The decoder works from the PPDU context and needs neither the symbol boundary nor the symbol
+// tag that the deinterleaver sends with each beat (its checker reads the boundary)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/kd_code_if.sv" -match "*symbol_last*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/kd_code_if.sv" -match "*'tag'*"
+
+// The read latency names the fixed delay that both sides of the weight port are built for
+lint_off -rule UNUSEDPARAM -file "*rtl/if/kd_weight_if.sv" -match "*READ_LATENCY*"

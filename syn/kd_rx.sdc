@@ -5,7 +5,11 @@ set io_max_delay [expr {0.4 * $clock_period}]
 set io_min_delay 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 300 [get_clocks clk]
+
+# Keep the large setup margin off the hold checks, where it would call for a few hundred
+# picoseconds of hold buffers on every register input.
+set_clock_uncertainty -setup 300 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Constrain every port but the clock
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
