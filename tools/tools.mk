@@ -2,3 +2,23 @@
 
 SYNTH_LINT = gatesyn lint --rules chip --no-latches
 SIM4 = poppy sim
+
+# Synthesis with gatesyn on ASAP7's slow corner, standard cells ahead of the macros
+SYNTH = gatesyn tools/synth.tcl $(SYNTH_THREADS) "$(SYNTH_LIBERTY)"
+SYNTH_REPORT := python3 tools/synth_summary.py
+SYNTH_THREADS := $(shell nproc)
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+include syn/macros.mk
+SYNTH_LIBERTY := $(addprefix $(ASAP7_LIB_DIR)/, \
+	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(addsuffix .lib,$(KD_MACROS)))
+
+# Place and route with laypnr in place of openroad inside OpenROAD-flow-scripts
+ROUTER_EXE := $(shell command -v laypnr)
+
+# Equivalence of a netlist and its RTL with eqcheck, guided by the stages that synthesis keeps
+EQUIV = bash tools/equiv.sh "$(SYNTH_LIBERTY)"

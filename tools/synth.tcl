@@ -1,0 +1,62 @@
+# Receiver synthesis with gatesyn
+
+if {[llength $argv] != 6} {
+  puts "synth: expected THREADS LIBERTY_FILES TOP FILE_LIST SDC OUT_DIR"
+  exit 1
+}
+lassign $argv threads liberty_files top file_list sdc_file out_dir
+
+# Expand a file list, nested lists included
+proc expand_file_list {path} {
+  set files {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[expand_file_list $nested]
+    } elseif {[string index $line 0] eq "-" || [string index $line 0] eq "+"} {
+      puts "synth: $path holds an option that this script does not take: $line"
+      exit 1
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+# Read the libraries and bar the cells that the layout flow bars.
+# The first file sets the time unit, so the caller gives the standard cells ahead of the macros.
+puts "synth: reading [llength $liberty_files] Liberty files"
+read_liberty {*}$liberty_files
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Name the sources, with the RAM wrappers mapped to macros
+set sources [expand_file_list $file_list]
+puts "synth: $top from [llength $sources] source files"
+read_rtl -top $top -define KD_RAM_MACROS {*}$sources
+set_reset_inputs rst_n
+
+# Keep every register in its written polarity, so an equivalence check can pair them
+set_design_rules -same_polarity
+set_thread_count $threads
+
+puts "synth: reading the constraints"
+read_sdc $sdc_file
+
+# Keep the inner stages, which guide an equivalence check of this netlist
+puts "synth: synthesizing $top"
+file mkdir $out_dir
+synthesize -stages $out_dir/stages
+
+# Write the netlist and the reports
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_checks -path_count 20 > $out_dir/timing.rpt
+report_memories > $out_dir/memories.rpt
+report_estimate > $out_dir/estimate.rpt
+puts "synth: netlist and reports in $out_dir"

@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Print area, cell count and worst setup slack from gatesyn's reports of one run."""
+
+import re
+import sys
+from pathlib import Path
+
+RESULT_KEYS = ("cells", "registers", "area", "worst slack", "total negative slack", "cpu",
+               "peak memory")
+NEEDED_KEYS = ("cells", "registers", "area", "worst slack")
+
+
+def fail(message):
+    print(f"synth: {message}")
+    sys.exit(1)
+
+
+def read_report(folder, name):
+    path = folder / name
+    if not path.exists():
+        fail(f"report {path} is missing")
+    text = path.read_text()
+    if not text.strip():
+        fail(f"report {path} is empty, so the command that writes it failed")
+    return path, text
+
+
+def read_results(folder):
+    """Read report_results: one figure a line."""
+    path, text = read_report(folder, "results.rpt")
+    results = {}
+    for line in text.splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        for key in RESULT_KEYS:
+            if line.startswith(key + " "):
+                results[key] = line[len(key):].strip()
+                break
+        else:
+            fail(f"{path}: line not understood: {line!r}")
+    for key in NEEDED_KEYS:
+        if key not in results:
+            fail(f"{path}: no '{key}' line")
+    try:
+        figures = {
+            "cells": int(results["cells"]),
+            "registers": int(results["registers"]),
+            "area": float(results["area"]),
+            "worst slack": float(results["worst slack"]),
+        }
+    except ValueError as error:
+        fail(f"{path}: figure not understood ({error}); a slack of 'none' means nothing was timed")
+    return figures
+
+
+def read_macros(folder):
+    """Read report_cell_usage: count, area and cell, and the design total."""
+    path, text = read_report(folder, "cells.rpt")
+    macros = {}
+    total = None
+    for line in text.splitlines():
+        match = re.match(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)\s*$", line)
+        if not match:
+            continue
+        count, area, name = int(match.group(1)), float(match.group(2)), match.group(3)
+        if name == "cells":
+            total = (count, area)
+        elif name.startswith("fake"):
+            macros[name] = (count, area)
+    if total is None:
+        fail(f"{path}: no total line")
+    return macros, total
+
+
+def main():
+    if len(sys.argv) != 2:
+        fail("usage: synth_summary.py OUT_DIR")
+    folder = Path(sys.argv[1])
+    netlists = list(folder.glob("*.v"))
+    if len(netlists) != 1:
+        fail(f"expected one netlist in {folder}, found {len(netlists)}")
+    figures = read_results(folder)
+    macros, total = read_macros(folder)
+    if total[0] != figures["cells"]:
+        fail(f"cell counts disagree: {figures['cells']} in results.rpt, {total[0]} in cells.rpt")
+
+    macro_count = sum(count for count, _ in macros.values())
+    macro_area = sum(area for _, area in macros.values())
+    print(f"synth: {netlists[0].stem}")
+    print(f"  cells                {figures['cells']}")
+    print(f"  registers            {figures['registers']}")
+    print(f"  macros               {macro_count}")
+    for name, (count, area) in sorted(macros.items()):
+        print(f"    {name:22} {count:4}  {area:10.1f} um2")
+    print(f"  area                 {figures['area']:.1f} um2, {macro_area:.1f} of it in macros")
+    print(f"  worst setup slack    {figures['worst slack']:.1f} ps")
+    if figures["worst slack"] < 0:
+        print("synth: setup slack is negative")
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
