@@ -25,7 +25,7 @@ Run every command from the repository root.
    * - ``python3 dv/model/gen_cases.py``
      - Writes every case into ``dv/tests/cases``. Give case names to write only those.
    * - ``python3 dv/model/test_model.py``
-     - Runs the self-test (about 15 s) and ends with ``N passed, N failed``.
+     - Runs the self-test (about 20 s) and ends with ``N passed, N failed``.
    * - ``cd dv/model && python3 -m kdmodel.per --mcs 0 --snr 2 4 6``
      - Prints the packet error rate of the floating-point receiver on the
        sensitivity channel (100-byte PSDU, +/-50 kHz CFO, 25 ppm SFO, two taps).
@@ -52,8 +52,8 @@ Package contents
    * - ``tx``
      - ``Ppdu`` descriptor and ``transmit``
    * - ``channel``
-     - AWGN, multipath, CFO, SFO by resampling, a tone interferer, the testbench
-       gain model
+     - AWGN, multipath, CFO, a linear CFO drift, SFO by resampling, a tone
+       interferer, the testbench gain model
    * - ``rx``
      - ``RxConfig`` and ``Receiver``
    * - ``mac``
@@ -72,6 +72,13 @@ symbol. The descriptor covers S1G_SHORT and single-user S1G_LONG, 2, 4 and
 8 MHz, MCS 0 to 9 where the pair is valid, short GI, traveling pilots,
 aggregation, smoothing, ID, uplink indication and the scrambler seed. Setting
 ``corrupt_crc`` flips one CRC bit of the SIG so that you can build a SIG failure.
+Entries of ``extra`` override SIG fields as sent (``{"CODING": 1}`` announces
+LDPC while the data stays BCC-coded).
+
+A width and MCS pair that does not exist (2 MHz MCS 9, 8 MHz MCS 6) is refused
+unless ``allow_invalid`` is set. The SIG then announces the pair, the symbol
+count uses N_DBPS rounded down, and the data symbols are those of the MCS one
+lower, which has the same constellation. A PSDU that does not fit is cut.
 
 The model follows these conventions, and the RTL must match them.
 
@@ -113,7 +120,10 @@ the adjacent-tone product of that estimate. Every preamble window starts
 T_cp/2 before the end of its guard interval. Data windows use their own
 back-off, ``data_backoff`` (a fraction of T_cp, 0.25 by default), and the model
 adds the matching phase slope to the channel estimate. Chains are combined by
-maximal-ratio combining.
+maximal-ratio combining with the noise of each chain. That noise is the energy
+of the difference between the two LTF1 symbols (D-LTF and SIG-B for S1G_LONG),
+and each chain is weighted by the inverse of its noise relative to the quietest
+chain, so one chain gives exactly the single-chain result.
 
 A PPDU is cut short when two data symbols in a row have less power than the
 noise floor plus ``carrier_margin_db``. The floor is the mean power over up to
@@ -122,9 +132,14 @@ that are at least 48 decoded bits ahead of the cut, flagged as truncated.
 
 Pilot tracking fits an affine phase to the pilots of every data symbol after
 removing q_n and sets q_(n+1) = q_n + r_(n+1). The fitted update is scaled by
-``phase_gain`` and ``slope_gain``, both 1 by default. LLRs are max-log values
-weighted by the channel power and scaled by the noise power measured on the
-pilot residuals over the whole PPDU.
+``phase_gain`` and ``slope_gain``, both 1 by default. The common phase q_n[0]
+of every symbol is kept in ``RxPpdu.common_phase``. LLRs are max-log values
+weighted by the combined channel power and scaled by the noise power measured
+on the pilot residuals over the whole PPDU.
+
+``max_mcs`` is the highest MCS of the build (``BUILD_MAX_MCS``: 9 for ``ap``,
+7 for ``sta``). A higher MCS of a valid pair is reported as unsupported, and
+the search resumes at the computed end.
 
 The settings of ``RxConfig`` that are not registers are listed below with
 their defaults.
@@ -156,6 +171,9 @@ their defaults.
    * - ``phase_gain``, ``slope_gain``
      - 1, 1
      - scale of the fitted pilot update r_(n+1)
+   * - ``max_mcs``
+     - 9
+     - highest MCS of the build
 
 Viterbi decisions
 -----------------
@@ -171,11 +189,18 @@ internal state.
 Case files
 ----------
 
-Every case is 2 MHz with one chain. Samples are in units of 1/16 ADC LSB at gain
-index 64, and each PPDU sits at -15 dBFS rms on each of I and Q (full scale 2048
-LSB). Cases without an SNR carry noise 50 dB below the PPDU between PPDUs only.
-All cases program ID_MATCH0 with ID 90, downlink, and the MAC address
-02:00:00:00:00:01, then write CTRL last.
+Samples are in units of 1/16 ADC LSB at gain index 64, and each PPDU sits at
+-15 dBFS rms on each of I and Q (full scale 2048 LSB). A line holds I and Q of
+one chain, or of chain 0 and then chain 1 in a two-chain case, at the width's
+Nyquist rate. Cases without an SNR carry noise 50 dB below the PPDU between
+PPDUs only. All cases write CHAN with their width, program ID_MATCH0 with ID 90,
+downlink, and the MAC address 02:00:00:00:00:01, then write CTRL last.
+``group_id`` also programs ID_MATCH1 with ID 341, downlink.
+
+The expected results of the two-chain and 8 MHz cases hold for the
+access-point build, those of ``mcs8_sta_unsupported`` for the station build
+(its ``.exp`` header says so), and those of every other case for both builds.
+The self-test decodes each case with the MCS limit of every build it holds for.
 
 .. list-table::
    :header-rows: 1
@@ -240,13 +265,94 @@ All cases program ID_MATCH0 with ID 90, downlink, and the MAC address
      - S1G_LONG MCS 0, the 100-byte MPDU, SNR 30 dB
      - RX_EN
      - good, MPDU delivered
+   * - ``mrc_equal``
+     - MCS 4, 100 bytes, two chains at 20 dB SNR, second taps of -3 dB at one
+       and two samples, +20 kHz CFO
+     - RX_EN
+     - good, MPDU delivered
+   * - ``mrc_unequal``
+     - 8 MHz MCS 9, 60 bytes, chain 0 at 35 dB and chain 1 at 15 dB, second taps
+       of -15 dB, -15 kHz CFO
+     - RX_EN
+     - good, MPDU delivered, which needs weights that follow each chain's noise
+   * - ``w4_mcs7``
+     - 4 MHz MCS 7, 100 bytes, +20 kHz CFO, SNR 30 dB
+     - RX_EN
+     - good, MPDU delivered
+   * - ``w8_mcs9_sgi``
+     - 8 MHz MCS 9 short GI, 300 bytes, two chains at 35 dB with -15 dB second
+       taps, +10 kHz CFO
+     - RX_EN
+     - good, MPDU delivered
+   * - ``w2_mcs7_sgi``
+     - MCS 7 short GI, 100 bytes, -25 kHz CFO, SNR 35 dB
+     - RX_EN
+     - good, MPDU delivered
+   * - ``w4_mcs0_long``
+     - 4 MHz S1G_LONG MCS 0, 100 bytes, +30 kHz CFO, SNR 25 dB
+     - RX_EN
+     - good, MPDU delivered
+   * - ``tp_wrap``
+     - A 511-symbol A-MPDU at MCS 0 (four 400-byte MPDUs) with traveling
+       pilots, CFO drifting from +40 kHz to +40.3 kHz, 10 ppm SFO, SNR 25 dB
+     - RX_EN, ID filter
+     - good, four MPDUs with agg 1
+   * - ``sgi_first_symbol``
+     - MCS 5 short GI, 100 bytes, SNR 30 dB
+     - RX_EN
+     - good, MPDU delivered
+   * - ``pilot_interferer``
+     - MCS 2 with traveling pilots, 100 bytes, a tone at -20 dB on subcarrier
+       -12 over the whole file, SNR 25 dB
+     - RX_EN
+     - good, MPDU delivered
+   * - ``ampdu_only_delim_bad``
+     - An A-MPDU of one 80-byte MPDU whose delimiter has a length bit flipped,
+       SNR 30 dB
+     - RX_EN, ID filter
+     - good, nothing delivered
+   * - ``ampdu_len_past_end``
+     - An A-MPDU of a 40-byte MPDU, then a delimiter with a valid CRC and
+       length 300 in front of a 60-byte MPDU and 7 zero bytes that end the PSDU,
+       SNR 30 dB
+     - RX_EN, ID filter
+     - good, the first MPDU, then the second with trunc 1 and fcs 0
+   * - ``group_id``
+     - SIG ID 341, a 60-byte MPDU to the broadcast address, SNR 30 dB
+     - RX_EN, ID filter
+     - good, MPDU delivered
+   * - ``mcs8_sta_unsupported``
+     - MCS 8, 100 bytes, SNR 30 dB
+     - RX_EN
+     - unsupported in the station build, asleep to the computed end
+   * - ``mcs9_2mhz_invalid``
+     - MCS 9, which does not exist at 2 MHz, 100 bytes, SNR 30 dB
+     - RX_EN
+     - unsupported, back in listen at once
+   * - ``ldpc_unsupported``
+     - MCS 0, 100 bytes, SIG coding bit set (the data is BCC), SNR 30 dB
+     - RX_EN
+     - unsupported, asleep to the computed end
+   * - ``back_to_back_short``
+     - A 60-byte MPDU at MCS 3, 80 samples (40 us) of noise, a 40-byte MPDU at
+       MCS 0, SNR 30 dB
+     - RX_EN
+     - twice good, two MPDUs
 
 In the ``.exp`` files, ``start`` and ``end`` count sample lines from 0 and skip
 comment lines. ``end`` is the first line after the PPDU as its SIG defines it.
 The subframe index counts the MPDUs the receiver has found in the PPDU, so an
 MPDU found by the signature scan takes the next index, not its position in the
 A-MPDU. A ``trunc 1`` MPDU lists every byte the air carried before the cut, and
-the receiver is correct if it delivers any prefix of them.
+the receiver is correct if it delivers any prefix of them. For a pair that does
+not exist, ``nsym`` and ``end`` are those of the transmitter, which the receiver
+cannot know.
+
+The self-test also checks that the cases test what they are named for. A copy
+of the receiver that combines chains as if their noise were equal fails
+``mrc_unequal``, a copy that gives the first data symbol the short guard fails
+``sgi_first_symbol``, ``w2_mcs7_sgi`` and ``w8_mcs9_sgi``, and the common pilot
+phase of ``tp_wrap`` must move by more than one turn.
 
 Known limits
 ------------
@@ -281,5 +387,19 @@ The model has these further limits:
 * The noise floor for the carrier-loss test comes from at most four symbols
   before the detection, and from less after a short gap, so the test is noisy
   there.
-* ``noise_after.smp`` has about 43,000 lines, because 20 ms at 2 Msps does not
-  fit in a few thousand.
+* ``noise_after.smp`` and ``tp_wrap.smp`` have about 43,000 and 42,000 lines,
+  because 20 ms at 2 Msps does not fit in a few thousand.
+* A PPDU of another width is reported as unsupported and the search resumes
+  at once after its SIG, while the receiver is specified to sleep to its
+  computed end.
+* The computed end of a PPDU with the coding bit set uses the BCC symbol
+  count. The LDPC symbol count of the standard was not modeled.
+* 2 MHz MCS 9 is both a pair that does not exist and above the station
+  build's MCS 7. The model takes it as a pair that does not exist (back in
+  listen at once) in both builds.
+* In ``back_to_back_short`` the second detection can overlap the decoding of
+  the first PPDU only if the receiver misses its 768-cycle latency, because
+  the 40 us of noise alone last 1,280 cycles and the detector needs part of
+  the STF as well. The case tests a short gap, not overlapping decodes.
+* The tone of ``pilot_interferer`` is on subcarrier -12, a pilot of the first
+  traveling-pilot pattern, so it lands on a pilot in one symbol of every 14.

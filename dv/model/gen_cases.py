@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from kdmodel import cases, channel, mac, phy, tables, tx  # noqa: E402
+from kdmodel import cases, channel, coding, mac, phy, tables, tx  # noqa: E402
 
 OWN_ADDRESS = "02:00:00:00:00:01"
 PEER_ADDRESS = "02:00:00:00:00:10"
@@ -18,6 +18,7 @@ FOREIGN_ADDRESS = "02:00:00:00:00:77"
 GROUP_ADDRESS = "ff:ff:ff:ff:ff:ff"
 OWN_ID = 0x05A
 FOREIGN_ID = 0x0AB
+GROUP_ID = 0x155
 LOW_NOISE_DB = -50.0
 
 CASES_DIR = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
@@ -37,6 +38,14 @@ class Item:
 
 
 @dataclass
+class Path:
+    snr_db: float
+    second_tap_db: float = None
+    delay: int = 1
+    phase: float = 1.0
+
+
+@dataclass
 class Case:
     name: str
     seed: int
@@ -48,6 +57,11 @@ class Case:
     ppm: float = 0.0
     second_tap_db: float = None
     snr_db: float = None
+    builds: tuple = ("ap", "sta")
+    paths: list = None
+    drift_hz: float = 0.0
+    interferer: tuple = None
+    group_id: int = None
 
 
 def plain(frame, index=0):
@@ -58,10 +72,10 @@ def own_frame(length, sequence, fill=0x30):
     return mac.frame_with_length(OWN_ADDRESS, PEER_ADDRESS, length, sequence, fill)
 
 
-def aggregated(frames, mcs, width=2):
+def aggregated(frames, mcs, width=2, n_sym=None):
     """PSDU of an A-MPDU holding frames, with its symbol count."""
     raw = sum(4 + len(f) + (-len(f) % 4) for f in frames)
-    n_sym = tx.symbols_for(width, mcs, raw)
+    n_sym = n_sym or tx.symbols_for(width, mcs, raw)
     capacity = tx.psdu_capacity(width, mcs, n_sym)
     return mac.build_ampdu(frames, capacity), n_sym
 
@@ -209,6 +223,200 @@ def case_list():
                        mpdus=[plain(frame100)]),
                   ("noise", 400)],
         snr_db=30.0))
+
+    out.extend(wide_cases())
+    out.extend(corner_cases())
+    return out
+
+
+def wide_cases():
+    frame100 = own_frame(100, 30)
+    out = []
+
+    out.append(Case(
+        "mrc_equal", 115,
+        "2 MHz MCS 4 on two chains, each at 20 dB SNR behind its own two-tap channel",
+        builds=("ap",),
+        segments=[("noise", 400), Item(tx.Ppdu(mcs=4, id=OWN_ID, psdu=frame100, seed=0x13),
+                                       mpdus=[plain(frame100)]), ("noise", 400)],
+        cfo_hz=20e3,
+        paths=[Path(20.0, -3.0, 1, 0.5), Path(20.0, -3.0, 2, 2.5)]))
+
+    frame60 = own_frame(60, 31, 0x61)
+    out.append(Case(
+        "mrc_unequal", 116,
+        "8 MHz MCS 9 on two chains at 35 dB and 15 dB SNR; only weights that follow each "
+        "chain's noise decode it",
+        width=8,
+        builds=("ap",),
+        segments=[("noise", 800), Item(tx.Ppdu(width=8, mcs=9, id=OWN_ID, psdu=frame60, seed=0x27),
+                                       mpdus=[plain(frame60)]), ("noise", 800)],
+        cfo_hz=-15e3,
+        paths=[Path(35.0, -15.0, 1, 1.0), Path(15.0, -15.0, 2, -2.0)]))
+
+    out.append(Case(
+        "w4_mcs7", 117,
+        "4 MHz S1G_SHORT MCS 7, one 100-byte MPDU, SNR 30 dB",
+        width=4,
+        segments=[("noise", 600), Item(tx.Ppdu(width=4, mcs=7, id=OWN_ID, psdu=frame100, seed=0x35),
+                                       mpdus=[plain(frame100)]), ("noise", 600)],
+        cfo_hz=20e3, snr_db=30.0))
+
+    frame300 = own_frame(300, 32, 0x05)
+    out.append(Case(
+        "w8_mcs9_sgi", 118,
+        "8 MHz S1G_SHORT MCS 9 with short GI, one 300-byte MPDU, two chains at 35 dB",
+        width=8,
+        builds=("ap",),
+        segments=[("noise", 800),
+                  Item(tx.Ppdu(width=8, mcs=9, sgi=True, id=OWN_ID, psdu=frame300, seed=0x49),
+                       mpdus=[plain(frame300)]), ("noise", 800)],
+        cfo_hz=10e3,
+        paths=[Path(35.0, -15.0, 1, 0.3), Path(35.0, -15.0, 1, 2.1)]))
+
+    out.append(Case(
+        "w2_mcs7_sgi", 119,
+        "2 MHz S1G_SHORT MCS 7 with short GI, one 100-byte MPDU, SNR 35 dB",
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=7, sgi=True, id=OWN_ID, psdu=frame100, seed=0x52),
+                       mpdus=[plain(frame100)]), ("noise", 400)],
+        cfo_hz=-25e3, snr_db=35.0))
+
+    out.append(Case(
+        "w4_mcs0_long", 120,
+        "4 MHz S1G_LONG MCS 0, one 100-byte MPDU, SNR 25 dB",
+        width=4,
+        segments=[("noise", 600),
+                  Item(tx.Ppdu(fmt="long", width=4, mcs=0, id=OWN_ID, psdu=frame100, seed=0x6E),
+                       mpdus=[plain(frame100)]), ("noise", 600)],
+        cfo_hz=30e3, snr_db=25.0))
+    return out
+
+
+def corner_cases():
+    table = tables.load()
+    frame100 = own_frame(100, 40)
+    out = []
+
+    frames = [own_frame(400, 41 + i, 0x10 * i) for i in range(4)]
+    psdu, n_sym = aggregated(frames, 0, n_sym=511)
+    out.append(Case(
+        "tp_wrap", 121,
+        "A 511-symbol A-MPDU at MCS 0 with traveling pilots, across the 14-pattern and 127-symbol "
+        "wraps, with a drifting CFO that turns the pilot phase through several cycles",
+        ctrl=CTRL_RX_ENABLE | CTRL_ID_FILTER,
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=psdu, aggregation=True, traveling=True,
+                               seed=0x71),
+                       mpdus=[cases.ExpectedMpdu(i, True, False, True, False, f)
+                              for i, f in enumerate(frames)]),
+                  ("noise", 400)],
+        cfo_hz=40e3, drift_hz=300.0, ppm=10.0, snr_db=25.0))
+
+    out.append(Case(
+        "sgi_first_symbol", 122,
+        "2 MHz MCS 5 with short GI; it decodes only if the first data symbol keeps the normal "
+        "guard",
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=5, sgi=True, id=OWN_ID, psdu=frame100, seed=0x1D),
+                       mpdus=[plain(frame100)]), ("noise", 400)],
+        snr_db=30.0))
+
+    pilot = table.pilots(phy.WIDTH_CODE[2], 0)[1]
+    out.append(Case(
+        "pilot_interferer", 123,
+        f"2 MHz MCS 2 with traveling pilots and a tone at -20 dB on subcarrier {pilot}, a pilot of "
+        "the first pattern",
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=2, traveling=True, id=OWN_ID, psdu=frame100, seed=0x2E),
+                       mpdus=[plain(frame100)]), ("noise", 400)],
+        interferer=(pilot, -20.0), snr_db=25.0))
+
+    lone = own_frame(80, 50, 0x22)
+    psdu, n_sym = aggregated([lone], 0)
+    broken = bytearray(psdu)
+    broken[0] ^= 0x20
+    assert not mac.delimiter_valid(bytes(broken[:4]))
+    assert not mac.parse_ampdu(bytes(broken))
+    out.append(Case(
+        "ampdu_only_delim_bad", 124,
+        "An A-MPDU whose only MPDU has a corrupt delimiter; the PPDU ends good with no MPDU",
+        ctrl=CTRL_RX_ENABLE | CTRL_ID_FILTER,
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=bytes(broken), aggregation=True, seed=0x3A)),
+                  ("noise", 400)],
+        snr_db=30.0))
+
+    head = own_frame(40, 51, 0x12)
+    tail = own_frame(60, 52, 0x32)
+    body = mac.delimiter(len(head)) + head + mac.delimiter(300) + tail
+    n_sym = tx.symbols_for(2, 0, len(body)) + 2
+    capacity = tx.psdu_capacity(2, 0, n_sym)
+    psdu = body + bytes(capacity - len(body))
+    cut = psdu[4 + len(head) + 4:]
+    assert not coding.fcs_ok(cut)
+    assert mac.parse_ampdu(psdu) == [(0, False, True, False, head), (1, False, False, True, cut)]
+    out.append(Case(
+        "ampdu_len_past_end", 125,
+        "An A-MPDU whose second delimiter has a valid CRC and a length of 300 that runs past the "
+        "PSDU; that MPDU closes truncated",
+        ctrl=CTRL_RX_ENABLE | CTRL_ID_FILTER,
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=psdu, aggregation=True, seed=0x4D),
+                       mpdus=[cases.ExpectedMpdu(0, True, False, True, False, head),
+                              cases.ExpectedMpdu(1, True, False, False, True, cut)]),
+                  ("noise", 400)],
+        snr_db=30.0))
+
+    group = mac.frame_with_length(GROUP_ADDRESS, PEER_ADDRESS, 60, 53, 0x44)
+    out.append(Case(
+        "group_id", 126,
+        f"A PPDU with the group ID {GROUP_ID} programmed in ID_MATCH1, ID filter on; it is "
+        "received",
+        ctrl=CTRL_RX_ENABLE | CTRL_ID_FILTER,
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=0, id=GROUP_ID, psdu=group, seed=0x5E), mpdus=[plain(group)]),
+                  ("noise", 400)],
+        snr_db=30.0, group_id=GROUP_ID))
+
+    out.append(Case(
+        "mcs8_sta_unsupported", 127,
+        "2 MHz MCS 8 to the station build, which stops at MCS 7; it sleeps to the computed end",
+        builds=("sta",),
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=8, id=OWN_ID, psdu=frame100, seed=0x6F), reason="unsupported"),
+                  ("noise", 400)],
+        snr_db=30.0))
+
+    out.append(Case(
+        "mcs9_2mhz_invalid", 128,
+        "2 MHz MCS 9, a pair that does not exist; unsupported and back in listen at once",
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=9, id=OWN_ID, psdu=frame100, seed=0x70, allow_invalid=True),
+                       reason="unsupported"),
+                  ("noise", 400)],
+        snr_db=30.0))
+
+    out.append(Case(
+        "ldpc_unsupported", 129,
+        "A PPDU with the coding bit set (LDPC); unsupported, it sleeps to the computed end",
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=frame100, seed=0x07, extra={"CODING": 1}),
+                       reason="unsupported"),
+                  ("noise", 400)],
+        snr_db=30.0))
+
+    first = own_frame(60, 54, 0x15)
+    second = own_frame(40, 55, 0x25)
+    out.append(Case(
+        "back_to_back_short", 130,
+        "Two PPDUs with 40 us of noise between them",
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=3, id=OWN_ID, psdu=first, seed=0x19), mpdus=[plain(first)]),
+                  ("noise", 80),
+                  Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=second, seed=0x29), mpdus=[plain(second)]),
+                  ("noise", 400)],
+        snr_db=30.0))
     return out
 
 
@@ -221,9 +429,14 @@ def config_writes(case):
         notes.append("ID filter")
     if case.ctrl & CTRL_RA_FILTER:
         notes.append("RA filter")
-    return [
+    writes = [
         (0x008, phy.WIDTH_CODE[case.width], f"CHAN {case.width} MHz"),
         (0x00C, (1 << 10) | OWN_ID, f"ID_MATCH0 ID {OWN_ID}, downlink, enabled"),
+    ]
+    if case.group_id is not None:
+        writes.append((0x010, (1 << 10) | case.group_id,
+                       f"ID_MATCH1 ID {case.group_id}, downlink, enabled"))
+    return writes + [
         (0x014, low, "MAC_ADDR_LO"),
         (0x018, high, "MAC_ADDR_HI"),
         (0x004, case.ctrl, "CTRL receive enable" + "".join(", " + n for n in notes)),
@@ -261,15 +474,32 @@ def build(case, table):
         position += len(samples)
     stream = np.concatenate(pieces)
 
-    # Apply the channel in air order: taps, clock offset, frequency offset, noise
-    if case.second_tap_db is not None:
-        stream = channel.two_tap(stream, case.second_tap_db, 1)
-    stream = channel.sample_offset(stream, case.ppm)
-    if case.cfo_hz:
-        stream = channel.frequency_offset(stream, case.cfo_hz, fs)
-    if case.snr_db is not None:
-        stream = channel.awgn(rng, stream, case.snr_db)
-    i_values, q_values = channel.quantize(stream, cases.SCALE)
+    # Apply the channel of each chain in air order: taps, clock offset, frequency offset,
+    # interferer, noise
+    paths = case.paths or [Path(case.snr_db, case.second_tap_db)]
+    columns = []
+    for path in paths:
+        received = stream
+        if path.second_tap_db is not None:
+            received = channel.two_tap(received, path.second_tap_db, path.delay, path.phase)
+        received = channel.sample_offset(received, case.ppm)
+        if case.drift_hz:
+            received = channel.frequency_ramp(received, case.cfo_hz, case.cfo_hz + case.drift_hz,
+                                              fs)
+        elif case.cfo_hz:
+            received = channel.frequency_offset(received, case.cfo_hz, fs)
+        if case.interferer is not None:
+            tone_index, power_db = case.interferer
+            received = received + channel.tone(len(received), 10 ** (power_db / 10), tone_index,
+                                               phy.PLANS[case.width].n_fft)
+        if path.snr_db is not None:
+            received = channel.awgn(rng, received, path.snr_db)
+        columns.append(channel.quantize(received, cases.SCALE))
+    if len(columns) == 1:
+        i_values, q_values = columns[0]
+    else:
+        i_values = np.stack([c[0] for c in columns], axis=1)
+        q_values = np.stack([c[1] for c in columns], axis=1)
 
     expected = []
     for index, (item, result, start) in enumerate(placed):
@@ -287,28 +517,49 @@ def build(case, table):
 
 
 def describe(case):
+    chains = f"{len(case.paths)} chains" if case.paths else "1 chain"
     lines = [f"case {case.name}: {case.summary}",
              "generated by dv/model/gen_cases.py, do not edit",
-             f"seed {case.seed}, width {case.width} MHz, {case.width} Msps, 1 chain"]
+             f"seed {case.seed}, width {case.width} MHz, {case.width} Msps, {chains}"]
     impairments = []
     if case.cfo_hz:
         impairments.append(f"CFO {case.cfo_hz / 1e3:+.0f} kHz")
+    if case.drift_hz:
+        impairments.append(f"drifting by {case.drift_hz:+g} Hz over the file")
     if case.ppm:
         impairments.append(f"SFO {case.ppm:g} ppm")
-    if case.second_tap_db is not None:
-        impairments.append(f"second tap {case.second_tap_db:g} dB at 1 sample")
-    if case.snr_db is not None:
-        impairments.append(f"AWGN over the whole file, SNR {case.snr_db:g} dB")
+    if case.interferer is not None:
+        impairments.append(f"tone on subcarrier {case.interferer[0]} at {case.interferer[1]:g} dB "
+                           "relative to the PPDU over the whole file")
+    if case.paths:
+        for index, path in enumerate(case.paths):
+            text = f"chain {index} SNR {path.snr_db:g} dB"
+            if path.second_tap_db is not None:
+                text += (f" with a second tap at {path.second_tap_db:g} dB, {path.delay} sample"
+                         f"{'s' if path.delay > 1 else ''}, {path.phase:g} rad")
+            impairments.append(text)
+        impairments.append("AWGN over the whole file on each chain")
     else:
-        impairments.append(f"noise only between PPDUs, {LOW_NOISE_DB:g} dB below the PPDU power")
+        if case.second_tap_db is not None:
+            impairments.append(f"second tap {case.second_tap_db:g} dB at 1 sample")
+        if case.snr_db is not None:
+            impairments.append(f"AWGN over the whole file, SNR {case.snr_db:g} dB")
+        else:
+            impairments.append(
+                f"noise only between PPDUs, {LOW_NOISE_DB:g} dB below the PPDU power")
     lines.append("impairments: " + ", ".join(impairments))
+    if "ap" not in case.builds:
+        lines.append("the expected results hold for the " + " and ".join(case.builds)
+                     + " build")
     return lines
 
 
 def write_case(case, table, directory):
     i_values, q_values, expected = build(case, table)
     header = describe(case) + [
-        "one line per sample: I Q, in 1/16 ADC LSB at gain index 64",
+        ("one line per sample: I Q, in 1/16 ADC LSB at gain index 64" if not case.paths else
+         "one line per sample: I Q of each chain, chain 0 first, in 1/16 ADC LSB at gain "
+         "index 64"),
         f"PPDU level {cases.LEVEL_DBFS:g} dBFS rms on each of I and Q "
         f"(full scale {cases.FULL_SCALE} LSB)",
         f"{len(i_values)} sample lines follow",
@@ -323,6 +574,13 @@ def write_case(case, table, directory):
         "is also correct",
         "a sig_crc PPDU lists its transmitted fields and air end, which the receiver cannot know",
     ]
+    if "ap" not in case.builds:
+        exp_header.append("the expected results hold for the " + " and ".join(case.builds)
+                          + " build")
+    if any(isinstance(s, Item) and phy.mcs_params(s.ppdu.width, s.ppdu.mcs) is None
+           for s in case.segments):
+        exp_header.append("an invalid width and MCS pair lists the symbol count and air end of "
+                          "the transmitter, which the receiver cannot know")
     cases.write_expected(base + ".exp", exp_header, expected)
     return len(i_values), expected
 

@@ -78,11 +78,17 @@ def test_viterbi_decisions():
         assert errors == 0, f"rate {rate}: {errors} bit errors"
 
 
-def check_case(name, directory):
+def receive_case(name, directory, build="ap", receiver_class=rx.Receiver):
     base = os.path.join(directory, name)
-    samples = cases.read_samples(base + ".smp")[:, 0]
-    config = rx.RxConfig.from_writes(cases.read_config(base + ".cfg"))
-    received = rx.Receiver(config, TABLES).receive(channel.adc(samples.real, samples.imag, 64))
+    samples = cases.read_samples(base + ".smp")
+    config = rx.RxConfig.from_writes(cases.read_config(base + ".cfg"),
+                                     max_mcs=rx.BUILD_MAX_MCS[build])
+    return receiver_class(config, TABLES).receive(channel.adc(samples.real, samples.imag, 64))
+
+
+def check_case(name, directory, build="ap", receiver_class=rx.Receiver):
+    base = os.path.join(directory, name)
+    received = receive_case(name, directory, build, receiver_class)
     expected = cases.read_expected(base + ".exp")
     assert len(received) == len(expected), f"{name}: {len(received)} PPDUs, {len(expected)} expected"
     for want, got in zip(expected, received):
@@ -105,8 +111,45 @@ def check_case(name, directory):
 
 def test_cases_decode():
     for case in gen_cases.case_list():
-        check_case(case.name, gen_cases.CASES_DIR)
-        print(f"  case {case.name} matches its .exp")
+        for build in case.builds:
+            check_case(case.name, gen_cases.CASES_DIR, build)
+        print(f"  case {case.name} matches its .exp ({' and '.join(case.builds)} build)")
+
+
+class EqualNoiseReceiver(rx.Receiver):
+    """Deliberately wrong: combines the chains as if their noise were equal."""
+
+    def _chain_weights(self, first, second):
+        return np.ones(first.shape[1])
+
+
+class ShortFirstGuardReceiver(rx.Receiver):
+    """Deliberately wrong: gives the first data symbol of a short-GI PPDU the short guard."""
+
+    def _guard(self, index, guard, short_guard):
+        return short_guard
+
+
+def delivered(name, receiver_class):
+    found = receive_case(name, gen_cases.CASES_DIR, receiver_class=receiver_class)
+    return any(m.fcs_ok for p in found for m in p.mpdus)
+
+
+def test_cases_need_their_feature():
+    # Check that each corner case fails on a receiver without the feature it targets
+    assert not delivered("mrc_unequal", EqualNoiseReceiver), "mrc_unequal decodes without MRC"
+    print("  mrc_unequal fails with equal chain weights")
+    for name in ("sgi_first_symbol", "w2_mcs7_sgi", "w8_mcs9_sgi"):
+        assert not delivered(name, ShortFirstGuardReceiver), f"{name} decodes with a short guard"
+        print(f"  {name} fails with a short guard on the first data symbol")
+
+    # Check that tp_wrap crosses both pilot wraps and turns the pilot phase over
+    found = receive_case("tp_wrap", gen_cases.CASES_DIR)
+    turns = np.ptp(found[0].common_phase) / (2 * np.pi)
+    count = len(TABLES.tp_patterns[phy.WIDTH_CODE[2]])
+    assert found[0].n_sym > 127 and found[0].n_sym > count, "tp_wrap too short for the wraps"
+    assert turns > 1, f"tp_wrap pilot phase moves only {turns:.2f} turns"
+    print(f"  tp_wrap: {found[0].n_sym} symbols, {count} patterns, pilot phase {turns:.1f} turns")
 
 
 def test_cases_up_to_date():
@@ -173,7 +216,8 @@ def test_pilot_interferer():
 
 
 TESTS = [test_sig_crc_round_trip, test_delimiter_crc_and_fcs, test_viterbi_decisions,
-         test_cases_decode, test_cases_up_to_date, test_loopback_modes,
+         test_cases_decode, test_cases_need_their_feature, test_cases_up_to_date,
+         test_loopback_modes,
          test_aggregated_long_ppdu, test_pilot_interferer]
 
 

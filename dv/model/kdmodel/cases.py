@@ -57,11 +57,17 @@ class ExpectedPpdu:
 
 
 def write_samples(path, header, i_values, q_values):
+    """Write one chain from 1-D arrays, or one column per chain from 2-D arrays."""
     with open(path, "w", encoding="ascii") as handle:
         for line in header:
             handle.write(f"# {line}\n" if line else "#\n")
-        for i_value, q_value in zip(i_values.astype(np.int64), q_values.astype(np.int64)):
-            handle.write(f"{i_value} {q_value}\n")
+        if np.ndim(i_values) == 1:
+            for i_value, q_value in zip(i_values.astype(np.int64), q_values.astype(np.int64)):
+                handle.write(f"{i_value} {q_value}\n")
+            return
+        pairs = np.stack((i_values, q_values), axis=2).reshape(len(i_values), -1).astype(np.int64)
+        for row in pairs:
+            handle.write(" ".join(str(value) for value in row) + "\n")
 
 
 def read_samples(path):

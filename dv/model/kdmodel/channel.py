@@ -33,6 +33,13 @@ def frequency_offset(x, hz, fs, start_phase=0.0):
     return x * np.exp(1j * (2 * np.pi * hz * n / fs + start_phase))
 
 
+def frequency_ramp(x, start_hz, end_hz, fs, start_phase=0.0):
+    """Carrier offset that moves linearly from start_hz to end_hz over x (oscillator drift)."""
+    n = np.arange(len(x))
+    rate = (end_hz - start_hz) / max(len(x) - 1, 1)
+    return x * np.exp(1j * (2 * np.pi * (start_hz * n + 0.5 * rate * n * n) / fs + start_phase))
+
+
 def sample_offset(x, ppm, oversample=8):
     """Resample as seen by a receiver clock that runs ppm fast; sample n sits at n / (1 + ppm) of the sender."""
     if ppm == 0:

@@ -9,6 +9,9 @@ from .tables import load as load_tables
 
 UNSETTLED_BITS = 48
 
+# Highest MCS of each build
+BUILD_MAX_MCS = {"ap": 9, "sta": 7}
+
 
 @dataclass
 class RxConfig:
@@ -27,6 +30,7 @@ class RxConfig:
     sig_pilot_phase: bool = True
     phase_gain: float = 1.0
     slope_gain: float = 1.0
+    max_mcs: int = 9
 
     @classmethod
     def from_writes(cls, writes, **overrides):
@@ -70,6 +74,7 @@ class RxPpdu:
     sigma2: float = 0.0
     psdu: bytes = b""
     mpdus: list = field(default_factory=list)
+    common_phase: list = field(default_factory=list)
 
 
 class Receiver:
@@ -79,6 +84,17 @@ class Receiver:
         self.plan = phy.PLANS[self.config.width]
         self.fs = 1e6 * self.config.width
         self.tone_row = {k: i for i, k in enumerate(self.plan.used)}
+        self.chain_weight = np.ones(1)
+
+    def _guard(self, index, guard, short_guard):
+        """Guard interval of data symbol index; the first one keeps the normal guard."""
+        return guard if index == 0 else short_guard
+
+    def _chain_weights(self, first, second):
+        """Inverse noise of each chain from two estimates, relative to the quietest chain."""
+        energy = np.sum(np.abs(first - second) ** 2, axis=0)
+        energy = np.where(energy > 0, energy, 1.0)
+        return energy.min() / energy
 
     def _spectrum(self, y, start, n_tone):
         """FFT of one window on every chain, shape (n_fft, chains), or None past the end."""
@@ -158,8 +174,8 @@ class Receiver:
     def _combine(self, spectrum, tones, channel):
         """Maximal-ratio combined tones and their CSI weights."""
         rows = [self.tone_row[k] for k in tones]
-        h = channel[rows]
-        y = spectrum[np.asarray(tones) % self.plan.n_fft]
+        h = channel[rows] * np.sqrt(self.chain_weight)
+        y = spectrum[np.asarray(tones) % self.plan.n_fft] * np.sqrt(self.chain_weight)
         weight = np.sum(np.abs(h) ** 2, axis=1)
         return np.sum(np.conj(h) * y, axis=1) / np.maximum(weight, 1e-12), weight
 
@@ -194,6 +210,7 @@ class Receiver:
                 return result, len(x)
             spectra.append(spectrum[used % n])
         estimate = 0.5 * (spectra[0] + spectra[1]) / ltf_values
+        self.chain_weight = self._chain_weights(spectra[0], spectra[1])
 
         # Measure the timing from the adjacent-tone phase and move later windows
         adjacent = np.nonzero(np.diff(used) == 1)[0]
@@ -240,7 +257,8 @@ class Receiver:
         result.n_sym = n_sym
         result.end = data_start + guard + n + (n_sym - 1) * (n + short_guard)
         supported = (fields["STBC"] == 0 and fields["NSTS"] == 0 and fields["CODING"] == 0
-                     and fields.get("MU_SU", 0) == 0 and fields.get("NDP", 0) == 0)
+                     and fields.get("MU_SU", 0) == 0 and fields.get("NDP", 0) == 0
+                     and fields["MCS"] <= self.config.max_mcs)
         if not supported:
             return result, result.end
         if self.config.id_filter and not any(
@@ -260,6 +278,7 @@ class Receiver:
                     return result, len(x)
                 spectra.append(spectrum[used % n])
             channel = 0.5 * (spectra[0] + spectra[1]) / ltf_values
+            self.chain_weight = self._chain_weights(spectra[0], spectra[1])
 
         return self._decode_data(y, x, result, channel, data_start, sto, backoff, floor_power)
 
@@ -307,7 +326,7 @@ class Receiver:
         lost_at = None
         position = data_start
         for index in range(result.n_sym):
-            this_guard = guard if index == 0 else short_guard
+            this_guard = self._guard(index, guard, short_guard)
             useful = position + this_guard
             position = useful + n
             spectrum = self._spectrum(y, useful - data_backoff - sto, plan.n_used)
@@ -324,9 +343,10 @@ class Receiver:
             design = np.stack((np.ones(len(pilots)), pilots), axis=1) * np.sqrt(weights)[:, None]
             fit = np.linalg.lstsq(design, phases * np.sqrt(weights), rcond=None)[0]
             q = q + fit * (self.config.phase_gain, self.config.slope_gain)
+            result.common_phase.append(float(q[0]))
             rows = [self.tone_row[k] for k in pilots]
             model = channel[rows] * (reference * np.exp(1j * (q[0] + q[1] * pilots)))[:, None]
-            residual.append(spectrum[pilots % n] - model)
+            residual.append((spectrum[pilots % n] - model) * np.sqrt(self.chain_weight))
             pilot_set = set(pilots.tolist())
             data_tones = np.array([k for k in plan.used if k not in pilot_set])
             values, weights = self._combine(spectrum, data_tones, channel)

@@ -23,6 +23,7 @@ class Ppdu:
     seed: int = 0x5D
     response: int = 0
     corrupt_crc: bool = False
+    allow_invalid: bool = False
     extra: dict = field(default_factory=dict)
 
 
@@ -44,6 +45,22 @@ def psdu_capacity(width, mcs, n_sym):
 
 def symbols_for(width, mcs, n_bytes):
     n_dbps = phy.mcs_params(width, mcs)[2]
+    return -(-(8 * n_bytes + phy.SERVICE_BITS + phy.TAIL_BITS) // n_dbps)
+
+
+def carrier_mcs(width, mcs):
+    """MCS that carries the data field; an invalid pair is sent at the MCS below it."""
+    if phy.mcs_params(width, mcs) is not None:
+        return mcs
+    carrier = mcs - 1
+    assert phy.MCS_TABLE[carrier][0] == phy.MCS_TABLE[mcs][0]
+    return carrier
+
+
+def invalid_symbols(width, mcs, n_bytes):
+    """Symbol count of an invalid pair, with N_DBPS rounded down."""
+    bits, num, den = phy.MCS_TABLE[mcs]
+    n_dbps = phy.PLANS[width].n_data * bits * num // den
     return -(-(8 * n_bytes + phy.SERVICE_BITS + phy.TAIL_BITS) // n_dbps)
 
 
@@ -109,8 +126,10 @@ def sig_values(ppdu, length):
 
 
 def data_bits(ppdu, n_sym, n_dbps):
-    psdu_bits = coding.bytes_to_bits(ppdu.psdu)
     total = n_sym * n_dbps
+
+    # Cut the PSDU of an invalid pair to what its carrier MCS holds; no receiver decodes it
+    psdu_bits = coding.bytes_to_bits(ppdu.psdu)[:total - phy.SERVICE_BITS - phy.TAIL_BITS]
     bits = np.zeros(total, dtype=np.uint8)
     start = phy.SERVICE_BITS
     bits[start:start + len(psdu_bits)] = psdu_bits
@@ -126,7 +145,8 @@ def data_bits(ppdu, n_sym, n_dbps):
 
 
 def data_symbols(ppdu, plan, n_sym, tables):
-    bits_per_tone, n_cbps, n_dbps, rate = phy.mcs_params(ppdu.width, ppdu.mcs)
+    mcs = carrier_mcs(ppdu.width, ppdu.mcs)
+    bits_per_tone, n_cbps, n_dbps, rate = phy.mcs_params(ppdu.width, mcs)
     coded = coding.puncture(coding.conv_encode(data_bits(ppdu, n_sym, n_dbps)), rate)
     order = phy.interleave_map(n_cbps, bits_per_tone, plan.n_columns)
     points, labels = phy.constellation(bits_per_tone)
@@ -155,9 +175,14 @@ def transmit(ppdu, tables=None):
     tables = tables or load_tables()
     plan = phy.PLANS[ppdu.width]
     params = phy.mcs_params(ppdu.width, ppdu.mcs)
+
+    # Send an invalid pair only on request, with its data at the MCS below it
     if params is None:
-        raise ValueError(f"MCS {ppdu.mcs} is not valid at {ppdu.width} MHz")
-    n_sym = symbols_for(ppdu.width, ppdu.mcs, len(ppdu.psdu))
+        if not ppdu.allow_invalid or ppdu.aggregation:
+            raise ValueError(f"MCS {ppdu.mcs} is not valid at {ppdu.width} MHz")
+        n_sym = invalid_symbols(ppdu.width, ppdu.mcs, len(ppdu.psdu))
+    else:
+        n_sym = symbols_for(ppdu.width, ppdu.mcs, len(ppdu.psdu))
     if ppdu.aggregation:
         if len(ppdu.psdu) != psdu_capacity(ppdu.width, ppdu.mcs, n_sym):
             raise ValueError("an aggregated PSDU must fill its last symbol")
