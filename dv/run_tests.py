@@ -73,6 +73,17 @@ def unit_tests(build):
     return tests
 
 
+def failing_cases(work):
+    """Names of the bench cases that a unit bench's logs report as failed."""
+    names = set()
+    for log in work.glob("*.log"):
+        for line in log.read_text(errors="replace").splitlines():
+            match = re.match(r"^check: (\w+): FAIL", line)
+            if match:
+                names.add(match.group(1))
+    return names
+
+
 def run_unit(kind, name, unit_dir, work):
     """Build and run one unit bench with its optional generator and checker."""
     work.mkdir(parents=True, exist_ok=True)
@@ -176,6 +187,12 @@ def main():
         for future in concurrent.futures.as_completed(list(unit_jobs) + list(top_jobs)):
             name = unit_jobs.get(future) or top_jobs.get(future)
             results[name] = future.result()
+            if not results[name] and name in unit_jobs.values():
+                # A bench whose only failures are listed cases counts as a known issue
+                cases = failing_cases(build / "unit" / name.split("/", 1)[1])
+                if cases and all(f"{name}:{case}" in known for case in cases):
+                    known.add(name)
+                    print(f"{name}: failing cases {' '.join(sorted(cases))}", flush=True)
             state = "PASS" if results[name] else ("FAIL (known issue)" if name in known else "FAIL")
             print(f"{name}: {state}", flush=True)
 

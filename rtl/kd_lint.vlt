@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/kd_code_if.sv" -match "*'tag'*"
 
 // The read latency names the fixed delay that both sides of the weight port are built for
 lint_off -rule UNUSEDPARAM -file "*rtl/if/kd_weight_if.sv" -match "*READ_LATENCY*"
+
+// The estimator reports its noise for observation; the equalizer works from the CSI
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/kd_weight_if.sv" -match "*'noise'*"

@@ -1,1 +1,3 @@
+rtl/chest/kd_chest_ltf.sv
+rtl/chest/kd_chest_weights.sv
 rtl/chest/kd_chest.sv

@@ -1,0 +1,2 @@
+rtl/chest/kd_chest_check.sv
+rtl/chest/kd_chest_bind.sv

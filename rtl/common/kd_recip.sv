@@ -1,9 +1,9 @@
 // Pipelined reciprocal
 
 module kd_recip #(
-    parameter int unsigned IN_W = 32,
-    parameter int unsigned MANT_W = 16,
-    localparam int unsigned EXP_W = $clog2(IN_W)
+    parameter  int unsigned IN_W   = 32,
+    parameter  int unsigned MANT_W = 16,
+    localparam int unsigned EXP_W  = $clog2(IN_W)
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -76,7 +76,6 @@ module kd_recip #(
   logic [   REFINED_W-1:0] refined_q4;
   logic [       EXP_W-1:0] exponent_q4;
 
-  logic [   REFINED_W-1:0] rounded;
 
   // Track valid through the stages
   always_ff @(posedge clk) begin
@@ -136,11 +135,9 @@ module kd_recip #(
   end
 
   // Round to the output mantissa
-  assign rounded = (refined_q4 + (REFINED_W'(1) << (ROUND_SHIFT - 1))) >> ROUND_SHIFT;
-
   always_ff @(posedge clk) begin
     if (enable && valid_q[3]) begin
-      mantissa <= MANT_W'(rounded);
+      mantissa <= MANT_W'((refined_q4 + (REFINED_W'(1) << (ROUND_SHIFT - 1))) >> ROUND_SHIFT);
       exponent <= exponent_q4;
     end
   end

@@ -1,0 +1,2 @@
+rtl/eq/kd_eq_check.sv
+rtl/eq/kd_eq_bind.sv

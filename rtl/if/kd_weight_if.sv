@@ -13,6 +13,7 @@ interface kd_weight_if #(
   logic signed [WEIGHT_W-1:0] weight_re[CHAINS];
   logic signed [WEIGHT_W-1:0] weight_im[CHAINS];
   logic        [CSI_W-1:0]    csi;
+  logic        [3:0]          weight_shift;
   logic                       estimate_ready;
   logic        [TAG_W-1:0]    estimate_tag;
   logic        [EXP_W-1:0]    estimate_exponent;
@@ -25,6 +26,7 @@ interface kd_weight_if #(
       input weight_re,
       input weight_im,
       input csi,
+      input weight_shift,
       input estimate_ready,
       input estimate_tag,
       input estimate_exponent,
@@ -37,6 +39,7 @@ interface kd_weight_if #(
       output weight_re,
       output weight_im,
       output csi,
+      output weight_shift,
       output estimate_ready,
       output estimate_tag,
       output estimate_exponent,

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+"""Compare the equalized beats and the status of the chest and eq bench with what gen.py sent."""
+
+import json
+import os
+import sys
+
+import numpy as np
+
+EVM_LIMIT_DB = -25.0
+SCALE_ONE = 256.0
+CSI_ONE = 64.0
+
+
+def read_status(out_dir, name):
+    status = {"offset": [], "format": [], "quality": []}
+    path = os.path.join(out_dir, f"{name}.status")
+    if not os.path.exists(path):
+        return None
+    for line in open(path):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] not in status:
+            raise ValueError(f"{path}: unparsed line '{line.strip()}'")
+        status[fields[0]].append([int(value) for value in fields[1:]])
+    return status
+
+
+def fail(name, text):
+    print(f"check: {name}: FAIL {text}")
+    return 1
+
+
+def check(out_dir, name):
+    limits = json.load(open(os.path.join(out_dir, f"{name}.limits")))
+    expected = [line.split() for line in open(os.path.join(out_dir, f"{name}.expected"))]
+    out_path = os.path.join(out_dir, f"{name}.out")
+    if not os.path.exists(out_path):
+        return fail(name, "no output file")
+    got = [line.split() for line in open(out_path)]
+    status = read_status(out_dir, name)
+    if status is None:
+        return fail(name, "no status file")
+    failures = 0
+    if len(got) != len(expected):
+        return fail(name, f"{len(got)} beats, expected {len(expected)}")
+
+    # Walk the beats: SIG decisions, data EVM, and the noise that csi times scale implies
+    sig_errors = 0
+    error_power = []
+    noise_alone = []
+    last_symbol = max(int(have[6]) for want, have in zip(expected, got) if want[0] == "data")
+    noise_ratio = []
+    last_scale = None
+    for want, have in zip(expected, got):
+        re = int(have[0]) / 4096.0
+        im = int(have[1]) / 4096.0
+        csi = int(have[2]) / CSI_ONE
+        sig_mode = int(have[3])
+        scale = int(have[7]) / SCALE_ONE
+        if want[0] == "sig":
+            if sig_mode != 1:
+                failures += fail(name, "SIG beat without sig_mode")
+            if np.sign(re) != np.sign(float(want[1])) or abs(im) > abs(re):
+                sig_errors += 1
+            continue
+        if sig_mode != 0:
+            failures += fail(name, "data beat with sig_mode")
+        target = complex(float(want[1]), float(want[2]))
+        error_power.append(abs(complex(re, im) - target) ** 2)
+        noise_alone.append(1.0 / float(want[3]))
+        if int(have[6]) == last_symbol:
+            last_scale = scale
+            if csi > 0 and scale > 0:
+                noise_ratio.append(10 * np.log10(csi * scale / float(want[3])))
+    evm = 10 * np.log10(np.mean(error_power)) if error_power else 0.0
+    floor = 10 * np.log10(np.mean(noise_alone)) if noise_alone else 0.0
+    print(f"check: {name}: {len(got)} beats, SIG bit errors {sig_errors}, data EVM {evm:.1f} dB "
+          f"(the added noise alone gives {floor:.1f} dB)")
+    if sig_errors:
+        failures += fail(name, "SIG decisions")
+    if evm > EVM_LIMIT_DB:
+        failures += fail(name, f"EVM above {EVM_LIMIT_DB} dB")
+
+    # Timing offset and format, once each
+    offsets = [value[0] for value in status["offset"]]
+    print(f"check: {name}: timing offset {offsets}, expected {limits['offset']}")
+    if offsets != [limits["offset"]]:
+        failures += fail(name, "timing offset")
+    formats = [value[0] for value in status["format"]]
+    print(f"check: {name}: format {formats}, expected {int(limits['long'])}")
+    if formats != [int(limits["long"])]:
+        failures += fail(name, "format")
+
+    # Scale on the last data symbol: csi * scale must match the bench's per-tone SNR
+    tolerance = limits["noise_tolerance_db"]
+    if not noise_ratio:
+        failures += fail(name, "no data beat with csi and scale on the last symbol")
+    else:
+        ratio = float(np.median(noise_ratio))
+        print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the added noise "
+              f"{ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
+        if abs(ratio) > tolerance:
+            failures += fail(name, "scale does not match the added noise")
+
+    # SNR and SFO at the end of the data
+    if len(status["quality"]) != 1:
+        failures += fail(name, f"{len(status['quality'])} quality reports, expected 1")
+    else:
+        snr = status["quality"][0][0] / 4.0
+        sfo = status["quality"][0][1] / 256.0
+        print(f"check: {name}: SNR {snr:.2f} dB, expected {limits['snr_db']:.2f} "
+              f"(limit +/-{tolerance:.2f} dB)")
+        if abs(snr - limits["snr_db"]) > tolerance:
+            failures += fail(name, "SNR")
+        sfo_tolerance = limits["sfo_tolerance_ppm"]
+        print(f"check: {name}: SFO {sfo:.2f} ppm, expected {limits['sfo_ppm']:.2f} "
+              f"(limit +/-{sfo_tolerance:.2f} ppm)")
+        if abs(sfo - limits["sfo_ppm"]) > sfo_tolerance:
+            failures += fail(name, "SFO")
+    return failures
+
+
+def main():
+    out_dir = sys.argv[1]
+    names = [line.strip() for line in open(os.path.join(out_dir, "eq_cases.list")) if line.strip()]
+    failed = 0
+    for name in names:
+        try:
+            failures = check(out_dir, name)
+        except (OSError, ValueError, IndexError) as error:
+            failures = fail(name, f"unreadable result ({error})")
+        failed += 1 if failures else 0
+    print(f"check: {len(names) - failed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+"""Write FFT-domain tones of a known channel for the chest and eq bench."""
+
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+from kdmodel import phy, tables  # noqa: E402
+
+SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA": 7}
+
+# Bench cases: width, chains, format, timing error in samples, data symbols, noise power of the
+# training and SIG symbols, noise power of the data symbols (the same unless given), sampling
+# offset in ppm (a fast receiver clock is positive), channel taps (delay in samples, gain),
+# traveling pilots and smoothing (both the register and the SIG bit set). The bench
+# instantiates one harness per case in this order.
+THREE_TAPS = ((0, 1.0), (2, 0.4 * np.exp(1j * 0.7)), (5, 0.2 * np.exp(-1j * 1.9)))
+CASES = (
+    {"name": "w2_short", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
+     "noise": 1e-4, "seed": 1},
+    {"name": "w8_long_mrc", "width": 8, "chains": 2, "fmt": "long", "error": -3.3, "n_data": 4,
+     "noise": 1e-4, "seed": 2},
+    {"name": "w2_multipath", "width": 2, "chains": 1, "fmt": "short", "error": 1.2, "n_data": 6,
+     "noise": 1e-4, "seed": 3, "taps": ((0, 1.0), (1, 0.7))},
+    {"name": "w4_short_mrc", "width": 4, "chains": 2, "fmt": "short", "error": -1.7, "n_data": 5,
+     "noise": 1e-2, "seed": 4},
+    {"name": "w2_traveling", "width": 2, "chains": 1, "fmt": "short", "error": 0.6, "n_data": 16,
+     "noise": 1e-2, "seed": 5, "traveling": True},
+    {"name": "w2_flush", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
+     "noise": 1e-4, "seed": 6},
+    {"name": "w2_enable_hold", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
+     "noise": 1e-4, "seed": 7},
+    {"name": "w2_reset", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
+     "noise": 1e-4, "seed": 8},
+    {"name": "sta_w4_short", "width": 4, "chains": 1, "fmt": "short", "error": 1.3, "n_data": 5,
+     "noise": 1e-3, "seed": 9},
+    {"name": "w2_data_noise", "width": 2, "chains": 1, "fmt": "short", "error": -0.8, "n_data": 12,
+     "noise": 2.5e-4, "data_noise": 1e-3, "sfo_ppm": 25.0, "seed": 10, "smoothing": True},
+)
+SFO_PPM = -50.0
+TABLES = tables.load()
+
+AMPLITUDE = 1500.0
+QPSK = np.array([1 + 1j, -1 + 1j, 1 - 1j, -1 - 1j]) / np.sqrt(2)
+
+
+def bit_reverse(value, bits):
+    return int(format(value, f"0{bits}b")[::-1], 2)
+
+
+def channel(rng, plan, chains, taps):
+    out = []
+    for chain in range(chains):
+        gain = (1.0, 0.6)[chain] * np.exp(1j * rng.uniform(-np.pi, np.pi))
+        response = {}
+        for k in plan.used:
+            response[k] = gain * sum(g * np.exp(-2j * np.pi * k * d / plan.n_fft) for d, g in taps)
+        out.append(response)
+    return out
+
+
+def sig_tones(plan, rng, rotation):
+    bits = rng.integers(0, 2, 48)
+    values = (2.0 * bits - 1.0) * rotation
+    tones = {}
+    for offset in plan.sig_offsets:
+        for k, v in zip(phy.SIG_DATA_TONES, values):
+            tones[offset + k] = v
+        for k, v in zip(phy.SIG_PILOTS, phy.SIG_PILOT_VALUES):
+            tones[offset + k] = v
+    return tones, bits
+
+
+def data_tones(plan, rng, n, traveling):
+    pilots = TABLES.pilots(phy.WIDTH_CODE[plan.width], n) if traveling else plan.pilots
+    data = [k for k in plan.used if k not in pilots]
+    values = QPSK[rng.integers(0, 4, len(data))]
+    tones = dict(zip(data, values))
+    tones.update(zip(pilots, phy.pilot_values(plan, n, traveling)))
+    return tones, values, data, pilots
+
+
+def limits(case, plan, responses, pilot_sets, slope_step, noise):
+    """Expected SFO and SNR with tolerances of four estimator standard deviations."""
+    n_fft = plan.n_fft
+    n_data = case["n_data"]
+    gain = np.array([sum(abs(r[k]) ** 2 for r in responses) for k in plan.used])
+    snr = np.mean(gain) / noise
+
+    # Slope noise of one symbol from the pilot phase noise, first and last symbol differenced
+    amplitude = 1.5 if case.get("traveling", False) else 1.0
+    phase_variance = 1.0 / (2.0 * snr * amplitude ** 2)
+    spread = np.mean([np.sum((np.array(p) - np.mean(p)) ** 2) for p in pilot_sets])
+    slope_sigma = np.sqrt(phase_variance / spread) * np.sqrt(2.0) / max(n_data - 1, 1)
+    ppm_per_radian = 1e6 * n_fft / (2 * np.pi * (n_fft + n_fft // 4))
+    sfo_sigma = slope_sigma * ppm_per_radian
+
+    # Relative spread of the noise estimates: pilot residuals after the fit and the LTF difference
+    pilot_dof = n_data * (len(pilot_sets[0]) - 2)
+    relative = np.sqrt(1.0 / (2.0 * pilot_dof) + 1.0 / len(plan.used))
+    decibel_sigma = 10 * np.log10(1.0 + relative)
+    return {
+        "sfo_ppm": -slope_step * ppm_per_radian,
+        "sfo_tolerance_ppm": 4 * sfo_sigma + 2.0,
+        "snr_db": 10 * np.log10(snr),
+        "noise_tolerance_db": 4 * decibel_sigma + 0.5,
+        "long": case["fmt"] == "long",
+    }
+
+
+def emit(lines, plan, chains, responses, tones, sym, index, delay, phase, slope, rng, noise, scale):
+    n_fft = plan.n_fft
+    log2 = n_fft.bit_length() - 1
+    for position in range(n_fft):
+        b = bit_reverse(position, log2)
+        k = b if b < n_fft // 2 else b - n_fft
+        fields = [sym, index, b, int(position == 0), int(position == n_fft - 1), 0, log2]
+        for chain in range(chains):
+            value = 0j
+            if k in tones:
+                value = (responses[chain][k] * tones[k] * plan.rotation(k)
+                         * np.exp(2j * np.pi * k * delay / n_fft)
+                         * np.exp(1j * (phase + slope * k)))
+            value += np.sqrt(noise / 2) * (rng.standard_normal() + 1j * rng.standard_normal())
+            value *= scale
+            fields += [int(np.clip(np.round(value.real), -32768, 32767)),
+                       int(np.clip(np.round(value.imag), -32768, 32767))]
+        for chain in range(chains, 2):
+            fields += [0, 0]
+        lines.append(" ".join(str(f) for f in fields))
+
+
+def build(case, out_dir):
+    rng = np.random.default_rng(case["seed"])
+    plan = phy.PLANS[case["width"]]
+    chains = case["chains"]
+    n_fft = plan.n_fft
+    responses = channel(rng, plan, chains, case.get("taps", THREE_TAPS))
+    traveling = case.get("traveling", False)
+    error = case["error"]
+    ltf_delay = -n_fft / 8 + error
+
+    # Shift that the estimator should find from the adjacent-tone correlation
+    correlation = 0j
+    for response in responses:
+        for k in plan.used:
+            if k % 2 == 0 and k + 1 in response:
+                first = response[k] * plan.rotation(k) * np.exp(2j * np.pi * k * ltf_delay / n_fft)
+                second = (response[k + 1] * plan.rotation(k + 1)
+                          * np.exp(2j * np.pi * (k + 1) * ltf_delay / n_fft))
+                correlation += second * np.conj(first)
+    offset = -int(np.round(np.angle(correlation) * n_fft / (2 * np.pi) + n_fft / 8))
+    later_delay = -n_fft / 16 + error + offset
+    noise = case["noise"]
+    data_noise = case.get("data_noise", noise)
+    ppm = case.get("sfo_ppm", SFO_PPM)
+    slope_step = -2 * np.pi * ppm * 1e-6 * (n_fft + n_fft // 4) / n_fft
+    pilot_sets = []
+    lines = []
+
+    # An equalized tone also carries the noise of the estimate: two LTF symbols averaged, and the
+    # (1, 2, 1) / 4 filter keeps 6/16 of that when smoothing is on
+    estimate_share = 0.5 * (6.0 / 16.0 if case.get("smoothing", False) else 1.0)
+    equalized_noise = data_noise + estimate_share * noise
+    expected = []
+    ltf = dict(plan.ltf)
+    for sym in ("LTF1A", "LTF1B"):
+        emit(lines, plan, chains, responses, ltf, SYM[sym], 0, ltf_delay, 0, 0, rng, noise,
+             AMPLITUDE)
+    rotations = (1j, 1j) if case["fmt"] == "short" else (1j, 1.0)
+    phase = 0.0
+    slope = 0.0
+    for index, rotation in enumerate(rotations):
+        tones, bits = sig_tones(plan, rng, rotation)
+        phase += 0.03
+        emit(lines, plan, chains, responses, tones, SYM["SIG1"] + index, 0, later_delay, phase, 0.0,
+             rng, noise, AMPLITUDE)
+        expected.append(("sig", [2.0 * b - 1.0 for b in bits]))
+    if case["fmt"] == "long":
+        emit(lines, plan, chains, responses, ltf, SYM["DLTF"], 0, later_delay, phase, 0, rng, noise,
+             AMPLITUDE)
+        emit(lines, plan, chains, responses, ltf, SYM["SIGB"], 0, later_delay, phase, 0, rng, noise,
+             AMPLITUDE)
+        phase = 0.0
+    for n in range(case["n_data"]):
+        tones, values, data, pilots = data_tones(plan, rng, n, traveling)
+        pilot_sets.append(list(pilots))
+        phase += 0.05
+        slope += slope_step
+        emit(lines, plan, chains, responses, tones, SYM["DATA"], n, later_delay, phase, slope, rng,
+             data_noise, AMPLITUDE)
+        snr = [sum(abs(r[k]) ** 2 for r in responses) / equalized_noise for k in data]
+        expected.append(("data", list(zip(values, snr))))
+    with open(os.path.join(out_dir, f"{case['name']}.tones"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    # Expected beats in interleaver column order
+    rows = []
+    for kind, values in expected:
+        if kind == "sig":
+            order = [3 * c + b for b in range(3) for c in range(16)]
+            for t in order:
+                rows.append(f"sig {values[t]:.6f} 0")
+        else:
+            rho = {2: 4, 4: 6, 8: 9}[case["width"]]
+            columns = plan.n_columns
+            order = [rho * c + b for b in range(rho) for c in range(columns)]
+            for t in order:
+                value, snr = values[t]
+                rows.append(f"data {value.real:.6f} {value.imag:.6f} {snr:.3f}")
+    with open(os.path.join(out_dir, f"{case['name']}.expected"), "w") as handle:
+        handle.write("\n".join(rows) + "\n")
+    with open(os.path.join(out_dir, f"{case['name']}.config"), "w") as handle:
+        handle.write(f"{chains} {offset} {case['n_data']} {int(case['fmt'] == 'long')} "
+                     f"{len(lines)} {int(traveling)} {int(case.get('smoothing', False))}\n")
+    with open(os.path.join(out_dir, f"{case['name']}.limits"), "w") as handle:
+        json.dump(dict(limits(case, plan, responses, pilot_sets, slope_step, equalized_noise),
+                       offset=offset), handle)
+    print(f"gen: {case['name']}: {len(lines)} tones, {len(rows)} expected beats, offset {offset}")
+
+
+def main():
+    out_dir = sys.argv[1]
+    os.makedirs(out_dir, exist_ok=True)
+    print("gen: writing the traveling-pilot patterns of the boot table file")
+    with open(os.path.join(out_dir, "tp_patterns.txt"), "w") as handle:
+        for width_code in range(3):
+            patterns = TABLES.tp_patterns[width_code]
+            handle.write(f"{width_code} {len(patterns)}\n")
+            for pattern in patterns:
+                padded = list(pattern) + [0] * (8 - len(pattern))
+                handle.write(" ".join(str(k) for k in padded) + "\n")
+    for case in CASES:
+        build(case, out_dir)
+    with open(os.path.join(out_dir, "eq_cases.list"), "w") as handle:
+        handle.write("\n".join(case["name"] for case in CASES) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,13 @@
+// Channel estimator checker binding
+
+bind kd_chest kd_chest_check u_kd_chest_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(unit.enable),
+    .flush(unit.flush),
+    .read_enable(weights.read_enable),
+    .read_valid(weights.read_valid),
+    .estimate_ready(weights.estimate_ready),
+    .offset_valid(timing_offset.valid),
+    .weights_write(weights_busy)
+);

@@ -1,0 +1,29 @@
+// Equalizer checker binding
+
+bind kd_eq kd_eq_check #(
+    .OUT_W(2 * kd_pkg::EQ_W + kd_pkg::CSI_W + kd_pkg::SCALE_W + 2)
+) u_kd_eq_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(unit.enable),
+    .flush(unit.flush),
+    .symbol_start(symbol_start),
+    .pipeline_busy(d1_valid || d2_valid || c_valid || e_valid),
+    .buffer_write(unit.enable && e_valid),
+    .buffer_last(e_last),
+    .write_bank(write_bank),
+    .fit_busy(state != ST_IDLE),
+    .fit_bank(fit_bank),
+    .pending(pending),
+    .pending_bank(pending_bank),
+    .reorder_busy(reorder_busy),
+    .reorder_bank(reorder_bank),
+    .data_fit_start(pilot_start && !fit_sig),
+    .context_known(context_known),
+    .context_match(sig_result.ctx.tag == fit_tag.tag),
+    .read_enable(weights.read_enable),
+    .estimate_ready(weights.estimate_ready),
+    .out_valid(out.valid),
+    .out_ready(out.ready),
+    .out_payload({out.re, out.im, out.csi, out.scale, out.sig_mode, out.symbol_last})
+);

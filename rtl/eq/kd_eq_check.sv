@@ -1,0 +1,86 @@
+// Equalizer checker
+
+module kd_eq_check
+  import kd_pkg::*;
+#(
+    parameter int unsigned OUT_W = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             enable,
+    input logic             flush,
+    input logic             symbol_start,
+    input logic             pipeline_busy,
+    input logic             buffer_write,
+    input logic             buffer_last,
+    input logic             write_bank,
+    input logic             fit_busy,
+    input logic             fit_bank,
+    input logic             pending,
+    input logic             pending_bank,
+    input logic             reorder_busy,
+    input logic             reorder_bank,
+    input logic             data_fit_start,
+    input logic             context_known,
+    input logic             context_match,
+    input logic             read_enable,
+    input logic             estimate_ready,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [OUT_W-1:0] out_payload
+);
+
+  // A symbol starts only after the previous one left the input pipeline
+  a_symbol_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) symbol_start |-> !pipeline_busy);
+
+  // The last tone of a symbol finds the fit free, so no symbol is dropped
+  a_symbol_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   buffer_write && buffer_last |-> !fit_busy);
+
+  // Pass 1 never writes a bank that the fit, the queue or pass 2 still holds
+  a_pingpong :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   buffer_write && reorder_busy |-> write_bank != reorder_bank);
+
+  a_pingpong_fit :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   buffer_write && fit_busy |-> write_bank != fit_bank);
+
+  a_pingpong_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   buffer_write && pending |-> write_bank != pending_bank);
+
+  // The SIG context of this PPDU is known before a data symbol is fitted
+  a_context_before_data :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   data_fit_start |-> context_known && context_match);
+
+  // Weight reads only against a complete estimate
+  a_weights_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) read_enable |-> estimate_ready);
+
+  // A beat holds until taken
+  a_out_valid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   out_valid && !out_ready |=> out_valid);
+
+  a_out_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) out_valid && !out_ready |=> $stable(
+      out_payload
+  ));
+
+  // The queue holds while the unit is disabled
+  a_out_hold_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !enable |=> $stable(
+      out_valid
+  ) && $stable(
+      out_payload
+  ));
+
+  // No beat in reset
+  a_out_reset :
+  assert property (@(posedge clk) !rst_n |=> !out_valid);
+
+endmodule

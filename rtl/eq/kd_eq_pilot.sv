@@ -1,0 +1,600 @@
+// Pilot phase fit and noise update
+
+module kd_eq_pilot
+  import kd_pkg::*;
+#(
+    parameter  int unsigned FFT_LOG2_MAX = 8,
+    parameter  int unsigned DATA_PILOTS  = 8,
+    parameter  int unsigned PHASE_ACC_W  = 24,
+    localparam int unsigned TONE_WORD_W  = 2 * EQ_W + CSI_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic flush,
+
+    // Symbol request
+    input  logic                           start,
+    input  logic                           start_sig,
+    input  logic                           start_restart,
+    input  logic                           start_first_data,
+    input  logic                           start_last_data,
+    input  logic                           start_sgi,
+    input  logic                           start_traveling,
+    input  logic        [             3:0] start_size_log2,
+    input  logic        [             3:0] start_pilot_count,
+    input  logic signed [SUBCARRIER_W-1:0] start_pilot      [DATA_PILOTS],
+    input  logic        [ DATA_PILOTS-1:0] start_negative,
+    input  logic        [      NSYM_W-1:0] start_n_sym,
+    output logic                           busy,
+    output logic                           done,
+
+    // Tone buffer read port
+    output logic                    read,
+    output logic [FFT_LOG2_MAX-1:0] read_address,
+    input  logic [ TONE_WORD_W-1:0] read_data,
+
+    // Results
+    output logic signed [PHASE_ACC_W-1:0] phase,
+    output logic signed [PHASE_ACC_W-1:0] slope,
+    output logic        [    SCALE_W-1:0] scale,
+    output logic signed [      SFO_W-1:0] sfo
+);
+
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned VECTOR_STAGES = 14;
+  localparam int unsigned VECTOR_LATENCY = VECTOR_STAGES + 2;
+  localparam int unsigned MAG_W = EQ_W + 1;
+  localparam int unsigned SIG_PILOTS = 4 << (FFT_LOG2_MAX - 6);
+  localparam int unsigned READ_PILOTS = (SIG_PILOTS > DATA_PILOTS) ? SIG_PILOTS : DATA_PILOTS;
+  localparam int unsigned SLOT_W = $clog2(READ_PILOTS + 1);
+  localparam int unsigned PHI_SUM_W = 24;
+  localparam int unsigned KPHI_SUM_W = 34;
+  localparam int unsigned K_SUM_W = 14;
+  localparam int unsigned KK_SUM_W = 22;
+  localparam int unsigned DELTA_W = 34;
+  localparam int unsigned NUMERATOR_W = 46;
+  localparam int unsigned FIT_PRODUCT_W = NUMERATOR_W + 17;
+  localparam int unsigned ENERGY_W = 48;
+  localparam int unsigned RECIP_W = ENERGY_W;
+  localparam int unsigned RECIP_EXP_W = $clog2(RECIP_W);
+  localparam int unsigned DOF_W = 13;
+  localparam int unsigned ERROR_W = 16;
+  localparam int unsigned SQUARE_W = 2 * ERROR_W;
+  localparam int unsigned TERM_W = SQUARE_W + CSI_W;
+  localparam int unsigned SCALE_PRODUCT_W = DOF_W + 16 + 16;
+  localparam int unsigned SFO_PRODUCT_W = PHASE_ACC_W + 1 + 12 + 17;
+
+  // CORDIC magnitude of a unit pilot and of a traveling pilot (gain 1.6468 included)
+  localparam logic [MAG_W-1:0] UNIT_MAGNITUDE = MAG_W'(6745);
+  localparam logic [MAG_W-1:0] TRAVELING_MAGNITUDE = MAG_W'(10118);
+  // 2 pi in Q12, for the arc length of a phase error
+  localparam logic [15:0] TWO_PI_Q12 = 16'd25736;
+  // 256 * 64 * (1.6468 * 1024)^2 / 2^20, the expected energy of one degree of freedom
+  localparam logic [15:0] NOISE_UNIT = 16'd44431;
+  // 2^8 * 10^6 * N / (N + G) / 2^24 in Q8, normal and short guard interval
+  localparam logic [11:0] SFO_NORMAL = 12'd3125;
+  localparam logic [11:0] SFO_SHORT = 12'd3472;
+  localparam logic signed [ERROR_W-1:0] ERROR_MAX = ERROR_W'((1 << (ERROR_W - 2)) - 1);
+  localparam logic signed [ANGLE_W-1:0] ANGLE_MAX = ANGLE_W'(1 << 13);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_MEASURE,
+    ST_FIT_RECIP,
+    ST_SOLVE,
+    ST_UPDATE,
+    ST_NOISE,
+    ST_NOISE_DRAIN,
+    ST_SCALE_RECIP,
+    ST_SCALE,
+    ST_DRIFT_RECIP,
+    ST_DRIFT
+  } state_e;
+
+  state_e state;
+
+  function automatic logic signed [SUBCARRIER_W-1:0] sig_pilot(logic [3:0] slot,
+                                                               logic [3:0] size_log2);
+    logic signed [SUBCARRIER_W-1:0] tone;
+    logic signed [SUBCARRIER_W-1:0] offset;
+    case (slot[1:0])
+      2'd0: tone = -9'sd21;
+      2'd1: tone = -9'sd7;
+      2'd2: tone = 9'sd7;
+      default: tone = 9'sd21;
+    endcase
+    case (size_log2)
+      4'd7: offset = slot[2] ? 9'sd32 : -9'sd32;
+      4'd8: begin
+        case (slot[3:2])
+          2'd0: offset = -9'sd96;
+          2'd1: offset = -9'sd32;
+          2'd2: offset = 9'sd32;
+          default: offset = 9'sd96;
+        endcase
+      end
+      default: offset = '0;
+    endcase
+    return tone + offset;
+  endfunction
+
+  // Held request
+  logic                            sig;
+  logic                            last_data;
+  logic                            first_data;
+  logic                            sgi;
+  logic        [              3:0] size_log2;
+  logic        [       SLOT_W-1:0] count;
+  logic signed [ SUBCARRIER_W-1:0] pilot             [   DATA_PILOTS];
+  logic        [  DATA_PILOTS-1:0] negative;
+  logic        [        MAG_W-1:0] reference;
+  logic        [       NSYM_W-1:0] n_sym;
+
+  // Read and measure
+  logic        [       SLOT_W-1:0] read_slot;
+  logic        [       SLOT_W-1:0] measured;
+  logic                            read_q;
+  logic signed [ SUBCARRIER_W-1:0] read_subcarrier;
+  logic                            read_negative;
+  logic signed [ SUBCARRIER_W-1:0] read_subcarrier_q;
+  logic                            read_negative_q;
+  logic        [       SLOT_W-1:0] read_slot_q;
+  logic signed [         EQ_W-1:0] pilot_re;
+  logic signed [         EQ_W-1:0] pilot_im;
+  logic                            vector_valid;
+  logic signed [      ANGLE_W-1:0] vector_angle;
+  logic        [        MAG_W-1:0] vector_magnitude;
+  logic signed [ SUBCARRIER_W-1:0] track_subcarrier  [VECTOR_LATENCY];
+  logic        [       SLOT_W-1:0] track_slot        [VECTOR_LATENCY];
+  logic        [        CSI_W-1:0] track_csi         [VECTOR_LATENCY];
+  logic signed [  PHASE_ACC_W-1:0] predicted;
+  logic signed [      ANGLE_W-1:0] residual;
+
+  // Pilots of a data symbol kept for the noise step
+  logic signed [      ANGLE_W-1:0] slot_residual     [   DATA_PILOTS];
+  logic        [        MAG_W-1:0] slot_magnitude    [   DATA_PILOTS];
+  logic signed [ SUBCARRIER_W-1:0] slot_subcarrier   [   DATA_PILOTS];
+  logic        [        CSI_W-1:0] slot_csi          [   DATA_PILOTS];
+
+  // Least-squares sums
+  logic signed [    PHI_SUM_W-1:0] sum_phi;
+  logic signed [   KPHI_SUM_W-1:0] sum_kphi;
+  logic signed [      K_SUM_W-1:0] sum_k;
+  logic        [     KK_SUM_W-1:0] sum_kk;
+  logic        [       SLOT_W-1:0] sum_count;
+  logic        [      DELTA_W-1:0] delta;
+
+  // Shared reciprocal
+  logic                            recip_in_valid;
+  logic        [      RECIP_W-1:0] recip_value;
+  logic                            recip_valid;
+  logic        [             15:0] recip_mantissa;
+  logic        [  RECIP_EXP_W-1:0] recip_exponent;
+  logic        [             15:0] fit_mantissa;
+  logic        [  RECIP_EXP_W-1:0] fit_exponent;
+  logic signed [  NUMERATOR_W-1:0] numerator_phase;
+  logic signed [  NUMERATOR_W-1:0] numerator_slope;
+  logic signed [  PHASE_ACC_W-1:0] phase_step;
+  logic signed [  PHASE_ACC_W-1:0] slope_step;
+
+  // Noise step
+  logic        [       SLOT_W-1:0] noise_slot;
+  logic                            noise_issue;
+  logic        [              3:0] noise_track;
+  logic signed [      ANGLE_W-1:0] error_angle;
+  logic signed [      ANGLE_W-1:0] error_angle_q;
+  logic signed [      ERROR_W-1:0] error_radial_q;
+  logic        [        MAG_W-1:0] error_magnitude_q;
+  logic        [        CSI_W-1:0] error_csi_q;
+  logic signed [MAG_W+ANGLE_W-1:0] arc_q;
+  logic signed [      ERROR_W-1:0] radial_q2;
+  logic        [        CSI_W-1:0] csi_q2;
+  logic signed [      ERROR_W-1:0] arc_q3;
+  logic signed [      ERROR_W-1:0] radial_q3;
+  logic        [        CSI_W-1:0] csi_q3;
+  logic        [       TERM_W-1:0] term_q4;
+  logic        [     ENERGY_W-1:0] energy;
+  logic        [        DOF_W-1:0] dof;
+  logic signed [  PHASE_ACC_W-1:0] first_slope;
+
+  // Walk the request
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= ST_IDLE;
+      read_slot <= '0;
+      noise_slot <= '0;
+      done <= 1'b0;
+    end else if (enable) begin
+      done <= 1'b0;
+      case (state)
+        ST_IDLE: begin
+          if (start) begin
+            state <= ST_READ;
+            read_slot <= '0;
+          end
+        end
+        ST_READ: begin
+          read_slot <= read_slot + 1'b1;
+          if (read_slot == count - 1'b1) state <= ST_MEASURE;
+        end
+        ST_MEASURE: if (measured == count) state <= ST_FIT_RECIP;
+        ST_FIT_RECIP: if (recip_valid) state <= ST_SOLVE;
+        ST_SOLVE: state <= ST_UPDATE;
+        ST_UPDATE: begin
+          noise_slot <= '0;
+          if (sig) begin
+            state <= ST_IDLE;
+            done  <= 1'b1;
+          end else begin
+            state <= ST_NOISE;
+          end
+        end
+        ST_NOISE: begin
+          noise_slot <= noise_slot + 1'b1;
+          if (noise_slot == count - 1'b1) state <= ST_NOISE_DRAIN;
+        end
+        ST_NOISE_DRAIN: if (noise_track == '0) state <= ST_SCALE_RECIP;
+        ST_SCALE_RECIP: if (recip_valid) state <= ST_SCALE;
+        ST_SCALE: begin
+          if (last_data && n_sym > NSYM_W'(1)) begin
+            state <= ST_DRIFT_RECIP;
+          end else begin
+            state <= ST_IDLE;
+            done  <= 1'b1;
+          end
+        end
+        ST_DRIFT_RECIP: if (recip_valid) state <= ST_DRIFT;
+        default: begin
+          state <= ST_IDLE;
+          done  <= 1'b1;
+        end
+      endcase
+    end
+  end
+
+  assign busy = (state != ST_IDLE);
+
+  // Hold the request
+  always_ff @(posedge clk) begin
+    if (enable && start && state == ST_IDLE) begin
+      sig <= start_sig;
+      last_data <= start_last_data;
+      first_data <= start_first_data;
+      sgi <= start_sgi;
+      size_log2 <= start_size_log2;
+      count <= start_sig ? SLOT_W'(4 << (start_size_log2 - 4'd6)) : SLOT_W'(start_pilot_count);
+      pilot <= start_pilot;
+      negative <= start_negative;
+      reference <= start_traveling ? TRAVELING_MAGNITUDE : UNIT_MAGNITUDE;
+      n_sym <= start_n_sym;
+    end
+  end
+
+  // Read each pilot of the symbol
+  always_comb begin
+    read_subcarrier = sig_pilot(4'(read_slot), size_log2);
+    read_negative   = (read_slot[1:0] == 2'd3);
+    if (!sig) begin
+      read_subcarrier = '0;
+      read_negative   = 1'b0;
+      for (int slot = 0; slot < DATA_PILOTS; slot++) begin
+        if (read_slot == SLOT_W'(slot)) begin
+          read_subcarrier = pilot[slot];
+          read_negative   = negative[slot];
+        end
+      end
+    end
+  end
+
+  assign read = enable && state == ST_READ;
+  assign read_address = FFT_LOG2_MAX'(read_subcarrier) & FFT_LOG2_MAX'((1 << size_log2) - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_q <= 1'b0;
+    end else if (enable) begin
+      read_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && read) begin
+      read_subcarrier_q <= read_subcarrier;
+      read_negative_q <= read_negative;
+      read_slot_q <= read_slot;
+    end
+  end
+
+  // Measure the phase of each pilot against its known value
+  assign pilot_re = read_negative_q ? -$signed(
+      read_data[CSI_W+:EQ_W]
+  ) : $signed(
+      read_data[CSI_W+:EQ_W]
+  );
+  assign pilot_im = read_negative_q ? -$signed(
+      read_data[CSI_W+EQ_W+:EQ_W]
+  ) : $signed(
+      read_data[CSI_W+EQ_W+:EQ_W]
+  );
+
+  kd_cordic_vector #(
+      .IN_W(EQ_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES(VECTOR_STAGES)
+  ) u_vector (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .in_valid(read_q),
+      .x(pilot_re),
+      .y(pilot_im),
+      .out_valid(vector_valid),
+      .angle(vector_angle),
+      .magnitude(vector_magnitude)
+  );
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      track_subcarrier[0] <= read_subcarrier_q;
+      track_slot[0] <= read_slot_q;
+      track_csi[0] <= read_data[CSI_W-1:0];
+      for (int stage = 1; stage < VECTOR_LATENCY; stage++) begin
+        track_subcarrier[stage] <= track_subcarrier[stage-1];
+        track_slot[stage] <= track_slot[stage-1];
+        track_csi[stage] <= track_csi[stage-1];
+      end
+    end
+  end
+
+  // Residual against the previous polynomial
+  assign predicted = phase + PHASE_ACC_W'(slope * PHASE_ACC_W'(track_subcarrier[VECTOR_LATENCY-1]));
+  assign residual = vector_angle - ANGLE_W'(predicted >>> (PHASE_ACC_W - ANGLE_W));
+
+  // Accumulate the least-squares sums
+  always_ff @(posedge clk) begin
+    logic signed [SUBCARRIER_W-1:0] k;
+    k = track_subcarrier[VECTOR_LATENCY-1];
+    if (!rst_n || flush) begin
+      sum_phi <= '0;
+      sum_kphi <= '0;
+      sum_k <= '0;
+      sum_kk <= '0;
+      sum_count <= '0;
+      measured <= '0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE) begin
+        sum_phi <= '0;
+        sum_kphi <= '0;
+        sum_k <= '0;
+        sum_kk <= '0;
+        sum_count <= '0;
+        measured <= '0;
+      end else if (vector_valid) begin
+        sum_phi <= sum_phi + PHI_SUM_W'(residual);
+        sum_kphi <= sum_kphi + KPHI_SUM_W'(KPHI_SUM_W'(residual) * KPHI_SUM_W'(k));
+        sum_k <= sum_k + K_SUM_W'(k);
+        sum_kk <= sum_kk + KK_SUM_W'(KK_SUM_W'(k) * KK_SUM_W'(k));
+        sum_count <= sum_count + 1'b1;
+        measured <= measured + 1'b1;
+      end
+    end
+  end
+
+  // Keep the pilots of a data symbol
+  always_ff @(posedge clk) begin
+    if (enable && vector_valid && !sig) begin
+      for (int slot = 0; slot < DATA_PILOTS; slot++) begin
+        if (track_slot[VECTOR_LATENCY-1] == SLOT_W'(slot)) begin
+          slot_residual[slot] <= residual;
+          slot_magnitude[slot] <= vector_magnitude;
+          slot_subcarrier[slot] <= track_subcarrier[VECTOR_LATENCY-1];
+          slot_csi[slot] <= track_csi[VECTOR_LATENCY-1];
+        end
+      end
+    end
+  end
+
+  // Share one reciprocal between the fit, the noise and the drift
+  assign delta = DELTA_W'(DELTA_W'(sum_count) * DELTA_W'(sum_kk)) -
+      DELTA_W'(DELTA_W'(sum_k) * DELTA_W'(sum_k));
+
+  always_comb begin
+    recip_in_valid = 1'b0;
+    recip_value = '0;
+    if (state == ST_MEASURE && measured == count) begin
+      recip_in_valid = 1'b1;
+      recip_value = RECIP_W'(delta);
+    end else if (state == ST_NOISE_DRAIN && noise_track == '0) begin
+      recip_in_valid = 1'b1;
+      recip_value = energy;
+    end else if (state == ST_SCALE && last_data && n_sym > NSYM_W'(1)) begin
+      recip_in_valid = 1'b1;
+      recip_value = RECIP_W'(n_sym - 1'b1);
+    end
+  end
+
+  kd_recip #(
+      .IN_W  (RECIP_W),
+      .MANT_W(16)
+  ) u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .in_valid(recip_in_valid),
+      .value(recip_value),
+      .out_valid(recip_valid),
+      .mantissa(recip_mantissa),
+      .exponent(recip_exponent)
+  );
+
+  // Solve the affine fit
+  always_ff @(posedge clk) begin
+    if (enable && state == ST_FIT_RECIP && recip_valid) begin
+      fit_mantissa <= recip_mantissa;
+      fit_exponent <= recip_exponent;
+      numerator_phase <= NUMERATOR_W'(NUMERATOR_W'(sum_kk) * NUMERATOR_W'(sum_phi)) -
+          NUMERATOR_W'(NUMERATOR_W'(sum_k) * NUMERATOR_W'(sum_kphi));
+      numerator_slope <= NUMERATOR_W'(NUMERATOR_W'(sum_count) * NUMERATOR_W'(sum_kphi)) -
+          NUMERATOR_W'(NUMERATOR_W'(sum_k) * NUMERATOR_W'(sum_phi));
+    end
+  end
+
+  assign phase_step = PHASE_ACC_W'((FIT_PRODUCT_W'(numerator_phase) * $signed(
+      {1'b0, fit_mantissa}
+  )) >>> (7 + int'(fit_exponent)));
+  assign slope_step = PHASE_ACC_W'((FIT_PRODUCT_W'(numerator_slope) * $signed(
+      {1'b0, fit_mantissa}
+  )) >>> (7 + int'(fit_exponent)));
+
+  // Update q with r, restarting where the estimate was replaced
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      phase <= '0;
+      slope <= '0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE && start_restart) begin
+        phase <= '0;
+        slope <= '0;
+      end else if (state == ST_SOLVE && sum_count > SLOT_W'(1)) begin
+        phase <= phase + phase_step;
+        slope <= slope + slope_step;
+      end
+    end
+  end
+
+  // Walk the kept pilots once the fit is known
+  assign noise_issue = enable && state == ST_NOISE;
+
+  always_comb begin
+    error_angle = '0;
+    for (int slot = 0; slot < DATA_PILOTS; slot++) begin
+      if (noise_slot == SLOT_W'(slot)) begin
+        error_angle = slot_residual[slot] - ANGLE_W'((phase_step + PHASE_ACC_W'(
+            slope_step * PHASE_ACC_W'(slot_subcarrier[slot]))) >>> (PHASE_ACC_W - ANGLE_W));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      noise_track <= '0;
+    end else if (enable) begin
+      noise_track <= {noise_track[2:0], noise_issue};
+    end
+  end
+
+  // Split the pilot error into radial and arc parts, normalized by the CSI
+  always_ff @(posedge clk) begin
+    if (enable && noise_issue) begin
+      error_angle_q <= (error_angle > ANGLE_MAX) ? ANGLE_MAX :
+          (error_angle < -ANGLE_MAX) ? -ANGLE_MAX : error_angle;
+      for (int slot = 0; slot < DATA_PILOTS; slot++) begin
+        if (noise_slot == SLOT_W'(slot)) begin
+          error_magnitude_q <= slot_magnitude[slot];
+          error_csi_q <= slot_csi[slot];
+          error_radial_q <= ERROR_W'(($signed(
+              {1'b0, slot_magnitude[slot]}
+          ) - $signed(
+              {1'b0, reference}
+          )) >>> 2);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && noise_track[0]) begin
+      arc_q <= $signed({1'b0, error_magnitude_q}) * error_angle_q;
+      radial_q2 <= error_radial_q;
+      csi_q2 <= error_csi_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [MAG_W+ANGLE_W+16:0] arc_long;
+    if (enable && noise_track[1]) begin
+      arc_long = (MAG_W + ANGLE_W + 17)'(arc_q) * $signed({1'b0, TWO_PI_Q12});
+      arc_long = arc_long >>> 30;
+      arc_q3 <= (arc_long > (MAG_W + ANGLE_W + 17)'(ERROR_MAX)) ? ERROR_MAX :
+          (arc_long < -(MAG_W + ANGLE_W + 17)'(ERROR_MAX)) ? -ERROR_MAX : ERROR_W'(arc_long);
+      radial_q3 <= (radial_q2 > ERROR_MAX) ? ERROR_MAX :
+          (radial_q2 < -ERROR_MAX) ? -ERROR_MAX : radial_q2;
+      csi_q3 <= csi_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && noise_track[2]) begin
+      term_q4 <= TERM_W'(SQUARE_W'(SQUARE_W'(arc_q3) * SQUARE_W'(arc_q3)) +
+                         SQUARE_W'(SQUARE_W'(radial_q3) * SQUARE_W'(radial_q3))) * TERM_W'(csi_q3);
+    end
+  end
+
+  // Accumulate over the data symbols of the PPDU, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      energy <= '0;
+      dof <= '0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE && (start_sig || start_first_data)) begin
+        energy <= '0;
+        dof <= '0;
+      end else begin
+        if (noise_track[3]) begin
+          energy <= (energy > ~ENERGY_W'(term_q4)) ? '1 : energy + ENERGY_W'(term_q4);
+        end
+        if (state == ST_UPDATE && !sig && dof < ~DOF_W'(8)) begin
+          dof <= dof + DOF_W'(count) - DOF_W'(2);
+        end
+      end
+    end
+  end
+
+  // Scale, Q8.8, is the expected pilot energy over the measured one
+  always_ff @(posedge clk) begin
+    logic [SCALE_PRODUCT_W-1:0] product;
+    logic [SCALE_PRODUCT_W-1:0] shifted;
+    if (!rst_n || flush) begin
+      scale <= SCALE_W'(256);
+    end else if (enable) begin
+      if (start && state == ST_IDLE && start_sig) begin
+        scale <= SCALE_W'(256);
+      end else if (state == ST_SCALE_RECIP && recip_valid) begin
+        product = SCALE_PRODUCT_W'(dof) * SCALE_PRODUCT_W'(NOISE_UNIT) *
+            SCALE_PRODUCT_W'(recip_mantissa);
+        if (recip_exponent < RECIP_EXP_W'(5)) begin
+          shifted = (product == '0) ? '0 : '1;
+        end else begin
+          shifted = product >> (recip_exponent - RECIP_EXP_W'(5));
+        end
+        scale <= (shifted > SCALE_PRODUCT_W'({SCALE_W{1'b1}})) ? '1 : SCALE_W'(shifted);
+      end
+    end
+  end
+
+  // Slope drift per symbol gives the sampling offset
+  always_ff @(posedge clk) begin
+    if (enable && state == ST_SCALE && first_data) begin
+      first_slope <= slope;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [SFO_PRODUCT_W-1:0] product;
+    logic signed [SFO_PRODUCT_W-1:0] drift;
+    if (!rst_n || flush) begin
+      sfo <= '0;
+    end else if (enable && state == ST_SCALE && last_data && n_sym <= NSYM_W'(1)) begin
+      sfo <= '0;
+    end else if (enable && state == ST_DRIFT_RECIP && recip_valid) begin
+      product = SFO_PRODUCT_W'(first_slope - slope) * $signed({1'b0, sgi ? SFO_SHORT : SFO_NORMAL});
+      product = product * $signed({1'b0, recip_mantissa});
+      drift = product >>> (23 + int'(recip_exponent));
+      sfo <= (drift > SFO_PRODUCT_W'(32767)) ? SFO_W'(32767) :
+          (drift < -SFO_PRODUCT_W'(32767)) ? -SFO_W'(32767) : SFO_W'(drift);
+    end
+  end
+
+endmodule

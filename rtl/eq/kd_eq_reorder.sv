@@ -1,0 +1,399 @@
+// Column-order readout and phase correction
+
+module kd_eq_reorder
+  import kd_pkg::*;
+#(
+    parameter  int unsigned FFT_LOG2_MAX = 8,
+    parameter  int unsigned DATA_PILOTS  = 8,
+    parameter  int unsigned PHASE_ACC_W  = 24,
+    localparam int unsigned TONE_WORD_W  = 2 * EQ_W + CSI_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic flush,
+
+    // Symbol request
+    input  logic                          start,
+    input  logic                          start_bank,
+    input  logic                          start_sig,
+    input  logic                          start_quarter,
+    input  logic        [            3:0] start_size_log2,
+    input  logic signed [PHASE_ACC_W-1:0] start_phase,
+    input  logic signed [PHASE_ACC_W-1:0] start_slope,
+    input  logic        [            8:0] start_pilot_used [DATA_PILOTS],
+    input  logic        [            3:0] start_pilot_count,
+    input  kd_mod_e                       start_modulation,
+    input  logic        [    SCALE_W-1:0] start_scale,
+    input  kd_sym_tag_t                   start_tag,
+    output logic                          busy,
+    output logic                          reading_bank,
+
+    // Tone buffer read side
+    output logic                    buffer_read,
+    output logic [FFT_LOG2_MAX-1:0] buffer_address,
+    input  logic [ TONE_WORD_W-1:0] buffer_data,
+
+    kd_eq_if.src out
+);
+
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned ROTATE_STAGES = 16;
+  localparam int unsigned ROTATE_LATENCY = ROTATE_STAGES + 2;
+  localparam int unsigned FIFO_DEPTH = 32;
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned CREDIT_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned CSI_LINEAR_W = CSI_W;
+  localparam int unsigned COMBINE_W = EQ_W + CSI_LINEAR_W + 3;
+  localparam int unsigned BEAT_W = 2 * EQ_W + CSI_W + SCALE_W + 3 + 1 + 1 + $bits(kd_sym_tag_t);
+
+  // Data tones of one SIG subchannel
+  function automatic logic signed [SUBCARRIER_W-1:0] sig_tone(logic [5:0] index);
+    logic signed [SUBCARRIER_W-1:0] value;
+    value = SUBCARRIER_W'(index) - SUBCARRIER_W'(26);
+    if (index >= 6'd5) value = value + 1;
+    if (index >= 6'd18) value = value + 1;
+    if (index >= 6'd24) value = value + 1;
+    if (index >= 6'd30) value = value + 1;
+    if (index >= 6'd43) value = value + 1;
+    return value;
+  endfunction
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_DRAIN
+  } state_e;
+
+  state_e                           state;
+
+  // Held symbol parameters
+  logic                             bank;
+  logic                             sig;
+  logic                             quarter;
+  logic        [               3:0] size_log2;
+  logic signed [   PHASE_ACC_W-1:0] phase0;
+  logic signed [   PHASE_ACC_W-1:0] slope;
+  logic        [               8:0] pilot_used      [   DATA_PILOTS];
+  logic        [               3:0] pilot_count;
+  kd_mod_e                          modulation;
+  logic        [       SCALE_W-1:0] scale;
+  kd_sym_tag_t                      tag;
+  logic        [               7:0] rows;
+  logic        [               7:0] columns;
+  logic        [               1:0] copies_log2;
+
+  // Column-order counters
+  logic        [               7:0] row;
+  logic        [               7:0] column;
+  logic        [               7:0] tone;
+  logic        [               1:0] copy;
+  logic                             issue;
+  logic                             issue_last_copy;
+  logic                             issue_last;
+
+  logic signed [  SUBCARRIER_W-1:0] subcarrier;
+  logic        [               8:0] used_index;
+  logic signed [   PHASE_ACC_W-1:0] correction;
+
+  // Flow control
+  logic        [  FIFO_COUNT_W-1:0] fifo_count;
+  logic        [  FIFO_COUNT_W-1:0] in_flight;
+  logic                             fifo_push;
+  logic                             fifo_full;
+  logic                             fifo_empty;
+  logic        [        BEAT_W-1:0] fifo_push_data;
+  logic        [        BEAT_W-1:0] fifo_pop_data;
+
+  // Pipeline registers
+  logic                             read_q;
+  logic                             last_copy_q;
+  logic                             last_q;
+  logic        [       ANGLE_W-1:0] angle_q;
+  logic        [ROTATE_LATENCY-1:0] track_valid;
+  logic        [ROTATE_LATENCY-1:0] track_last_copy;
+  logic        [ROTATE_LATENCY-1:0] track_last;
+  logic        [         CSI_W-1:0] track_csi       [ROTATE_LATENCY];
+  logic                             rotate_valid;
+  logic signed [          EQ_W-1:0] rotate_re;
+  logic signed [          EQ_W-1:0] rotate_im;
+
+  logic        [  CSI_LINEAR_W+1:0] csi_total;
+  logic signed [     COMBINE_W-1:0] combine_re;
+  logic signed [     COMBINE_W-1:0] combine_im;
+
+  // Track the symbol in hand
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= ST_IDLE;
+    end else if (enable) begin
+      case (state)
+        ST_IDLE: if (start) state <= ST_RUN;
+        ST_RUN:  if (issue && issue_last) state <= ST_DRAIN;
+        default: if (!read_q && track_valid == '0 && !rotate_valid) state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign busy = (state != ST_IDLE);
+  assign reading_bank = bank;
+
+  always_ff @(posedge clk) begin
+    if (enable && start && state == ST_IDLE) begin
+      bank <= start_bank;
+      sig <= start_sig;
+      quarter <= start_quarter;
+      size_log2 <= start_size_log2;
+      phase0 <= start_phase;
+      slope <= start_slope;
+      pilot_used <= start_pilot_used;
+      pilot_count <= start_pilot_count;
+      modulation <= start_modulation;
+      scale <= start_scale;
+      tag <= start_tag;
+      if (start_sig) begin
+        rows <= 8'd3;
+        columns <= 8'd16;
+        copies_log2 <= (start_size_log2 == 4'd6) ? 2'd0 : (start_size_log2 == 4'd7) ? 2'd1 : 2'd2;
+      end else begin
+        copies_log2 <= 2'd0;
+        rows <= 8'(tones_per_column(
+            start_size_log2 == 4'd6 ? BW_2MHZ : start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
+        ));
+        columns <= 8'(n_columns(
+            start_size_log2 == 4'd6 ? BW_2MHZ : start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
+        ));
+      end
+    end
+  end
+
+  // Issue one read per cycle while the output has room
+  assign issue = (state == ST_RUN) && !fifo_full &&
+      (fifo_count + in_flight < FIFO_COUNT_W'(CREDIT_LIMIT));
+  assign issue_last_copy = (copy == 2'((1 << copies_log2) - 1));
+  assign issue_last = issue_last_copy && (row == rows - 1'b1) && (column == columns - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      row <= '0;
+      column <= '0;
+      tone <= '0;
+      copy <= '0;
+    end else if (enable) begin
+      if (state == ST_IDLE) begin
+        row <= '0;
+        column <= '0;
+        tone <= '0;
+        copy <= '0;
+      end else if (issue) begin
+        copy <= copy + 1'b1;
+        if (issue_last_copy) begin
+          copy <= '0;
+          if (column == columns - 1'b1) begin
+            column <= '0;
+            row <= row + 1'b1;
+            tone <= row + 1'b1;
+          end else begin
+            column <= column + 1'b1;
+            tone   <= tone + rows;
+          end
+        end
+      end
+    end
+  end
+
+  // Skip the pilots by comparison with their sorted positions
+  always_comb begin
+    used_index = 9'(tone);
+    for (int pilot = 0; pilot < DATA_PILOTS; pilot++) begin
+      if (4'(pilot) < pilot_count && pilot_used[pilot] <= used_index) begin
+        used_index = used_index + 1'b1;
+      end
+    end
+  end
+
+  // Map the tone to its subcarrier
+  always_comb begin
+    if (sig) begin
+      case (size_log2)
+        4'd7: subcarrier = sig_tone(6'(tone)) + (copy[0] ? 9'sd32 : -9'sd32);
+        4'd8: begin
+          case (copy)
+            2'd0: subcarrier = sig_tone(6'(tone)) - 9'sd96;
+            2'd1: subcarrier = sig_tone(6'(tone)) - 9'sd32;
+            2'd2: subcarrier = sig_tone(6'(tone)) + 9'sd32;
+            default: subcarrier = sig_tone(6'(tone)) + 9'sd96;
+          endcase
+        end
+        default: subcarrier = sig_tone(6'(tone));
+      endcase
+    end else begin
+      case (size_log2)
+        4'd6:
+        subcarrier = (used_index < 9'd28) ? $signed(used_index) - 9'sd28 :
+            $signed(used_index) - 9'sd27;
+        4'd7:
+        subcarrier = (used_index < 9'd57) ? $signed(used_index) - 9'sd58 :
+            $signed(used_index) - 9'sd55;
+        default:
+        subcarrier = (used_index < 9'd121) ? $signed(used_index) - 9'sd122 :
+            $signed(used_index) - 9'sd119;
+      endcase
+    end
+  end
+
+  // Phase to remove, plus a quarter turn for QBPSK
+  assign correction = phase0 + PHASE_ACC_W'(slope * PHASE_ACC_W'(subcarrier)) +
+      (quarter ? PHASE_ACC_W'(1 << (PHASE_ACC_W - 2)) : '0);
+
+  assign buffer_read = enable && issue;
+  assign buffer_address = FFT_LOG2_MAX'(subcarrier) & FFT_LOG2_MAX'((1 << size_log2) - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_q <= 1'b0;
+    end else if (enable) begin
+      read_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && issue) begin
+      last_copy_q <= issue_last_copy;
+      last_q <= issue_last;
+      angle_q <= ANGLE_W'(-(correction >>> (PHASE_ACC_W - ANGLE_W)));
+    end
+  end
+
+  // Rotate by the fitted phase
+  kd_cordic_rotate #(
+      .W(EQ_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES(ROTATE_STAGES)
+  ) u_rotate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .in_valid(read_q),
+      .x(buffer_data[CSI_W+:EQ_W]),
+      .y(buffer_data[CSI_W+EQ_W+:EQ_W]),
+      .angle(angle_q),
+      .out_valid(rotate_valid),
+      .x_out(rotate_re),
+      .y_out(rotate_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      track_valid <= '0;
+    end else if (enable) begin
+      track_valid <= {track_valid[ROTATE_LATENCY-2:0], read_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      track_last_copy <= {track_last_copy[ROTATE_LATENCY-2:0], last_copy_q};
+      track_last <= {track_last[ROTATE_LATENCY-2:0], last_q};
+      track_csi[0] <= buffer_data[CSI_W-1:0];
+      for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+        track_csi[stage] <= track_csi[stage-1];
+      end
+    end
+  end
+
+  // Combine SIG copies weighted by their CSI
+  logic                           copy_first;
+  logic        [CSI_LINEAR_W-1:0] copy_csi;
+  logic        [CSI_LINEAR_W+1:0] next_total;
+  logic signed [   COMBINE_W-1:0] next_re;
+  logic signed [   COMBINE_W-1:0] next_im;
+  logic        [             4:0] total_leading;
+  logic signed [        EQ_W-1:0] beat_re;
+  logic signed [        EQ_W-1:0] beat_im;
+  logic        [       CSI_W-1:0] beat_csi;
+
+  assign copy_csi = track_csi[ROTATE_LATENCY-1];
+
+  always_comb begin
+    next_total = (copy_first ? '0 : csi_total) + (CSI_LINEAR_W + 2)'(copy_csi);
+    next_re = (copy_first ? '0 : combine_re) +
+        COMBINE_W'(COMBINE_W'(rotate_re) * $signed({1'b0, copy_csi}));
+    next_im = (copy_first ? '0 : combine_im) +
+        COMBINE_W'(COMBINE_W'(rotate_im) * $signed({1'b0, copy_csi}));
+    total_leading = '0;
+    for (int bit_index = 0; bit_index < CSI_LINEAR_W + 2; bit_index++) begin
+      if (next_total[bit_index]) total_leading = 5'(bit_index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      copy_first <= 1'b1;
+    end else if (enable && rotate_valid) begin
+      copy_first <= track_last_copy[ROTATE_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && rotate_valid) begin
+      csi_total  <= next_total;
+      combine_re <= next_re;
+      combine_im <= next_im;
+    end
+  end
+
+  function automatic logic signed [EQ_W-1:0] saturate(logic signed [COMBINE_W-1:0] value);
+    localparam logic signed [COMBINE_W-1:0] LIMIT = COMBINE_W'((1 << (EQ_W - 1)) - 1);
+    if (value > LIMIT) return EQ_W'(LIMIT);
+    if (value < -LIMIT) return EQ_W'(-LIMIT);
+    return EQ_W'(value);
+  endfunction
+
+  always_comb begin
+    if (copies_log2 == 2'd0) begin
+      beat_re  = rotate_re;
+      beat_im  = rotate_im;
+      beat_csi = copy_csi;
+    end else begin
+      beat_re  = saturate(next_re >>> total_leading);
+      beat_im  = saturate(next_im >>> total_leading);
+      beat_csi = (next_total == '0) ? '0 : CSI_W'(1) << total_leading;
+    end
+  end
+
+  // Output queue
+  assign fifo_push = enable && rotate_valid && track_last_copy[ROTATE_LATENCY-1];
+  assign fifo_push_data = {
+    beat_re, beat_im, beat_csi, scale, modulation, sig, track_last[ROTATE_LATENCY-1], tag
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_flight <= '0;
+    end else if (enable) begin
+      in_flight <= in_flight + FIFO_COUNT_W'(issue && issue_last_copy) - FIFO_COUNT_W'(fifo_push);
+    end
+  end
+
+  kd_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push(fifo_push),
+      .push_data(fifo_push_data),
+      .full(fifo_full),
+      .pop(enable && out.valid && out.ready),
+      .pop_data(fifo_pop_data),
+      .empty(fifo_empty),
+      .count(fifo_count)
+  );
+
+  assign out.valid = !fifo_empty;
+  assign {out.re, out.im, out.csi, out.scale, out.modulation, out.sig_mode, out.symbol_last,
+          out.tag} = fifo_pop_data;
+
+endmodule
