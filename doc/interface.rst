@@ -160,7 +160,10 @@ separates PPDUs by ``seq``.
    * - ``cca_busy``
      - out
      - 1
-     - Energy detect, or a PPDU in progress up to its computed end.
+     - Energy detect, or a PPDU in progress up to its computed end. Energy
+       detect is updated at the end of every power window of 128 cycles, so
+       after a PPDU ``cca_busy`` can stay high for up to 192 cycles past the
+       computed end.
    * - ``irq``
      - out
      - 1
@@ -209,7 +212,9 @@ separates PPDUs by ``seq``.
    * - ``rxv_quality_valid``
      - 1
      - 
-     - One-cycle pulse with ``rx_end`` of a PPDU that reached its data.
+     - One-cycle pulse with ``rx_end`` of a PPDU that reached its data, that
+       is every PPDU except those ended by SIG CRC, unsupported or the ID
+       filter.
    * - ``rxv_snr``
      - 8
      - ``rxv_quality_valid``
@@ -226,8 +231,8 @@ APB4 port
 
 ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits, byte address, word
 aligned), ``pwdata``, ``pstrb``, ``pprot``, ``prdata``, ``pready`` and
-``pslverr`` follow AMBA APB4. ``pstrb`` must be all ones for a write, and a
-partial write is answered with ``PSLVERR``. ``pprot`` is ignored. The
+``pslverr`` follow AMBA APB4. A write changes only the byte lanes whose
+``pstrb`` bit is set. ``pprot`` is ignored. The
 registers and tables are specified in the Registers section below.
 
 Receive operation
@@ -281,6 +286,14 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - good
      - every MPDU found
      - back in listen at the computed end
+   * - No SIG within 4,096 samples of the detection
+     - SIG CRC, ``ERR_STATUS`` bit 2
+     - nothing
+     - back in listen at once
+   * - The back end goes idle with no terminal event
+     - carrier lost, ``ERR_STATUS`` bit 1
+     - nothing more
+     - back in listen
 
 Exactly one ``rx_end`` follows every ``rx_start``. The first terminal event
 of a PPDU decides its reason and later ones are ignored. A terminal event is
@@ -354,27 +367,23 @@ the receiver listens as soon as ``CTRL.RX_EN`` is set.
 Collisions
 ----------
 
-.. list-table:: Requests that meet on one register, table or buffer
+Requests that meet on one register or table are listed under Concurrent
+requests in the Registers section. The others are these.
+
+.. list-table::
    :header-rows: 1
 
    * - Requests
      - Outcome
-   * - APB write of 1 to an ``IRQ_STATUS`` or ``ERR_STATUS`` bit in the cycle
-       that hardware sets it
-     - The bit stays set, so the event is never lost.
-   * - ``COUNT_CLEAR`` in the cycle that a counter counts
-     - The counter reads zero afterwards; that count is lost.
-   * - APB write to ``CTRL``, ``CHAN``, ``ID_MATCH*``, ``MAC_ADDR*`` or the
-       thresholds during a PPDU
-     - Takes effect from the next detection, because configuration is
-       sampled at detection.
    * - Clearing ``CTRL.RX_EN`` during a PPDU
      - The PPDU completes with its ``rx_end``, then the receiver stops.
    * - APB table write while the receiver is enabled or not idle
-     - Refused with ``PSLVERR``; the table is unchanged.
-   * - APB read of the traveling-pilot table while the equalizer reads it
-     - The equalizer goes first and ``pready`` is held low for that cycle.
-   * - MPDU write into a full buffer
+     - Refused with ``PSLVERR``. The table is unchanged.
+   * - A detection while the previous PPDU is decoded
+     - Its ``rx_start`` waits for the previous ``rx_end``.
+   * - A terminal event after an earlier one of the same PPDU
+     - Ignored. The first decides the reason.
+   * - An MPDU word into a full buffer
      - See Output buffer.
 
 .. include:: registers.rst

@@ -64,6 +64,7 @@ module kd_ctl_ppdu
     logic [TAG_W-1:0] tag;
     logic             ended;
     kd_end_e          reason;
+    logic             no_data;
     logic             sig_known;
     logic             sig_sent;
   } slot_t;
@@ -86,6 +87,7 @@ module kd_ctl_ppdu
   logic                    slot_ra     [  SLOTS];
   logic                    slot_forced [  SLOTS];
   kd_end_e                 slot_reason [  SLOTS];
+  logic                    slot_no_data[  SLOTS];
 
   logic                    issue_start;
   logic                    issue_sig;
@@ -127,6 +129,7 @@ module kd_ctl_ppdu
       slot_ra[index] = 1'b0;
       slot_forced[index] = 1'b0;
       slot_reason[index] = END_GOOD;
+      slot_no_data[index] = 1'b0;
       for (int source = SOURCES - 1; source >= 0; source--) begin
         if (source_valid[source] && slot[index].valid && !slot[index].ended &&
             (source_tag[source] == slot[index].tag)) begin
@@ -134,6 +137,7 @@ module kd_ctl_ppdu
           slot_ra[index] = (source == SOURCE_MPDU) && (source_code[source] == EV_RA_FILTER);
           slot_forced[index] = (source == SOURCE_FORCED);
           slot_reason[index] = end_reason(source_code[source]);
+          slot_no_data[index] = source_code[source] inside {EV_SIG_CRC, EV_UNSUPPORTED, EV_ID_FILTER};
         end
       end
     end
@@ -142,8 +146,9 @@ module kd_ctl_ppdu
       slot_marked[index] = slot[index];
       data_marked[index] = data[index];
       if (slot_hit[index]) begin
-        slot_marked[index].ended  = 1'b1;
-        slot_marked[index].reason = slot_reason[index];
+        slot_marked[index].ended   = 1'b1;
+        slot_marked[index].reason  = slot_reason[index];
+        slot_marked[index].no_data = slot_no_data[index];
       end
       if (sig_known && slot[index].valid && (sig_known_tag == slot[index].tag)) begin
         slot_marked[index].sig_known = 1'b1;
@@ -185,6 +190,7 @@ module kd_ctl_ppdu
             tag: new_tag,
             ended: 1'b0,
             reason: END_GOOD,
+            no_data: 1'b0,
             sig_known: 1'b0,
             sig_sent: 1'b0
         };
@@ -229,7 +235,7 @@ module kd_ctl_ppdu
       rx_start          <= issue_start;
       rx_end            <= issue_end;
       rxv_sig_valid     <= issue_sig;
-      rxv_quality_valid <= issue_end;
+      rxv_quality_valid <= issue_end && slot[OPEN].sig_known && !slot[OPEN].no_data;
       if (issue_start) begin
         rxv.seq <= slot[PENDING].tag;
       end
