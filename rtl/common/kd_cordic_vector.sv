@@ -62,6 +62,11 @@ module kd_cordic_vector #(
     return ACC_W'(rounded >> (TABLE_W - ACC_W));
   endfunction
 
+  // Reject sizes beyond the table
+  if (STAGES > 25 || ANGLE_W > 28) begin : g_size_check
+    $error("kd_cordic_vector: STAGES must be 25 or less and ANGLE_W 28 or less");
+  end
+
   localparam logic signed [ACC_W-1:0] QUARTER_TURN = ACC_W'(1) << (ACC_W - 2);
 
   logic                            valid_q         [STAGES+1];
@@ -99,7 +104,7 @@ module kd_cordic_vector #(
     end
   end
 
-  // Valid pipeline
+  // Advance the valid pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage <= STAGES; stage++) begin

@@ -1,1 +1,3 @@
+rtl/det/kd_det_sums.sv
+rtl/det/kd_det_peak.sv
 rtl/det/kd_det.sv

@@ -1,0 +1,2 @@
+rtl/ring/kd_ring_check.sv
+rtl/ring/kd_ring_bind.sv

@@ -1,0 +1,147 @@
+Gain control (kd_agc)
+=====================
+
+``kd_agc`` sets the 7-bit RF gain index of each chain, counts saturated samples, and reports the
+energy-detect state, the RSSI, the noise floor and the per-symbol power to ``kd_ctl``. Each chain
+has its own loop (``kd_agc_chain``). The chains share the configuration and the ``freeze`` and
+``data_phase`` inputs.
+
+The loop assumes the RF model of the testbench: a gain index g scales the antenna signal by
+10^((g - 64)/20), so one index step is 1 dB and index 64 is unity, and a new index takes effect 32
+cycles after it changes.
+
+Power scale
+-----------
+
+Every power is the mean of \|x\|^2 in dB relative to 1 ADC LSB squared. A full-scale sine is
+about 66 dB. Powers are measured in quarter decibels with a leading-one detector and a 32-entry
+table (error below 0.2 dB). Antenna-referred power is the measured power minus (g - 64) dB, so 0
+dB at the antenna is 1 LSB squared at gain index 64.
+
+Gain loop
+---------
+
+The loop measures windows of L/2 samples, where L is the STF period. After a gain change it skips
+L/4 samples so that the RF change has taken effect before the next window starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Window (samples)
+     - Skip after a change (samples)
+     - Symbol (samples)
+   * - 2 MHz
+     - 8
+     - 4
+     - 80
+   * - 4 MHz
+     - 16
+     - 8
+     - 160
+   * - 8 MHz
+     - 32
+     - 16
+     - 320
+
+At the end of each window the error is e = ``cfg.agc_target_db`` - measured power, and the gain
+index moves by a step s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Step s (dB)
+   * - Any sample at -2048 or 2047 in I or Q
+     - min(round(e), 0) - 6
+   * - e < -3 dB (too strong, attack)
+     - round(e)
+   * - e > +3 dB (too weak, decay)
+     - ceil(e / 2)
+   * - Otherwise
+     - 0
+
+The index is clamped to 0..127. The index after reset is 64, and the first 16 samples after
+reset are skipped. ``settled`` is high when the last window of every chain left its index
+unchanged, and it drops with any change.
+
+.. list-table:: Settling measured by ``tb_agc`` (``make test``), from the first STF sample to the
+   last gain change plus the 32-cycle RF delay, limit four STF periods (1,024 cycles)
+   :header-rows: 1
+
+   * - Width
+     - Step at the antenna
+     - Cycles
+   * - 2 MHz
+     - 20 dB noise to 60 dB STF
+     - 468
+   * - 4 MHz
+     - 20 dB noise to 55 dB STF
+     - 348
+   * - 8 MHz
+     - 20 dB noise to 75 dB STF
+     - 544
+   * - 2 MHz
+     - 20 dB noise to 90 dB STF
+     - 468
+
+With ``cfg.agc_enable`` low the index follows ``cfg.manual_gain`` one cycle later and ``settled``
+is high. While ``freeze`` is high the index holds, and the loop keeps measuring for the reports
+below. The loop resumes when ``freeze`` drops.
+
+Reports
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``gain[c]``
+     - Gain index of chain c.
+   * - ``saturation_count[c]``
+     - Samples of chain c with I or Q at -2048 or 2047, saturating at 65,535. Cleared by reset
+       only.
+   * - ``energy_busy``
+     - Antenna-referred power of the stronger chain above ``cfg.ed_threshold_db``, measured over
+       the last L/2 samples and updated every L/4 samples (64 cycles at every width).
+   * - ``rssi``
+     - Signed antenna-referred power in dB of the latest window of the stronger chain, latched
+       when ``freeze`` rises, saturated to -128..127.
+   * - ``noise_floor_db``
+     - Average of the stronger chain's antenna-referred window power while ``freeze`` is low, in
+       dB, clamped to 0..255. The n-th window after reset has a weight between 1/(2n) and 1/n, down
+       to 1/64 from the 64th window on. The average is sampled every 32 windows, and the report is
+       the sample before the latest one, 32 to 64 windows old, so the STF that leads to a detection
+       does not raise it. Until the second sample, the live average is reported. It holds while
+       ``freeze`` is high.
+   * - ``symbol_power_valid``, ``symbol_power_db``
+     - While ``data_phase`` is high, one report per symbol length of samples counted from the
+       rise of ``data_phase``: the antenna-referred mean power of that symbol in dB, the stronger
+       chain, clamped to 0..255. The report comes three cycles after the strobe of the symbol's last
+       sample.
+   * - ``settled``
+     - See above.
+
+The energy-detect window is separate from the loop window and runs during skips and while
+frozen. ``energy_busy`` therefore falls at most 164, 180 and 188 cycles (2, 4 and 8 MHz) after
+the strobe of the first sample that follows a signal. ``tb_agc`` (``make test``) measured 117,
+125 and 129 cycles.
+
+The unsigned reports clamp antenna-referred power below 0 dB to 0, so a noise floor below 1 LSB
+squared at gain index 64 reads as 0 dB.
+
+Flush and idle
+--------------
+
+``flush`` restarts the window and symbol counters and clears ``settled``. The gain, the noise
+floor, the RSSI and the saturation counts are kept. The unit holds no work in flight, so ``idle``
+is always high.
+
+Checks
+------
+
+``kd_agc_check`` (bound with ``kd_agc_bind``) asserts that the index is never unknown, follows
+``cfg.manual_gain`` when the loop is off, holds while frozen or disabled, and that two loop steps
+are at least one skip and one window apart. It also asserts that symbol powers come only in the
+data phase.

@@ -1,0 +1,342 @@
+// Gain loop unit bench
+
+module tb_agc;
+  import kd_pkg::*;
+
+  localparam int unsigned CHAINS = 2;
+  localparam int unsigned RF_DELAY = 32;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real TARGET_DB = 51.0;
+  localparam real NOISE_DB = 20.0;
+  localparam int ED_RELEASE_CYCLES = 190;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  kd_cfg_t cfg;
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  int seed = 11;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  kd_unit_if agc_unit ();
+  kd_sample_if #(.CHAINS(CHAINS)) samples ();
+  kd_agc_if #(.CHAINS(CHAINS)) status ();
+
+  kd_agc #(
+      .CHAINS(CHAINS)
+  ) u_agc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(agc_unit),
+      .cfg(cfg),
+      .samples(samples),
+      .status(status)
+  );
+
+  // Gain seen by the RF model, 32 cycles after the index
+  logic [GAIN_W-1:0] gain_delay[CHAINS][RF_DELAY];
+  always @(posedge clk) begin
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      gain_delay[chain][0] <= status.gain[chain];
+      for (int stage = 1; stage < RF_DELAY; stage++) begin
+        gain_delay[chain][stage] <= gain_delay[chain][stage-1];
+      end
+    end
+  end
+
+  // Track gain changes and clipping
+  int last_change_cycle[CHAINS];
+  int clipped[CHAINS];
+  logic [GAIN_W-1:0] previous_gain[CHAINS];
+  always @(posedge clk) begin
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      previous_gain[chain] <= status.gain[chain];
+      if (rst_n && (status.gain[chain] != previous_gain[chain])) last_change_cycle[chain] = cycle;
+    end
+  end
+
+  // Time the release of energy detect
+  int   signal_off_cycle = 0;
+  int   busy_fall_cycle = -1;
+  bit   busy_at_release = 1'b0;
+  logic busy_before = 1'b0;
+  always @(posedge clk) begin
+    busy_before <= status.energy_busy;
+    if (busy_before && !status.energy_busy && busy_fall_cycle < 0) busy_fall_cycle = cycle;
+  end
+
+  // Count symbol power reports
+  int  symbol_reports = 0;
+  real symbol_db_sum = 0.0;
+  always @(posedge clk) begin
+    if (rst_n && status.symbol_power_valid) begin
+      symbol_reports++;
+      symbol_db_sum += real'(status.symbol_power_db);
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+      $display("tb_agc:   pass  %s", what);
+    end else begin
+      failed++;
+      $display("tb_agc:   FAIL  %s", what);
+    end
+  endtask
+
+  // Periodic test signal with twelve tones, one period is T_u/4
+  int lag;
+  int cycles_per_sample;
+  int unsigned sample_index = 0;
+  real signal_db[CHAINS];
+  bit signal_on = 1'b0;
+  real adc_power_sum[CHAINS];
+  int adc_power_count = 0;
+
+  function automatic void stf_value(int n, output real re, output real im);
+    int tones[12] = '{-6, -5, -4, -3, -2, -1, 1, 2, 3, 4, 5, 6};
+    int signs[12] = '{1, -1, 1, -1, -1, 1, -1, -1, 1, 1, 1, 1};
+    re = 0.0;
+    im = 0.0;
+    for (int k = 0; k < 12; k++) begin
+      real phase;
+      phase = TWO_PI * real'(tones[k]) * real'(n % lag) / real'(lag);
+      re += real'(signs[k]) * ($cos(phase) - $sin(phase));
+      im += real'(signs[k]) * ($sin(phase) + $cos(phase));
+    end
+    re = re / $sqrt(24.0);
+    im = im / $sqrt(24.0);
+  endfunction
+
+  function automatic int clip12(real value);
+    int rounded;
+    rounded = (value >= 0.0) ? int'(value + 0.5) : -int'(-value + 0.5);
+    if (rounded > 2047) return 2047;
+    if (rounded < -2048) return -2048;
+    return rounded;
+  endfunction
+
+  // Play samples through the RF gain model
+  task automatic play(input int count);
+    for (int n = 0; n < count; n++) begin
+      @(posedge clk);
+      samples.valid <= 1'b1;
+      samples.index <= INDEX_W'(sample_index);
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        real re;
+        real im;
+        real scale;
+        int  code_re;
+        int  code_im;
+        re = $sqrt(0.5) * $pow(10.0, NOISE_DB / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
+        im = $sqrt(0.5) * $pow(10.0, NOISE_DB / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
+        if (signal_on) begin
+          real tone_re;
+          real tone_im;
+          stf_value(int'(sample_index), tone_re, tone_im);
+          re += $pow(10.0, signal_db[chain] / 20.0) * tone_re;
+          im += $pow(10.0, signal_db[chain] / 20.0) * tone_im;
+        end
+        scale   = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        code_re = clip12(re * scale);
+        code_im = clip12(im * scale);
+        samples.re[chain] <= ADC_W'(code_re);
+        samples.im[chain] <= ADC_W'(code_im);
+        if (code_re == 2047 || code_re == -2048 || code_im == 2047 || code_im == -2048) begin
+          clipped[chain]++;
+        end
+        adc_power_sum[chain] += real'(code_re * code_re + code_im * code_im);
+      end
+      adc_power_count++;
+      sample_index++;
+      @(posedge clk);
+      samples.valid <= 1'b0;
+      repeat (cycles_per_sample - 2) @(posedge clk);
+    end
+  endtask
+
+  function automatic real db(real value);
+    return 10.0 * $log10(value);
+  endfunction
+
+  task automatic measure_start();
+    for (int chain = 0; chain < CHAINS; chain++) adc_power_sum[chain] = 0.0;
+    adc_power_count = 0;
+  endtask
+
+  // One run per channel width
+  task automatic run_width(input kd_bw_e bw, input real step_db);
+    int  step_cycle;
+    int  settle_deadline;
+    real level;
+    int  expected_reports;
+    lag = 16 << bw;
+    cycles_per_sample = 16 >> bw;
+    $display("tb_agc: width code %0d, step to %0.0f dB", bw, step_db);
+
+    // Reset and listen to noise
+    rst_n <= 1'b0;
+    cfg.bw = bw;
+    cfg.agc_enable = 1'b1;
+    status.freeze <= 1'b0;
+    status.data_phase <= 1'b0;
+    signal_on = 1'b0;
+    for (int chain = 0; chain < CHAINS; chain++) clipped[chain] = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    agc_unit.enable <= 1'b1;
+    play(12 * lag);
+    check(status.noise_floor_db >= NOISE_DB - 2 && status.noise_floor_db <= NOISE_DB + 2, $sformatf(
+          "noise floor %0d dB after 24 windows, expected %0.0f", status.noise_floor_db, NOISE_DB));
+    play(68 * lag);
+    check(status.settled, "settled on noise");
+    check(!status.energy_busy, "energy detect idle on noise");
+    check(status.noise_floor_db >= NOISE_DB - 2 && status.noise_floor_db <= NOISE_DB + 2, $sformatf(
+          "noise floor %0d dB, expected %0.0f", status.noise_floor_db, NOISE_DB));
+
+    // Step the level up at the start of an STF
+    signal_db[0] = step_db;
+    signal_db[1] = step_db - 6.0;
+    signal_on = 1'b1;
+    step_cycle = cycle;
+    settle_deadline = step_cycle + 4 * lag * cycles_per_sample;
+    play(4 * lag);
+    measure_start();
+    play(6 * lag);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      level = db(adc_power_sum[chain] / real'(adc_power_count));
+      check(last_change_cycle[chain] + RF_DELAY <= settle_deadline, $sformatf(
+            "chain %0d gain settled %0d cycles after the step, limit %0d",
+            chain,
+            last_change_cycle[chain] + RF_DELAY - step_cycle,
+            settle_deadline - step_cycle
+            ));
+      check(
+          level >= TARGET_DB - 3.0 && level <= TARGET_DB + 3.0, $sformatf(
+          "chain %0d level %0.1f dB in the last six periods, target %0.0f", chain, level, TARGET_DB
+          ));
+    end
+    check(status.settled, "settled flag after the step");
+    check(status.energy_busy, "energy detect busy on the signal");
+
+    // Freeze as at a detection
+    status.freeze <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    check(status.rssi >= $rtoi(step_db) - 2 && status.rssi <= $rtoi(step_db) + 2, $sformatf(
+          "RSSI %0d dB from the stronger chain, expected %0.0f", status.rssi, step_db));
+    check(status.noise_floor_db >= NOISE_DB - 2 && status.noise_floor_db <= NOISE_DB + 2, $sformatf(
+          "noise floor %0d dB at freeze, not raised by the STF", status.noise_floor_db));
+
+    // Data phase: symbol powers, frozen gain despite a level change
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    symbol_db_sum  = 0.0;
+    signal_db[0]   = step_db - 10.0;
+    signal_db[1]   = step_db - 16.0;
+    play(8 * 5 * lag);
+    status.data_phase <= 1'b0;
+    repeat (4) @(posedge clk);
+    check(symbol_reports == 8, $sformatf("%0d symbol power reports in eight symbols", symbol_reports
+          ));
+    if (symbol_reports > 0) begin
+      level = symbol_db_sum / real'(symbol_reports);
+      check(level >= step_db - 10.0 - 1.5 && level <= step_db - 10.0 + 1.5, $sformatf(
+            "symbol power %0.1f dB, expected %0.0f", level, step_db - 10.0));
+    end
+
+    // Release and let the signal go
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    signal_off_cycle = cycle + 1;
+    busy_fall_cycle = -1;
+    busy_at_release = status.energy_busy;
+    play(60 * lag);
+    check(!status.energy_busy, "energy detect idle after the signal");
+    if (busy_at_release) begin
+      check(busy_fall_cycle >= 0 && busy_fall_cycle - signal_off_cycle <= ED_RELEASE_CYCLES,
+            $sformatf(
+            "energy detect fell %0d cycles after the signal, limit %0d",
+            busy_fall_cycle - signal_off_cycle,
+            ED_RELEASE_CYCLES
+            ));
+    end else begin
+      $display("tb_agc:   energy detect already idle at the release, level below the threshold");
+    end
+
+    // Compare saturation counts
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      check(status.saturation_count[chain] == 16'(clipped[chain]), $sformatf(
+            "chain %0d saturation count %0d, bench %0d",
+            chain,
+            status.saturation_count[chain],
+            clipped[chain]
+            ));
+    end
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.agc_target_db = 7'($rtoi(TARGET_DB));
+    cfg.ed_threshold_db = 7'd40;
+    cfg.manual_gain = 7'd64;
+    agc_unit.enable = 1'b0;
+    agc_unit.flush = 1'b0;
+    agc_unit.tag = '0;
+    status.freeze = 1'b0;
+    status.data_phase = 1'b0;
+    samples.valid = 1'b0;
+    samples.index = '0;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      samples.re[chain] = '0;
+      samples.im[chain] = '0;
+      last_change_cycle[chain] = 0;
+      previous_gain[chain] = '0;
+    end
+
+    run_width(BW_2MHZ, 60.0);
+    run_width(BW_4MHZ, 55.0);
+    run_width(BW_8MHZ, 75.0);
+    run_width(BW_2MHZ, 90.0);
+
+    // Manual gain
+    $display("tb_agc: manual gain");
+    cfg.agc_enable  = 1'b0;
+    cfg.manual_gain = 7'd70;
+    play(4);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      check(status.gain[chain] == 7'd70, $sformatf("chain %0d at the manual gain", chain));
+    end
+
+    // Reset in mid-traffic, then the first sample right after it
+    $display("tb_agc: reset in mid-traffic");
+    cfg.agc_enable = 1'b1;
+    signal_on = 1'b1;
+    fork
+      play(40);
+      begin
+        repeat (100) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        check(status.gain[0] == 7'd64 && status.gain[1] == 7'd64, "gain back to 64 after reset");
+        check(status.saturation_count[0] == 0, "saturation count cleared by reset");
+      end
+    join
+
+    $display("tb_agc: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_agc: failures");
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > 5_000_000) $fatal(1, "tb_agc: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Write the detector bench's sample files into the build folder."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+FULL_SCALE = 2047
+RATES = {0: 2e6, 1: 4e6, 2: 8e6}
+LAGS = {0: 16, 1: 32, 2: 64}
+
+# Short training tones of the 20 MHz legacy preamble, subcarriers -26..26
+LEGACY_STF = np.zeros(53, dtype=complex)
+for offset, sign in zip(range(-24, 25, 4), [1, -1, 1, -1, -1, 1, 0, -1, -1, 1, 1, 1, 1]):
+    LEGACY_STF[offset + 26] = sign * (1 + 1j)
+
+
+def stf_period(bw):
+    """One T_u/4 period of the short training field at the width's rate."""
+    n_fft = 64 << bw
+    spectrum = np.zeros(n_fft, dtype=complex)
+    copies = 1 << bw
+    for copy in range(copies):
+        shift = (copy - (copies - 1) / 2) * 64
+        rotation = 1 if copy % 2 == 0 else 1j
+        for index, value in enumerate(LEGACY_STF):
+            if value != 0:
+                spectrum[int(index - 26 + shift) % n_fft] = value * rotation
+    symbol = np.fft.ifft(spectrum)
+    return symbol[: n_fft // 4]
+
+
+def ofdm_noise_like(rng, bw, n_symbols):
+    """Random QPSK OFDM symbols with a quarter guard, as payload filler."""
+    n_fft = 64 << bw
+    used = 26 << bw
+    out = []
+    for _ in range(n_symbols):
+        spectrum = np.zeros(n_fft, dtype=complex)
+        tones = rng.choice([1, -1], size=(2 * used, 2)) @ np.array([1, 1j])
+        spectrum[1 : used + 1] = tones[:used]
+        spectrum[-used:] = tones[used:]
+        body = np.fft.ifft(spectrum)
+        out.append(np.concatenate([body[-n_fft // 4 :], body]))
+    return np.concatenate(out)
+
+
+def unit_power(signal):
+    return signal / np.sqrt(np.mean(np.abs(signal) ** 2))
+
+
+def complex_noise(rng, n, chains):
+    return (rng.standard_normal((chains, n)) + 1j * rng.standard_normal((chains, n))) / np.sqrt(2)
+
+
+def quantize(samples):
+    re = np.clip(np.round(samples.real), -2048, 2047).astype(int)
+    im = np.clip(np.round(samples.imag), -2048, 2047).astype(int)
+    return re, im
+
+
+def write_case(path, bw, chains, samples, expect, rise_db=3):
+    re, im = quantize(samples)
+    with open(path, "w") as handle:
+        handle.write(
+            f"{bw} {samples.shape[1]} {expect['detections']} {expect['stf_end']} "
+            f"{expect['cfo']} {expect['enable_at']} {rise_db} "
+            f"{expect.get('reset_at', -1)} {expect.get('flush_at', -1)}\n"
+        )
+        for n in range(samples.shape[1]):
+            handle.write(" ".join(f"{re[c, n]} {im[c, n]}" for c in range(chains)) + "\n")
+
+
+def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead):
+    """Noise, an STF and OFDM filler; with dstf, periods of the STF follow four symbols later."""
+    lag = LAGS[bw]
+    rate = RATES[bw]
+    period = stf_period(bw)
+    period = unit_power(period)
+    parts = [np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 4))]
+    if dstf:
+        parts += [np.tile(period, dstf), unit_power(ofdm_noise_like(rng, bw, 6))]
+    else:
+        parts += [unit_power(ofdm_noise_like(rng, bw, 2))]
+    burst = np.concatenate(parts)
+    tail = 6 * lag * 5
+    n = lead + burst.size + tail
+    amplitude = FULL_SCALE * 10 ** (level_dbfs / 20)
+    noise_amplitude = amplitude * 10 ** (-snr_db / 20)
+    samples = noise_amplitude * complex_noise(rng, n, chains)
+    time = np.arange(n)
+    rotation = np.exp(2j * np.pi * cfo_hz * time / rate)
+    for chain in range(chains):
+        phase = np.exp(2j * np.pi * rng.random())
+        gain = 1.0 if chain == 0 else 0.7
+        signal = np.zeros(n, dtype=complex)
+        signal[lead : lead + burst.size] = burst * amplitude * gain * phase
+        samples[chain] += signal * rotation
+    expect = {
+        "detections": 1,
+        "stf_end": lead + 10 * lag,
+        "cfo": int(round(cfo_hz / rate * 2**24)),
+        "enable_at": -1,
+    }
+    if dstf:
+        # Come back to listen two symbols after the STF, ahead of the D-STF
+        expect["enable_at"] = lead + 20 * lag
+    return samples, expect
+
+
+def main():
+    build = Path(sys.argv[1])
+    build.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(20261220)
+    chains = 2
+    cases = [
+        ("stf_2mhz", 0, 40e3, 10, -20, 0, 700),
+        ("stf_2mhz_low_snr", 0, -30e3, 3, -20, 0, 500),
+        ("stf_4mhz", 1, -55e3, 8, -25, 0, 1100),
+        ("stf_8mhz", 2, 20e3, 20, -15, 0, 1500),
+        ("stf_8mhz_edge_cfo", 2, -60e3, 15, -20, 0, 1300),
+        ("dstf_2mhz", 0, 10e3, 20, -15, 5, 600),
+        ("dstf_8mhz", 2, -10e3, 20, -15, 5, 1400),
+        ("periodic_2mhz", 0, 25e3, 20, -15, 10, 600),
+        ("periodic_4mhz", 1, -5e3, 20, -15, 10, 900),
+    ]
+    names = []
+    for name, bw, cfo, snr, level, dstf, lead in cases:
+        samples, expect = burst_case(rng, bw, chains, cfo, snr, level, dstf, lead)
+        if name == "stf_8mhz":
+            # Reset in mid-stream: the detector starts without history
+            expect["reset_at"] = 300
+        if name == "stf_4mhz":
+            # Flush three periods into the STF: the rebuild must pick the STF up from the ring
+            expect["flush_at"] = lead + 3 * LAGS[bw]
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # Noise at -15 dBFS: 100 ms at 2 MHz
+    amplitude = FULL_SCALE * 10 ** (-15 / 20)
+    n = 200_000
+    samples = amplitude * complex_noise(rng, n, chains)
+    write_case(
+        build / "det_noise_2mhz.txt",
+        0,
+        chains,
+        samples,
+        {"detections": 0, "stf_end": 0, "cfo": 0, "enable_at": -1},
+    )
+    names.append("noise_2mhz")
+    print(f"gen: det_noise_2mhz.txt, {n} samples")
+
+    (build / "det_cases.txt").write_text("\n".join(names) + "\n")
+
+
+if __name__ == "__main__":
+    main()

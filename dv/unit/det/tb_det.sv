@@ -1,0 +1,460 @@
+// Detector unit bench
+
+module tb_det;
+  import kd_pkg::*;
+
+  localparam int unsigned AP_CHAINS = 2;
+  localparam int unsigned AP_RING_LOG2 = 10;
+  localparam int unsigned STA_CHAINS = 1;
+  localparam int unsigned STA_RING_LOG2 = 9;
+  localparam logic [INDEX_W-1:0] INDEX_BASE = 24'hFFF000;
+  localparam int unsigned CORDIC_VECTORS = 4000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  kd_cfg_t cfg;
+  string build;
+  int passed = 0;
+  int failed = 0;
+  int cycles = 0;
+
+  always #5 clk = ~clk;
+
+  // Access-point instance
+  kd_unit_if ring_unit ();
+  kd_unit_if det_unit ();
+  kd_sample_if #(.CHAINS(AP_CHAINS)) samples ();
+  kd_ring_rd_if #(
+      .CHAINS(AP_CHAINS),
+      .WORD_ADDR_W(AP_RING_LOG2 - 2)
+  ) det_read ();
+  kd_ring_rd_if #(
+      .CHAINS(AP_CHAINS),
+      .WORD_ADDR_W(AP_RING_LOG2 - 2)
+  ) cfo_read ();
+  kd_ring_rd_if #(
+      .CHAINS(AP_CHAINS),
+      .WORD_ADDR_W(AP_RING_LOG2 - 2)
+  ) burst_read ();
+  kd_det_if report ();
+
+  kd_ring #(
+      .CHAINS(AP_CHAINS),
+      .RING_LOG2(AP_RING_LOG2)
+  ) u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(ring_unit),
+      .samples(samples),
+      .det_port(det_read),
+      .cfo_port(cfo_read),
+      .burst_port(burst_read)
+  );
+
+  kd_det #(
+      .CHAINS(AP_CHAINS),
+      .MAX_BW(BW_8MHZ),
+      .RING_LOG2(AP_RING_LOG2)
+  ) u_det (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(det_unit),
+      .cfg(cfg),
+      .samples(samples),
+      .ring(det_read),
+      .report(report)
+  );
+
+  // Station instance on chain 0
+  kd_unit_if ring_unit_sta ();
+  kd_unit_if det_unit_sta ();
+  kd_sample_if #(.CHAINS(STA_CHAINS)) samples_sta ();
+  kd_ring_rd_if #(
+      .CHAINS(STA_CHAINS),
+      .WORD_ADDR_W(STA_RING_LOG2 - 2)
+  ) det_read_sta ();
+  kd_ring_rd_if #(
+      .CHAINS(STA_CHAINS),
+      .WORD_ADDR_W(STA_RING_LOG2 - 2)
+  ) cfo_read_sta ();
+  kd_ring_rd_if #(
+      .CHAINS(STA_CHAINS),
+      .WORD_ADDR_W(STA_RING_LOG2 - 2)
+  ) burst_read_sta ();
+  kd_det_if report_sta ();
+
+  kd_ring #(
+      .CHAINS(STA_CHAINS),
+      .RING_LOG2(STA_RING_LOG2)
+  ) u_ring_sta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(ring_unit_sta),
+      .samples(samples_sta),
+      .det_port(det_read_sta),
+      .cfo_port(cfo_read_sta),
+      .burst_port(burst_read_sta)
+  );
+
+  kd_det #(
+      .CHAINS(STA_CHAINS),
+      .MAX_BW(BW_4MHZ),
+      .RING_LOG2(STA_RING_LOG2)
+  ) u_det_sta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(det_unit_sta),
+      .cfg(cfg),
+      .samples(samples_sta),
+      .ring(det_read_sta),
+      .report(report_sta)
+  );
+
+  // Idle ring readers
+  assign cfo_read.request = 1'b0;
+  assign cfo_read.word_address = '0;
+  assign burst_read.request = 1'b0;
+  assign burst_read.word_address = '0;
+  assign cfo_read_sta.request = 1'b0;
+  assign cfo_read_sta.word_address = '0;
+  assign burst_read_sta.request = 1'b0;
+  assign burst_read_sta.word_address = '0;
+
+  assign samples_sta.valid = samples.valid;
+  assign samples_sta.index = samples.index;
+  assign samples_sta.re[0] = samples.re[0];
+  assign samples_sta.im[0] = samples.im[0];
+
+  // Standalone arctangent
+  logic cordic_in_valid = 1'b0;
+  logic signed [15:0] cordic_x = '0;
+  logic signed [15:0] cordic_y = '0;
+  logic cordic_out_valid;
+  logic signed [15:0] cordic_angle;
+  logic [16:0] cordic_magnitude;
+
+  kd_cordic_vector u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(1'b1),
+      .in_valid(cordic_in_valid),
+      .x(cordic_x),
+      .y(cordic_y),
+      .out_valid(cordic_out_valid),
+      .angle(cordic_angle),
+      .magnitude(cordic_magnitude)
+  );
+
+  // Record detections
+  int detections;
+  int detections_sta;
+  logic [INDEX_W-1:0] first_stf_end;
+  logic signed [CFO_W-1:0] first_cfo;
+  logic [15:0] first_metric;
+  logic [INDEX_W-1:0] first_stf_end_sta;
+  logic signed [CFO_W-1:0] first_cfo_sta;
+  logic sta_active;
+
+  logic [INDEX_W-1:0] first_detect_index;
+  int enable_cycle;
+  int ready_cycles;
+  logic ready_seen;
+
+  // Time the rebuild from each entry to listen
+  always @(posedge clk) begin
+    if (!det_unit.enable || !rst_n) begin
+      enable_cycle = cycles;
+      ready_seen   = 1'b0;
+    end else if (report.ready && !ready_seen) begin
+      ready_seen   = 1'b1;
+      ready_cycles = cycles - enable_cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && report.detect) begin
+      if (detections == 0) begin
+        first_stf_end = report.stf_end;
+        first_cfo = report.coarse_cfo;
+        first_metric = report.metric;
+        first_detect_index = samples.index;
+      end
+      detections++;
+      det_unit.enable <= 1'b0;
+    end
+    if (rst_n && report_sta.detect) begin
+      if (detections_sta == 0) begin
+        first_stf_end_sta = report_sta.stf_end;
+        first_cfo_sta = report_sta.coarse_cfo;
+      end
+      detections_sta++;
+      det_unit_sta.enable <= 1'b0;
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+      $display("tb_det:   pass  %s", what);
+    end else begin
+      failed++;
+      $display("tb_det:   FAIL  %s", what);
+    end
+  endtask
+
+  function automatic real cfo_hz(int bw, int value);
+    real rate;
+    rate = (bw == 0) ? 2.0e6 : ((bw == 1) ? 4.0e6 : 8.0e6);
+    return real'(value) * rate / 16777216.0;
+  endfunction
+
+  // Play one case file
+  task automatic run_case(input string name);
+    int file;
+    int bw;
+    int n;
+    int expect_detections;
+    int expect_stf_end;
+    int expect_cfo;
+    int enable_at;
+    int rise_db;
+    int reset_at;
+    int flush_at;
+    int re[AP_CHAINS];
+    int im[AP_CHAINS];
+    int cycles_per_sample;
+    int lag;
+    int error_samples;
+    real error_hz;
+    int code;
+
+    file = $fopen({build, "/det_", name, ".txt"}, "r");
+    if (file == 0) begin
+      failed++;
+      $display("tb_det: FAIL  cannot open det_%s.txt", name);
+      return;
+    end
+    code = $fscanf(
+        file,
+        "%d %d %d %d %d %d %d %d %d\n",
+        bw,
+        n,
+        expect_detections,
+        expect_stf_end,
+        expect_cfo,
+        enable_at,
+        rise_db,
+        reset_at,
+        flush_at
+    );
+    cfg.det_rise_db = 8'(rise_db);
+    cycles_per_sample = (bw == 0) ? 16 : ((bw == 1) ? 8 : 4);
+    lag = 16 << bw;
+    sta_active = (bw <= 1);
+    $display("tb_det: case %s, width code %0d, %0d samples, rise margin %0d dB", name, bw, n,
+             rise_db);
+
+    // Reset both instances between cases
+    rst_n  = 1'b0;
+    cfg.bw = kd_bw_e'(bw);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    ring_unit.enable <= 1'b1;
+    ring_unit_sta.enable <= 1'b1;
+    det_unit.enable <= 1'b1;
+    det_unit_sta.enable <= sta_active;
+    detections = 0;
+    detections_sta = 0;
+
+    for (int sample = 0; sample < n; sample ++) begin
+      for (int chain = 0; chain < AP_CHAINS; chain++) begin
+        code = $fscanf(file, "%d %d", re[chain], im[chain]);
+      end
+      if (sample == enable_at) begin
+        det_unit.enable <= 1'b1;
+        det_unit_sta.enable <= sta_active;
+      end
+      if (sample == reset_at) begin
+        $display("tb_det:   reset at sample %0d", sample);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      if (sample == flush_at) begin
+        $display("tb_det:   flush at sample %0d", sample);
+        det_unit.flush <= 1'b1;
+        det_unit_sta.flush <= 1'b1;
+        @(posedge clk);
+        det_unit.flush <= 1'b0;
+        det_unit_sta.flush <= 1'b0;
+      end
+      @(posedge clk);
+      samples.valid <= 1'b1;
+      samples.index <= INDEX_BASE + INDEX_W'(sample);
+      for (int chain = 0; chain < AP_CHAINS; chain++) begin
+        samples.re[chain] <= ADC_W'(re[chain]);
+        samples.im[chain] <= ADC_W'(im[chain]);
+      end
+      @(posedge clk);
+      samples.valid <= 1'b0;
+      repeat (cycles_per_sample - 2) @(posedge clk);
+    end
+    repeat (64) @(posedge clk);
+    $fclose(file);
+    $display("tb_det:   last entry to listen ready after %0d cycles", ready_cycles);
+
+    // Check the access-point instance
+    check(detections == expect_detections, $sformatf(
+          "%s: %0d detections, expected %0d", name, detections, expect_detections));
+    if (expect_detections > 0 && detections > 0) begin
+      error_samples = int'($signed(first_stf_end - (INDEX_BASE + INDEX_W'(expect_stf_end))));
+      error_hz = cfo_hz(bw, int'(first_cfo) - expect_cfo);
+      $display("tb_det:   stf_end error %0d samples, coarse CFO error %0.0f Hz, metric %0d",
+               error_samples, error_hz, first_metric);
+      $display("tb_det:   reported %0d samples after the end of the STF", int'($signed
+               (first_detect_index - (INDEX_BASE + INDEX_W'(expect_stf_end)))));
+      check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
+            "%s: stf_end error %0d within [-%0d, %0d]", name, error_samples, lag, lag / 4));
+      check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
+            "%s: coarse CFO error %0.0f Hz within 3 kHz", name, error_hz));
+    end
+
+    // Check the station instance on chain 0
+    if (sta_active) begin
+      check(detections_sta == expect_detections, $sformatf(
+            "%s (station): %0d detections, expected %0d", name, detections_sta, expect_detections));
+      if (expect_detections > 0 && detections_sta > 0) begin
+        error_samples = int'($signed(first_stf_end_sta - (INDEX_BASE + INDEX_W'(expect_stf_end))));
+        error_hz = cfo_hz(bw, int'(first_cfo_sta) - expect_cfo);
+        $display("tb_det:   station stf_end error %0d samples, coarse CFO error %0.0f Hz",
+                 error_samples, error_hz);
+        check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
+              "%s (station): stf_end error %0d", name, error_samples));
+        check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
+              "%s (station): coarse CFO error %0.0f Hz", name, error_hz));
+      end
+    end
+  endtask
+
+  // Sweep the arctangent against real arithmetic
+  task automatic run_cordic();
+    real reference_x[$];
+    real reference_y[$];
+    real worst_angle = 0.0;
+    real worst_magnitude = 0.0;
+    int sent = 0;
+    int received = 0;
+    $display("tb_det: arctangent sweep, %0d vectors", CORDIC_VECTORS);
+    fork
+      begin
+        while (sent < CORDIC_VECTORS) begin
+          @(posedge clk);
+          cordic_in_valid <= ($urandom_range(3) != 0);
+          if (sent < 4) begin
+            cordic_x <= (sent[0]) ? -16'sd32768 : 16'sd32767;
+            cordic_y <= (sent[1]) ? -16'sd32768 : 16'sd0;
+          end else begin
+            cordic_x <= 16'($urandom);
+            cordic_y <= 16'($urandom);
+          end
+          #1;
+          if (cordic_in_valid) begin
+            reference_x.push_back(real'(cordic_x));
+            reference_y.push_back(real'(cordic_y));
+            sent++;
+          end
+        end
+        @(posedge clk);
+        cordic_in_valid <= 1'b0;
+      end
+      begin
+        while (received < CORDIC_VECTORS) begin
+          @(posedge clk);
+          if (cordic_out_valid) begin
+            real x;
+            real y;
+            real expect_angle;
+            real expect_magnitude;
+            real angle_error;
+            real magnitude_error;
+            x = reference_x.pop_front();
+            y = reference_y.pop_front();
+            expect_angle = $atan2(y, x) / (2.0 * 3.14159265358979) * 65536.0;
+            expect_magnitude = $sqrt(x * x + y * y) * 1.6467602540312922;
+            angle_error = real'(cordic_angle) - expect_angle;
+            if (angle_error > 32768.0) angle_error -= 65536.0;
+            if (angle_error < -32768.0) angle_error += 65536.0;
+            if (angle_error < 0.0) angle_error = -angle_error;
+            magnitude_error = real'(cordic_magnitude) - expect_magnitude;
+            if (magnitude_error < 0.0) magnitude_error = -magnitude_error;
+            if ($sqrt(x * x + y * y) >= 8192.0 && angle_error > worst_angle) begin
+              worst_angle = angle_error;
+            end
+            if (magnitude_error > worst_magnitude) worst_magnitude = magnitude_error;
+            received++;
+          end
+        end
+      end
+    join
+    $display("tb_det:   worst angle error %0.2f LSB, worst magnitude error %0.2f LSB", worst_angle,
+             worst_magnitude);
+    check(worst_angle <= 2.0, "arctangent within 2 LSB for magnitudes from 2^13");
+    check(worst_magnitude <= 2.0, "magnitude within 2 LSB");
+  endtask
+
+  initial begin
+    int list;
+    string name;
+    int code;
+    if (!$value$plusargs("build=%s", build)) build = ".";
+    cfg = '0;
+    cfg.det_threshold = 8'h80;
+    cfg.det_rise_db = 8'd6;
+    ring_unit.enable = 1'b0;
+    ring_unit.flush = 1'b0;
+    ring_unit.tag = '0;
+    det_unit.enable = 1'b0;
+    det_unit.flush = 1'b0;
+    det_unit.tag = '0;
+    ring_unit_sta.enable = 1'b0;
+    ring_unit_sta.flush = 1'b0;
+    ring_unit_sta.tag = '0;
+    det_unit_sta.enable = 1'b0;
+    det_unit_sta.flush = 1'b0;
+    det_unit_sta.tag = '0;
+    samples.valid = 1'b0;
+    samples.index = '0;
+    for (int chain = 0; chain < AP_CHAINS; chain++) begin
+      samples.re[chain] = '0;
+      samples.im[chain] = '0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    run_cordic();
+
+    list = $fopen({build, "/det_cases.txt"}, "r");
+    if (list == 0) begin
+      $display("tb_det: FAIL  no case list in %s, run gen.py first", build);
+      failed++;
+    end else begin
+      while ($fscanf(
+          list, "%s\n", name
+      ) == 1) begin
+        run_case(name);
+      end
+      $fclose(list);
+    end
+
+    $display("tb_det: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_det: failures");
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > 20_000_000) $fatal(1, "tb_det: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,17 @@
+// Gain loop checker binding
+
+bind kd_agc kd_agc_check #(
+    .CHAINS(CHAINS)
+) u_kd_agc_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(unit.enable),
+    .agc_enable(cfg.agc_enable),
+    .manual_gain(cfg.manual_gain),
+    .bw(cfg.bw),
+    .freeze(status.freeze),
+    .data_phase(status.data_phase),
+    .sample_valid(samples.valid),
+    .gain(status.gain),
+    .symbol_power_valid(status.symbol_power_valid)
+);

@@ -1,0 +1,346 @@
+// Gain loop of one chain
+
+module kd_agc_chain
+  import kd_pkg::*;
+#(
+    localparam int unsigned QDB_W = 11
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     enable,
+    input  logic                     flush,
+    input  kd_bw_e                   bw,
+    input  logic                     agc_enable,
+    input  logic        [GAIN_W-1:0] manual_gain,
+    input  logic        [       6:0] target_db,
+    input  logic                     freeze,
+    input  logic                     data_phase,
+    input  logic                     sample_valid,
+    input  logic signed [ ADC_W-1:0] sample_re,
+    input  logic signed [ ADC_W-1:0] sample_im,
+    output logic        [GAIN_W-1:0] gain,
+    output logic        [      15:0] saturation_count,
+    output logic                     settled,
+    output logic                     block_valid,
+    output logic signed [ QDB_W-1:0] block_power,
+    output logic                     symbol_valid,
+    output logic signed [ QDB_W-1:0] symbol_power,
+    output logic                     detect_valid,
+    output logic signed [ QDB_W-1:0] detect_power
+);
+
+  // Loop constants
+  localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(64);
+  localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(64);
+  localparam int signed DEAD_BAND_QDB = 12;
+  localparam int signed CLIP_EXTRA_DB = 6;
+  localparam int unsigned SETTLE_RESET = 16;
+
+  localparam int unsigned SQUARE_W = 2 * ADC_W;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned COUNT_W = 9;
+  localparam int unsigned DB_W = 10;
+  localparam int unsigned STEP_W = QDB_W;
+
+  localparam logic signed [ADC_W-1:0] CODE_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
+  localparam logic signed [ADC_W-1:0] CODE_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
+
+  logic signed [SQUARE_W-1:0] re_square;
+  logic signed [SQUARE_W-1:0] im_square;
+  logic        [SQUARE_W-1:0] sample_power;
+  logic                       sample_clipped;
+
+  logic        [ COUNT_W-1:0] window_last;
+  logic        [ COUNT_W-1:0] settle_samples;
+  logic        [ COUNT_W-1:0] symbol_last;
+  logic        [    DB_W-1:0] window_qdb;
+  logic        [    DB_W-1:0] symbol_qdb;
+
+  logic        [ COUNT_W-1:0] window_count;
+  logic        [ COUNT_W-1:0] settle_count;
+  logic        [   SUM_W-1:0] window_sum;
+  logic                       window_clipped;
+  logic                       decide;
+  logic        [   SUM_W-1:0] decide_sum;
+  logic                       decide_clipped;
+
+  logic        [ COUNT_W-1:0] half_last;
+  logic        [ COUNT_W-1:0] half_count;
+  logic        [   SUM_W-1:0] half_sum;
+  logic        [   SUM_W-1:0] previous_half;
+  logic                       halves_done;
+  logic        [   SUM_W-1:0] halves_sum;
+  logic        [    DB_W-1:0] halves_qdb;
+
+  logic        [ COUNT_W-1:0] symbol_count;
+  logic        [   SUM_W-1:0] symbol_sum;
+  logic                       symbol_done;
+  logic        [   SUM_W-1:0] symbol_done_sum;
+
+  logic        [    DB_W-1:0] decide_qdb;
+  logic        [    DB_W-1:0] symbol_done_qdb;
+  logic signed [   QDB_W-1:0] measured_qdb;
+  logic signed [   QDB_W-1:0] gain_offset_qdb;
+  logic signed [   QDB_W-1:0] error_qdb;
+  logic signed [  STEP_W-1:0] step_db;
+  logic signed [  STEP_W-1:0] gain_sum;
+  logic        [  GAIN_W-1:0] next_gain;
+
+  // Select the window per width
+  always_comb begin
+    case (bw)
+      BW_2MHZ: begin
+        window_last = COUNT_W'(7);
+        settle_samples = COUNT_W'(4);
+        symbol_last = COUNT_W'(79);
+        window_qdb = DB_W'(36);
+        symbol_qdb = DB_W'(76);
+      end
+      BW_4MHZ: begin
+        window_last = COUNT_W'(15);
+        settle_samples = COUNT_W'(8);
+        symbol_last = COUNT_W'(159);
+        window_qdb = DB_W'(48);
+        symbol_qdb = DB_W'(88);
+      end
+      default: begin
+        window_last = COUNT_W'(31);
+        settle_samples = COUNT_W'(16);
+        symbol_last = COUNT_W'(319);
+        window_qdb = DB_W'(60);
+        symbol_qdb = DB_W'(100);
+      end
+    endcase
+  end
+
+  // Measure each sample
+  assign re_square = sample_re * sample_re;
+  assign im_square = sample_im * sample_im;
+  assign sample_power = SQUARE_W'(re_square) + SQUARE_W'(im_square);
+  assign sample_clipped = (sample_re == CODE_MAX) || (sample_re == CODE_MIN)
+      || (sample_im == CODE_MAX) || (sample_im == CODE_MIN);
+
+  // Count saturated samples
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      saturation_count <= '0;
+    end else if (enable && sample_valid && sample_clipped && (saturation_count != '1)) begin
+      saturation_count <= saturation_count + 1'b1;
+    end
+  end
+
+  // Accumulate the power window after the gain has settled
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_count <= '0;
+      settle_count <= COUNT_W'(SETTLE_RESET);
+      window_sum <= '0;
+      window_clipped <= 1'b0;
+      decide <= 1'b0;
+    end else if (enable) begin
+      decide <= 1'b0;
+      if (flush) begin
+        window_count <= '0;
+        settle_count <= '0;
+        window_sum <= '0;
+        window_clipped <= 1'b0;
+      end else if (decide && (next_gain != gain)) begin
+        settle_count <= settle_samples;
+      end else if (sample_valid) begin
+        if (settle_count != '0) begin
+          settle_count <= settle_count - 1'b1;
+        end else if (window_count == window_last) begin
+          window_count <= '0;
+          window_sum <= '0;
+          window_clipped <= 1'b0;
+          decide <= 1'b1;
+        end else begin
+          window_count <= window_count + 1'b1;
+          window_sum <= window_sum + SUM_W'(sample_power);
+          window_clipped <= window_clipped || sample_clipped;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && sample_valid && (settle_count == '0) && (window_count == window_last)) begin
+      decide_sum <= window_sum + SUM_W'(sample_power);
+      decide_clipped <= window_clipped || sample_clipped;
+    end
+  end
+
+  // Sum half windows for energy detect. Two halves make one window, which moves on every half, so
+  // that the end of a signal clears energy detect within three halves of its last sample.
+  assign half_last = window_last >> 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_count <= '0;
+      half_sum <= '0;
+      previous_half <= '0;
+      halves_done <= 1'b0;
+    end else if (enable) begin
+      halves_done <= 1'b0;
+      if (flush) begin
+        half_count <= '0;
+        half_sum <= '0;
+        previous_half <= '0;
+      end else if (sample_valid) begin
+        if (half_count == half_last) begin
+          half_count <= '0;
+          half_sum <= '0;
+          previous_half <= half_sum + SUM_W'(sample_power);
+          halves_done <= 1'b1;
+        end else begin
+          half_count <= half_count + 1'b1;
+          half_sum   <= half_sum + SUM_W'(sample_power);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && !flush && sample_valid && (half_count == half_last)) begin
+      halves_sum <= previous_half + half_sum + SUM_W'(sample_power);
+    end
+  end
+
+  // Accumulate one symbol of power
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_count <= '0;
+      symbol_sum   <= '0;
+      symbol_done  <= 1'b0;
+    end else if (enable) begin
+      symbol_done <= 1'b0;
+      if (flush || !data_phase) begin
+        symbol_count <= '0;
+        symbol_sum   <= '0;
+      end else if (sample_valid) begin
+        if (symbol_count == symbol_last) begin
+          symbol_count <= '0;
+          symbol_sum   <= '0;
+          symbol_done  <= 1'b1;
+        end else begin
+          symbol_count <= symbol_count + 1'b1;
+          symbol_sum   <= symbol_sum + SUM_W'(sample_power);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && data_phase && sample_valid && (symbol_count == symbol_last)) begin
+      symbol_done_sum <= symbol_sum + SUM_W'(sample_power);
+    end
+  end
+
+  // Convert to decibels
+  kd_power_db #(
+      .VALUE_W(SUM_W),
+      .DB_W(DB_W)
+  ) u_window_db (
+      .value(decide_sum),
+      .quarter_db(decide_qdb)
+  );
+
+  kd_power_db #(
+      .VALUE_W(SUM_W),
+      .DB_W(DB_W)
+  ) u_detect_db (
+      .value(halves_sum),
+      .quarter_db(halves_qdb)
+  );
+
+  kd_power_db #(
+      .VALUE_W(SUM_W),
+      .DB_W(DB_W)
+  ) u_symbol_db (
+      .value(symbol_done_sum),
+      .quarter_db(symbol_done_qdb)
+  );
+
+  assign measured_qdb = QDB_W'(decide_qdb) - QDB_W'(window_qdb);
+  assign gain_offset_qdb = (QDB_W'(gain) - QDB_W'(GAIN_UNITY)) <<< 2;
+  assign error_qdb = QDB_W'({target_db, 2'b00}) - measured_qdb;
+
+  // Attack fully, decay by half, and back off further on clipping
+  always_comb begin
+    if (decide_clipped) begin
+      step_db = (error_qdb > 0) ? STEP_W'(-CLIP_EXTRA_DB)
+          : ((error_qdb + STEP_W'(2)) >>> 2) - STEP_W'(CLIP_EXTRA_DB);
+    end else if (error_qdb < -STEP_W'(DEAD_BAND_QDB)) begin
+      step_db = (error_qdb + STEP_W'(2)) >>> 2;
+    end else if (error_qdb > STEP_W'(DEAD_BAND_QDB)) begin
+      step_db = (error_qdb + STEP_W'(7)) >>> 3;
+    end else begin
+      step_db = '0;
+    end
+  end
+
+  assign gain_sum = STEP_W'(gain) + step_db;
+
+  always_comb begin
+    if (!agc_enable) begin
+      next_gain = manual_gain;
+    end else if (!decide || freeze) begin
+      next_gain = gain;
+    end else if (gain_sum < 0) begin
+      next_gain = '0;
+    end else if (gain_sum > STEP_W'({GAIN_W{1'b1}})) begin
+      next_gain = '1;
+    end else begin
+      next_gain = GAIN_W'(gain_sum);
+    end
+  end
+
+  // Update the gain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain <= GAIN_RESET;
+      settled <= 1'b0;
+    end else if (enable) begin
+      gain <= next_gain;
+      if (!agc_enable) begin
+        settled <= 1'b1;
+      end else if (flush) begin
+        settled <= 1'b0;
+      end else if (decide && !freeze) begin
+        settled <= (next_gain == gain);
+      end
+    end
+  end
+
+  // Report antenna-referred power
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_valid  <= 1'b0;
+      symbol_valid <= 1'b0;
+      detect_valid <= 1'b0;
+    end else if (enable) begin
+      block_valid  <= decide;
+      symbol_valid <= symbol_done;
+      detect_valid <= halves_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && halves_done) begin
+      detect_power <= QDB_W'(halves_qdb) - QDB_W'(window_qdb) - gain_offset_qdb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && decide) begin
+      block_power <= measured_qdb - gain_offset_qdb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && symbol_done) begin
+      symbol_power <= QDB_W'(symbol_done_qdb) - QDB_W'(symbol_qdb) - gain_offset_qdb;
+    end
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// Gain loop assertions
+
+module kd_agc_check
+  import kd_pkg::*;
+#(
+    parameter int unsigned CHAINS = 2
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                enable,
+    input logic                agc_enable,
+    input logic   [GAIN_W-1:0] manual_gain,
+    input kd_bw_e              bw,
+    input logic                freeze,
+    input logic                data_phase,
+    input logic                sample_valid,
+    input logic   [GAIN_W-1:0] gain              [CHAINS],
+    input logic                symbol_power_valid
+);
+
+  localparam int unsigned COUNT_W = 10;
+
+  logic [COUNT_W-1:0] loop_samples;
+  logic               previous_agc_enable;
+
+  always_ff @(posedge clk) begin
+    previous_agc_enable <= agc_enable;
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Expect at least one settling time and one window between loop steps
+  always_comb begin
+    case (bw)
+      BW_2MHZ: loop_samples = COUNT_W'(12);
+      BW_4MHZ: loop_samples = COUNT_W'(24);
+      default: loop_samples = COUNT_W'(48);
+    endcase
+  end
+
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
+    logic [COUNT_W-1:0] since_step;
+    logic [ GAIN_W-1:0] chain_gain;
+    logic [ GAIN_W-1:0] previous_gain;
+
+    assign chain_gain = gain[chain];
+
+    always_ff @(posedge clk) begin
+      previous_gain <= chain_gain;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !agc_enable) begin
+        since_step <= '1;
+      end else if (enable && (chain_gain != previous_gain)) begin
+        since_step <= '0;
+      end else if (enable && sample_valid && (since_step != '1)) begin
+        since_step <= since_step + 1'b1;
+      end
+    end
+
+    a_gain_known :
+    assert property (!$isunknown(chain_gain));
+
+    a_manual_gain :
+    assert property (enable && !agc_enable |=> chain_gain == $past(manual_gain));
+
+    a_frozen :
+    assert property (enable && agc_enable && freeze |=> chain_gain == previous_gain);
+
+    a_held_when_disabled :
+    assert property (!enable |=> chain_gain == previous_gain);
+
+    a_step_spacing :
+    assert property (previous_agc_enable && (chain_gain != previous_gain)
+                     |-> since_step >= loop_samples);
+  end
+
+  // Allow symbol powers only in the data phase
+  a_symbol_in_data :
+  assert property (symbol_power_valid |-> $past(data_phase, 2));
+
+endmodule

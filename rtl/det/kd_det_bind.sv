@@ -1,0 +1,17 @@
+// Detector checker binding
+
+bind kd_det kd_det_check #(
+    .WORD_ADDR_W(WORD_ADDR_W)
+) u_kd_det_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(unit.enable),
+    .restart(restart),
+    .detect(report.detect),
+    .ready(report.ready),
+    .request(ring.request),
+    .word_address(ring.word_address),
+    .grant(ring.grant),
+    .read_valid(ring.read_valid),
+    .return_expected(return2_valid)
+);

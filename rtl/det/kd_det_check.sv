@@ -1,0 +1,47 @@
+// Detector assertions
+
+module kd_det_check #(
+    parameter int unsigned WORD_ADDR_W = 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   enable,
+    input logic                   restart,
+    input logic                   detect,
+    input logic                   ready,
+    input logic                   request,
+    input logic [WORD_ADDR_W-1:0] word_address,
+    input logic                   grant,
+    input logic                   read_valid,
+    input logic                   return_expected
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Reports
+  a_detect_enabled_ready :
+  assert property (detect |-> $past(enable) && ready);
+
+  a_detect_pulse :
+  assert property (detect |=> !detect);
+
+  a_not_ready_after_restart :
+  assert property (restart |=> !ready);
+
+  a_not_ready_on_entry :
+  assert property (enable && !$past(enable) |-> !ready);
+
+  // Ring port
+  a_request_enabled :
+  assert property (request |-> enable && !restart);
+
+  a_request_held :
+  assert property (request && !grant ##1 enable && !restart |-> request && $stable(word_address));
+
+  a_return_on_time :
+  assert property (enable && return_expected |-> read_valid);
+
+endmodule

@@ -1,0 +1,329 @@
+// Peak qualification and detection report
+
+module kd_det_peak
+  import kd_pkg::*;
+#(
+    parameter int unsigned CORR_W = 37,
+    parameter int unsigned POWER_SUM_W = 35,
+    parameter int unsigned EARLY_W = 33,
+    localparam int unsigned LAG_LOG2_W = 3
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          enable,
+    input  logic                          restart,
+    input  logic        [ LAG_LOG2_W-1:0] lag_log2,
+    input  logic        [            7:0] threshold,
+    input  logic        [            7:0] rise_db,
+    input  logic                          sum_valid,
+    input  logic        [    INDEX_W-1:0] sum_index,
+    input  logic                          sum_complete,
+    input  logic signed [     CORR_W-1:0] corr_re,
+    input  logic signed [     CORR_W-1:0] corr_im,
+    input  logic        [POWER_SUM_W-1:0] power,
+    input  logic        [    EARLY_W-1:0] early_power,
+    output logic                          detect,
+    output logic        [    INDEX_W-1:0] stf_end,
+    output logic signed [      CFO_W-1:0] coarse_cfo,
+    output logic        [           15:0] metric,
+    output logic                          busy
+);
+
+  // Window lengths are 9 L for the correlation and 3 L for the early power, so the
+  // rise check adds 10 log10(3) dB, in quarter decibels.
+  localparam int unsigned RISE_OFFSET_QDB = 19;
+
+  localparam int unsigned MAG_W = CORR_W;
+  localparam int unsigned SCALED_W = MAG_W + 8;
+  localparam int unsigned DB_W = 10;
+  localparam int unsigned RISE_W = DB_W + 2;
+  localparam int unsigned CORDIC_W = 16;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned SHIFT_W = $clog2(MAG_W);
+  localparam int unsigned QUOTIENT_W = 10;
+  localparam int unsigned DIVIDEND_W = SCALED_W + 1;
+  localparam int unsigned COUNT_W = $clog2(QUOTIENT_W + 1);
+
+  typedef enum logic [1:0] {
+    PEAK_SEARCH  = 2'd0,
+    PEAK_TRACK   = 2'd1,
+    PEAK_REPORT  = 2'd2,
+    PEAK_BLOCKED = 2'd3
+  } peak_state_e;
+
+  // Qualification stage
+  logic        [      MAG_W-1:0] abs_re;
+  logic        [      MAG_W-1:0] abs_im;
+  logic        [      MAG_W-1:0] larger;
+  logic        [      MAG_W-1:0] smaller;
+  logic        [      MAG_W-1:0] blended;
+  logic        [      MAG_W-1:0] magnitude;
+  logic        [   SCALED_W-1:0] scaled_magnitude;
+  logic        [   SCALED_W-1:0] threshold_power;
+  logic        [       DB_W-1:0] power_qdb;
+  logic        [       DB_W-1:0] early_qdb;
+  logic        [     RISE_W-1:0] rise_needed;
+  logic                          above;
+
+  logic                          check_valid;
+  logic                          check_above;
+  logic        [      MAG_W-1:0] check_magnitude;
+  logic        [    INDEX_W-1:0] check_index;
+  logic signed [     CORR_W-1:0] check_re;
+  logic signed [     CORR_W-1:0] check_im;
+  logic        [POWER_SUM_W-1:0] check_power;
+
+  // Peak tracking
+  peak_state_e                   state;
+  logic        [      MAG_W-1:0] peak_magnitude;
+  logic        [    INDEX_W-1:0] peak_index;
+  logic signed [     CORR_W-1:0] peak_re;
+  logic signed [     CORR_W-1:0] peak_im;
+  logic        [POWER_SUM_W-1:0] peak_power;
+  logic        [    INDEX_W-1:0] since_peak;
+  logic        [    INDEX_W-1:0] hold_samples;
+  logic                          hold_over;
+  logic        [    INDEX_W-1:0] early_bias;
+
+  // Report
+  logic        [      MAG_W-1:0] peak_abs_re;
+  logic        [      MAG_W-1:0] peak_abs_im;
+  logic        [      MAG_W-1:0] peak_span;
+  logic        [    SHIFT_W-1:0] peak_msb;
+  logic        [    SHIFT_W-1:0] normalize_shift;
+  logic signed [   CORDIC_W-1:0] shifted_re;
+  logic signed [   CORDIC_W-1:0] shifted_im;
+  logic                          cordic_start;
+  logic                          cordic_valid;
+  logic signed [    ANGLE_W-1:0] cordic_angle;
+  logic                          angle_done;
+  logic signed [    ANGLE_W-1:0] angle_held;
+  logic        [ DIVIDEND_W-1:0] remainder;
+  logic        [ DIVIDEND_W-1:0] divisor;
+  logic        [ QUOTIENT_W-1:0] quotient;
+  logic        [    COUNT_W-1:0] divide_count;
+  logic                          divide_done;
+  logic                          overflow;
+
+  // Approximate the magnitude as max(hi, 7/8 hi + 1/2 lo)
+  assign abs_re = corr_re[CORR_W-1] ? MAG_W'(-corr_re) : MAG_W'(corr_re);
+  assign abs_im = corr_im[CORR_W-1] ? MAG_W'(-corr_im) : MAG_W'(corr_im);
+  assign larger = (abs_re > abs_im) ? abs_re : abs_im;
+  assign smaller = (abs_re > abs_im) ? abs_im : abs_re;
+  assign blended = larger - (larger >> 3) + (smaller >> 1);
+  assign magnitude = (blended > larger) ? blended : larger;
+
+  // Compare the normalized metric with the threshold
+  assign scaled_magnitude = {magnitude, 8'd0};
+  assign threshold_power = SCALED_W'(threshold) * SCALED_W'(power);
+
+  // Compare the window power with the early power
+  kd_power_db #(
+      .VALUE_W(POWER_SUM_W),
+      .DB_W(DB_W)
+  ) u_power_db (
+      .value(power),
+      .quarter_db(power_qdb)
+  );
+
+  kd_power_db #(
+      .VALUE_W(EARLY_W),
+      .DB_W(DB_W)
+  ) u_early_db (
+      .value(early_power),
+      .quarter_db(early_qdb)
+  );
+
+  assign rise_needed = RISE_W'(early_qdb) + RISE_W'({rise_db, 2'b00}) + RISE_W'(RISE_OFFSET_QDB);
+  assign above = sum_complete && (scaled_magnitude >= threshold_power)
+      && (RISE_W'(power_qdb) >= rise_needed);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+      check_above <= 1'b0;
+    end else if (enable) begin
+      check_valid <= sum_valid && !restart;
+      check_above <= sum_valid && above;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && sum_valid) begin
+      check_magnitude <= magnitude;
+      check_index <= sum_index;
+      check_re <= corr_re;
+      check_im <= corr_im;
+      check_power <= power;
+    end
+  end
+
+  // Track the peak until L samples have passed it
+  assign hold_samples = INDEX_W'(1) << lag_log2;
+  assign early_bias = INDEX_W'(1) << (lag_log2 - 3);
+  assign since_peak = check_index - peak_index;
+  assign hold_over = (since_peak >= hold_samples) && !since_peak[INDEX_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= PEAK_SEARCH;
+    end else if (enable) begin
+      if (restart) begin
+        state <= PEAK_SEARCH;
+      end else begin
+        case (state)
+          PEAK_SEARCH: begin
+            if (check_valid && check_above) begin
+              state <= PEAK_TRACK;
+            end
+          end
+          PEAK_TRACK: begin
+            if (check_valid && hold_over) begin
+              state <= PEAK_REPORT;
+            end
+          end
+          PEAK_REPORT: begin
+            if (detect) begin
+              state <= PEAK_BLOCKED;
+            end
+          end
+          default: begin
+            if (check_valid && !check_above) begin
+              state <= PEAK_SEARCH;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && check_valid && check_above
+        && ((state == PEAK_SEARCH) || ((state == PEAK_TRACK) && (check_magnitude > peak_magnitude)
+        && !hold_over))) begin
+      peak_magnitude <= check_magnitude;
+      peak_index <= check_index;
+      peak_re <= check_re;
+      peak_im <= check_im;
+      peak_power <= check_power;
+    end
+  end
+
+  // Scale the peak into the arctangent input range
+  assign peak_abs_re = peak_re[CORR_W-1] ? MAG_W'(-peak_re) : MAG_W'(peak_re);
+  assign peak_abs_im = peak_im[CORR_W-1] ? MAG_W'(-peak_im) : MAG_W'(peak_im);
+  assign peak_span   = peak_abs_re | peak_abs_im;
+
+  always_comb begin
+    peak_msb = '0;
+    for (int bit_index = 0; bit_index < MAG_W; bit_index++) begin
+      if (peak_span[bit_index]) begin
+        peak_msb = SHIFT_W'(bit_index);
+      end
+    end
+  end
+
+  assign normalize_shift = (peak_msb > SHIFT_W'(CORDIC_W - 2)) ? peak_msb - SHIFT_W'(CORDIC_W - 2)
+      : '0;
+  assign shifted_re = CORDIC_W'(peak_re >>> normalize_shift);
+  assign shifted_im = CORDIC_W'(peak_im >>> normalize_shift);
+  assign cordic_start = enable && (state == PEAK_TRACK) && check_valid && hold_over && !restart;
+
+  kd_cordic_vector #(
+      .IN_W(CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES(14)
+  ) u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .in_valid(cordic_start),
+      .x(shifted_re),
+      .y(shifted_im),
+      .out_valid(cordic_valid),
+      .angle(cordic_angle),
+      // The metric comes from the tracked magnitude, so this output is left open.
+      // verilator lint_off PINCONNECTEMPTY
+      .magnitude()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      angle_done <= 1'b0;
+    end else if (enable) begin
+      if (restart || cordic_start) begin
+        angle_done <= 1'b0;
+      end else if (cordic_valid && (state == PEAK_REPORT)) begin
+        angle_done <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && cordic_valid) begin
+      angle_held <= cordic_angle;
+    end
+  end
+
+  // Divide the peak by its window power, one quotient bit per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      divide_count <= '0;
+      divide_done  <= 1'b0;
+    end else if (enable) begin
+      if (restart) begin
+        divide_count <= '0;
+        divide_done  <= 1'b0;
+      end else if (cordic_start) begin
+        divide_count <= COUNT_W'(QUOTIENT_W);
+        divide_done  <= 1'b0;
+      end else if (divide_count != '0) begin
+        divide_count <= divide_count - 1'b1;
+        divide_done  <= (divide_count == COUNT_W'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      if (cordic_start) begin
+        remainder <= DIVIDEND_W'({peak_magnitude, 8'd0});
+        divisor   <= DIVIDEND_W'(peak_power) << (QUOTIENT_W - 1);
+        quotient  <= '0;
+        overflow  <= DIVIDEND_W'({peak_magnitude, 8'd0}) >= (DIVIDEND_W'(peak_power) << QUOTIENT_W);
+      end else if (divide_count != '0) begin
+        if (remainder >= divisor) begin
+          remainder <= remainder - divisor;
+          quotient  <= {quotient[QUOTIENT_W-2:0], 1'b1};
+        end else begin
+          quotient <= {quotient[QUOTIENT_W-2:0], 1'b0};
+        end
+        divisor <= divisor >> 1;
+      end
+    end
+  end
+
+  // Report once the angle and the metric are ready. The pulse flop runs on the free clock so
+  // that a report never outlasts its cycle when the enable drops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      detect <= 1'b0;
+    end else begin
+      detect <= enable && !restart && !detect && (state == PEAK_REPORT) && angle_done
+          && divide_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && !restart && !detect && (state == PEAK_REPORT) && angle_done && divide_done) begin
+      // Report L/8 early, because the LTF1 windows tolerate an early error far better
+      stf_end <= peak_index + INDEX_W'(1) - early_bias;
+      coarse_cfo <= (CFO_W'(angle_held) <<< 8) >>> lag_log2;
+      metric <= overflow ? 16'({QUOTIENT_W{1'b1}}) : 16'(quotient);
+    end
+  end
+
+  assign busy = (state == PEAK_REPORT);
+
+endmodule
