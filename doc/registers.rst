@@ -76,7 +76,7 @@ Register map
    * - 0x01C
      - DET_CFG
      - RW
-     - 0x00000680
+     - 0x00000380
      - Detector threshold and power-rise margin
    * - 0x020
      - AGC_CFG
@@ -241,7 +241,7 @@ DET_CFG, AGC_CFG and CARRIER_CFG
    * - DET_CFG
      - [15:8]
      - Power-rise margin in dB
-     - 6
+     - 3
    * - AGC_CFG
      - [6:0]
      - Target power in dB re 1 LSB^2

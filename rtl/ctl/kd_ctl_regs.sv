@@ -223,7 +223,7 @@ module kd_ctl_regs
       id_match1      <= '0;
       mac_low        <= '0;
       mac_high       <= '0;
-      det_cfg        <= 16'h0680;
+      det_cfg        <= 16'h0380;
       agc_target     <= 7'd51;
       ed_threshold   <= 7'd40;
       manual_gain    <= 7'd64;

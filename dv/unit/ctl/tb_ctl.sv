@@ -175,6 +175,8 @@ module tb_ctl;
   end
 
   // Watch the receive events
+  bit sig_since_start = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rx_start) begin
@@ -194,12 +196,22 @@ module tb_ctl;
           $display("FAIL [%0d] rx_end without rx_start", cycle);
           failed++;
         end
-        if (!rxv_quality_valid) begin
+        // Quality belongs to PPDUs that reached their data; a filtered PPDU may be either
+        if (rx_end_reason inside {END_SIG_CRC, END_UNSUPPORTED} && rxv_quality_valid) begin
+          $display("FAIL [%0d] rxv_quality_valid for a PPDU that never reached its data", cycle);
+          failed++;
+        end
+        if (rx_end_reason inside {END_GOOD, END_CARRIER_LOST, END_OVERFLOW} && sig_since_start &&
+            !rxv_quality_valid) begin
           $display("FAIL [%0d] rx_end without rxv_quality_valid", cycle);
           failed++;
         end
       end
+      if (rx_start) begin
+        sig_since_start = 1'b0;
+      end
       if (rxv_sig_valid) begin
+        sig_since_start = 1'b1;
         sig_valids++;
         last_sig_cycle = cycle;
       end
@@ -499,7 +511,7 @@ module tb_ctl;
     read_expect(REG_ID_MATCH1, 32'h0, "ID_MATCH1");
     read_expect(REG_MAC_LO, 32'h0, "MAC_LO");
     read_expect(REG_MAC_HI, 32'h0, "MAC_HI");
-    read_expect(REG_DET_CFG, 32'h0000_0680, "DET_CFG");
+    read_expect(REG_DET_CFG, 32'h0000_0380, "DET_CFG");
     read_expect(REG_AGC_CFG, 32'h0040_2833, "AGC_CFG");
     read_expect(REG_CARRIER_CFG, 32'h0000_0006, "CARRIER_CFG");
     read_expect(REG_STATUS, 32'h0000_0010, "STATUS");
@@ -528,7 +540,7 @@ module tb_ctl;
     end
     check(
         cfg.agc_enable && !cfg.rx_enable && cfg.det_threshold == 8'h80 &&
-              cfg.det_rise_db == 8'd6 && cfg.agc_target_db == 7'd51 &&
+              cfg.det_rise_db == 8'd3 && cfg.agc_target_db == 7'd51 &&
               cfg.ed_threshold_db == 7'd40 && cfg.manual_gain == 7'd64 &&
               cfg.carrier_margin_db == 8'd6,
         "cfg carries the reset values");

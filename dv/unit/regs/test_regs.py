@@ -185,7 +185,7 @@ def run():
     check(defines["KD_CARRIER_CFG_RESET"] == sv_number(resets["carrier_margin"]),
           "CARRIER_CFG reset")
     check(defines["KD_DET_CFG_RESET"] & 0xFF == 0x80, "detection threshold reset 0x80")
-    check(defines["KD_DET_CFG_RESET"] >> 8 == 6, "rise margin reset 6")
+    check(defines["KD_DET_CFG_RESET"] >> 8 == 3, "rise margin reset 3")
     check(agc == 51 | 40 << 8 | 64 << 16, "AGC_CFG reset fields")
 
     print("test_regs: field positions in the decoder")
