@@ -157,7 +157,7 @@ their defaults.
      - 3
      - power rise needed over the interval one symbol before the peak
    * - ``carrier_margin_db``
-     - 1.5
+     - 2.0
      - margin over the noise floor for the carrier-loss test
    * - ``preamble_backoff``
      - 0.5

@@ -86,7 +86,7 @@ Register map
    * - 0x024
      - CARRIER_CFG
      - RW
-     - 0x00000006
+     - 0x00000002
      - [7:0] carrier-loss margin in dB
    * - 0x028
      - STATUS
@@ -257,7 +257,7 @@ DET_CFG, AGC_CFG and CARRIER_CFG
    * - CARRIER_CFG
      - [7:0]
      - Carrier-loss margin in dB over the noise floor
-     - 6
+     - 2
 
 STATUS
 ~~~~~~

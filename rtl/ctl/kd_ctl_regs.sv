@@ -227,7 +227,7 @@ module kd_ctl_regs
       agc_target     <= 7'd51;
       ed_threshold   <= 7'd40;
       manual_gain    <= 7'd64;
-      carrier_margin <= 8'd6;
+      carrier_margin <= 8'd2;
       irq_enable     <= '0;
     end else if (write_strobe) begin
       unique case (apb.paddr)

@@ -24,7 +24,7 @@ class RxConfig:
     mac_address: bytes = bytes(6)
     detect_threshold: float = 0.4
     rise_db: float = 3.0
-    carrier_margin_db: float = 1.5
+    carrier_margin_db: float = 2.0
     preamble_backoff: float = 0.5
     data_backoff: float = 0.25
     sig_pilot_phase: bool = True

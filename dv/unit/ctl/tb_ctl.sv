@@ -513,7 +513,7 @@ module tb_ctl;
     read_expect(REG_MAC_HI, 32'h0, "MAC_HI");
     read_expect(REG_DET_CFG, 32'h0000_0380, "DET_CFG");
     read_expect(REG_AGC_CFG, 32'h0040_2833, "AGC_CFG");
-    read_expect(REG_CARRIER_CFG, 32'h0000_0006, "CARRIER_CFG");
+    read_expect(REG_CARRIER_CFG, 32'h0000_0002, "CARRIER_CFG");
     read_expect(REG_STATUS, 32'h0000_0010, "STATUS");
     read_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
     read_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
