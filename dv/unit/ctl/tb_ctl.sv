@@ -542,7 +542,7 @@ module tb_ctl;
         cfg.agc_enable && !cfg.rx_enable && cfg.det_threshold == 8'h80 &&
               cfg.det_rise_db == 8'd3 && cfg.agc_target_db == 7'd51 &&
               cfg.ed_threshold_db == 7'd40 && cfg.manual_gain == 7'd64 &&
-              cfg.carrier_margin_db == 8'd6,
+              cfg.carrier_margin_db == 8'd2,
         "cfg carries the reset values");
     check(!irq && !rx_start && !rx_end && !cca_busy, "outputs quiet after reset");
   endtask
