@@ -68,6 +68,25 @@ pnr:
 	@$(PYTHON) syn/pnr_summary.py $(PNR_BUILD)
 	@$(EQUIV) $(PNR_BLOCK) syn/$(PNR_BLOCK).f $(PNR_BUILD)/synth $(PNR_BUILD)/results/asap7/$(PNR_BLOCK)/base/6_final.v
 
+# Customer targets, measured at the top level outside CI
+TARGET_ARGS ?=
+
+.PHONY: targets sensitivity listen-power false-detect latency
+
+targets: sensitivity listen-power false-detect latency
+
+sensitivity:
+	$(PYTHON) dv/targets/sensitivity.py --build $(BUILD)/targets $(TARGET_ARGS)
+
+listen-power:
+	$(PYTHON) dv/targets/listen_power.py --build $(BUILD)/targets $(TARGET_ARGS)
+
+false-detect:
+	$(PYTHON) dv/targets/false_detect.py --build $(BUILD)/targets $(TARGET_ARGS)
+
+latency:
+	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets $(TARGET_ARGS)
+
 # Formal proofs
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+# Sensitivity target
+
+import argparse
+import json
+import math
+import sys
+from collections import Counter
+from pathlib import Path
+
+import numpy as np
+
+import common
+from common import say
+from kdmodel import per
+
+# Point name: (width, MCS, build, chains, first SNR of the coarse search)
+POINTS = {
+    "2mhz_mcs0": (2, 0, "sta", 1, 2.0),
+    "2mhz_mcs4": (2, 4, "sta", 1, 12.0),
+    "2mhz_mcs7": (2, 7, "sta", 1, 20.0),
+    "8mhz_mcs9": (8, 9, "ap", 2, 26.0),
+}
+TARGET_PER = 0.10
+MARGIN_DB = 1.0
+COARSE_COUNT = 100
+FINE_COUNT = 400
+COARSE_SEED = 101
+FINE_SEED = 202
+STIMULUS_SEED = 303
+PSDU_BYTES = 100
+
+
+def search(name, width, mcs, chains, start, table, fine_count):
+    """SNR where the floating-point receiver reaches 10 % PER, with its uncertainty."""
+    cache = {}
+
+    def measure(snr, count, seed):
+        key = (round(snr, 3), count, seed)
+        if key not in cache:
+            cache[key] = per.packet_error_rate(width, mcs, snr, count, seed, chains, PSDU_BYTES,
+                                               table)
+            say(f"  {name}: floating-point PER {cache[key]:.3f} at {snr:5.2f} dB ({count} PPDUs)")
+        return cache[key]
+
+    # Bracket the 10 % point in 1 dB steps
+    snr = start
+    above = measure(snr, COARSE_COUNT, COARSE_SEED) > TARGET_PER
+    for _ in range(20):
+        next_snr = snr + (1.0 if above else -1.0)
+        if (measure(next_snr, COARSE_COUNT, COARSE_SEED) > TARGET_PER) != above:
+            break
+        snr = next_snr
+    else:
+        raise RuntimeError(f"{name}: no 10 % crossing within 20 dB of {start} dB")
+    low = min(snr, next_snr)
+
+    # Refine on a 0.5 dB grid with more PPDUs until two neighbours straddle 10 %
+    grid = [low, low + 0.5, low + 1.0]
+    for _ in range(6):
+        rates = [measure(s, fine_count, FINE_SEED) for s in grid]
+        crossing = [i for i in range(len(grid) - 1)
+                    if rates[i] > TARGET_PER >= rates[i + 1]]
+        if crossing:
+            break
+        grid = [grid[0] - 0.5] + grid if rates[0] <= TARGET_PER else grid + [grid[-1] + 0.5]
+    else:
+        raise RuntimeError(f"{name}: the fine grid never straddles 10 %")
+    i = crossing[-1]
+    floor = 0.5 / fine_count
+    x0, x1 = grid[i], grid[i + 1]
+    y0, y1 = math.log10(max(rates[i], floor)), math.log10(max(rates[i + 1], floor))
+    slope = (y1 - y0) / (x1 - x0)
+
+    def at(rate):
+        return x0 + (math.log10(rate) - y0) / slope
+
+    delta = 1.96 * math.sqrt(TARGET_PER * (1 - TARGET_PER) / fine_count)
+    snr10 = at(TARGET_PER)
+    spread = abs(at(TARGET_PER - delta) - at(TARGET_PER + delta)) / 2
+    return {"snr10": snr10, "uncertainty": spread, "grid": grid, "rates": rates,
+            "fine_count": fine_count}
+
+
+def stimulus(name, width, mcs, chains, snr, count, table, rng):
+    """PPDUs through the sensitivity channel of the PER tool, separated by noise."""
+    stim = common.Stimulus(width, chains)
+    noise_power = 10 ** (-snr / 10)
+    gap = 4 * common.symbol_samples(width)
+
+    def noise(length):
+        return np.stack([common.channel.noise(rng, length, noise_power) for _ in range(chains)],
+                        axis=1)
+
+    stim.add(noise(8 * common.symbol_samples(width)))
+    for index in range(count):
+        frame = common.mac.frame_with_length(common.OWN_ADDRESS, common.PEER_ADDRESS, PSDU_BYTES,
+                                             index + 1, (index * 7) & 0xFF)
+        ppdu = common.tx.Ppdu(width=width, mcs=mcs, id=common.OWN_ID, psdu=frame,
+                              seed=1 + index % 127)
+        result = common.tx.transmit(ppdu, table)
+        samples = per.impaired(rng, result.samples, width, snr, chains)
+        stim.add_ppdu(ppdu, result, samples, 300, "good", [common.plain(frame)], ppm=25.0)
+        stim.add(noise(gap))
+    stim.add(noise(8 * common.symbol_samples(width)))
+    return stim
+
+
+def main():
+    parser = argparse.ArgumentParser(description="RTL PER 1 dB above the floating-point 10 % point")
+    parser.add_argument("--build", default=common.DEFAULT_BUILD)
+    parser.add_argument("--points", nargs="+", default=list(POINTS), choices=list(POINTS))
+    parser.add_argument("--count", type=int, default=200, help="PPDUs per RTL run")
+    parser.add_argument("--fine-count", type=int, default=FINE_COUNT,
+                        help="PPDUs per floating-point point of the fine search")
+    parser.add_argument("--search-only", action="store_true")
+    common.add_options(parser)
+    parser.add_argument("--timeout", type=int, default=4 * 3600, help="wall-clock limit per run, s")
+    args = parser.parse_args()
+    build = Path(args.build).resolve() / "sensitivity"
+    build.mkdir(parents=True, exist_ok=True)
+    table = common.tables.load()
+
+    # Floating-point 10 % points, kept per point and search setting
+    found = {}
+    for name in args.points:
+        width, mcs, _, chains, start = POINTS[name]
+        cache_path = build / f"float_{name}_chains{chains}_fine{args.fine_count}.json"
+        if cache_path.exists():
+            found[name] = json.loads(cache_path.read_text())
+        else:
+            say(f"{name}: searching the floating-point 10 % PER point")
+            found[name] = search(name, width, mcs, chains, start, table, args.fine_count)
+            cache_path.write_text(json.dumps(found[name], indent=1))
+        say(f"{name}: floating-point 10 % PER at {found[name]['snr10']:.2f} dB "
+            f"+/- {found[name]['uncertainty']:.2f} dB")
+    if args.search_only:
+        return 0
+
+    # Stimuli at the 10 % point plus the margin
+    jobs = []
+    binaries = {}
+    stimuli = {}
+    for name in args.points:
+        width, mcs, variant, chains, _ = POINTS[name]
+        if variant not in binaries:
+            binaries[variant] = common.build_bench(args.build, variant, args.reuse_bench)
+        snr = found[name]["snr10"] + MARGIN_DB
+        rng = np.random.default_rng(STIMULUS_SEED + width * 16 + mcs)
+        stim = stimulus(name, width, mcs, chains, snr, args.count, table, rng)
+        stem = build / f"gain_{args.gain}" / name
+        header = [f"sensitivity {name}: {args.count} PPDUs of {PSDU_BYTES} bytes, SNR {snr:.2f} dB, "
+                  f"+/-50 kHz CFO, 25 ppm SFO, two taps, {chains} chains"]
+        lines = stim.write(stem, header,
+                           common.config_writes(width, common.CTRL_RX_ENABLE, gain=args.gain))
+        cycles = lines * common.CYCLES_PER_SAMPLE[width]
+        say(f"{name}: wrote {args.count} PPDUs at {snr:.2f} dB, {lines} sample lines, "
+            f"{cycles} cycles")
+        stimuli[name] = stim
+        if binaries[variant] is None:
+            continue
+        plusargs = common.bench_plusargs(args, width, cycles)
+        jobs.append((binaries[variant], stem, name, stem.parent / "runs", plusargs, args.timeout))
+
+    say(f"running {len(jobs)} simulations, {common.SIMULATIONS_AT_ONCE} at a time")
+    runs = common.simulate_all(jobs)
+
+    # Count a PPDU as received when its MPDU arrived whole with a good FCS
+    all_pass = True
+    say("")
+    say(f"{'point':<11} {'build':<5} {'float 10 %':>12} {'RTL SNR':>8} {'PER':>7} {'limit':>6}  result")
+    for name in args.points:
+        width, mcs, variant, chains, _ = POINTS[name]
+        stim = stimuli[name]
+        snr10 = found[name]["snr10"]
+        run = runs.get(name)
+        if run is None or not run.completed:
+            why = "bench did not build" if run is None else run.why
+            say(f"{name:<11} {variant:<5} {snr10:9.2f} dB {snr10 + MARGIN_DB:5.2f} dB {'-':>7} "
+                f"{TARGET_PER:6.2f}  FAIL (not measured: {why})")
+            all_pass = False
+            continue
+        good = {frame for frame, flag in run.frames if flag and common.fcs_good(frame)}
+        received = sum(item.mpdus[0].data in good for item in stim.placed)
+        rate = 1 - received / len(stim.placed)
+        ok = rate <= TARGET_PER
+        all_pass &= ok
+        reasons = Counter(reason for reason, _ in run.ends.values())
+        say(f"{name:<11} {variant:<5} {snr10:9.2f} dB {snr10 + MARGIN_DB:5.2f} dB {rate:7.3f} "
+            f"{TARGET_PER:6.2f}  {common.verdict(ok)}")
+        say(f"  {received} of {len(stim.placed)} PPDUs received, {len(run.starts)} detected, "
+            f"rx_end reasons {dict(reasons)}, failed checks {run.errors or 'none'}")
+    full = args.count == 200 and sorted(args.points) == sorted(POINTS)
+    say(f"sensitivity: {common.verdict(all_pass)}{'' if full else ' on a reduced set of runs'}")
+    return 0 if all_pass else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
