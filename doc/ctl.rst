@@ -148,10 +148,16 @@ Receive events
 PPDU whose SIG passes its CRC, at least one cycle after that PPDU's ``rx_start``, with
 ``rxv.sig`` from ``sig_result.fields``, ``rxv.rssi`` from ``agc.rssi`` at the SIG report and
 ``rxv.cfo`` from the last ``sync_status.cfo_valid``. ``rx_end`` comes at least one cycle after
-``rxv_sig_valid`` and always with ``rxv_quality_valid``, which carries the SNR and SFO of the
-last ``eq_status.quality_valid``. If a terminal event arrives before the SIG report of its PPDU,
-``rx_end`` is not delayed and no ``rxv_sig_valid`` is given. Every field holds until it is next
-written.
+``rxv_sig_valid``. ``rxv_quality_valid`` comes with the ``rx_end`` of every PPDU that reached its
+data, that is every PPDU whose SIG was known and whose end was not SIG CRC, unsupported or the ID
+filter. If a terminal event arrives before the SIG report of its PPDU, ``rx_end`` is not delayed
+and no ``rxv_sig_valid`` is given. Every field holds until it is next written.
+
+The SNR and SFO belong to the PPDU that ends. An ``eq_status.quality_valid`` pulse is credited
+to the PPDU whose tag the equalizer holds at that moment. A PPDU that ends before its equalizer
+report (overflow, carrier lost, or an RA filter decision taken during the data) has
+``rxv_snr`` and ``rxv_sfo`` of zero with its ``rxv_quality_valid``, because the equalizer
+measures both only at the end of the data.
 
 A detection while the previous PPDU has its ``rx_end`` outstanding is held: its ``rx_start``
 comes in the cycle after that ``rx_end``. At most two PPDUs are outstanding. While a second one

@@ -30,6 +30,7 @@ module kd_ctl_ppdu
     input logic signed    [RSSI_W-1:0] rssi,
     input logic signed    [ CFO_W-1:0] cfo,
     input logic                        quality_valid,
+    input logic           [ TAG_W-1:0] quality_tag,
     input logic           [ SNR_W-1:0] snr,
     input logic signed    [ SFO_W-1:0] sfo,
 
@@ -67,33 +68,34 @@ module kd_ctl_ppdu
     logic             no_data;
     logic             sig_known;
     logic             sig_sent;
+    logic             quality_known;
   } slot_t;
 
   typedef struct packed {
     kd_sig_fields_t           fields;
     logic signed [RSSI_W-1:0] rssi;
     logic signed [CFO_W-1:0]  cfo;
+    logic [SNR_W-1:0]         snr;
+    logic signed [SFO_W-1:0]  sfo;
   } slot_data_t;
 
-  slot_t                   slot        [  SLOTS];
-  slot_t                   slot_marked [  SLOTS];
-  slot_data_t              data        [  SLOTS];
-  slot_data_t              data_marked [  SLOTS];
+  slot_t                  slot        [  SLOTS];
+  slot_t                  slot_marked [  SLOTS];
+  slot_data_t             data        [  SLOTS];
+  slot_data_t             data_marked [  SLOTS];
 
-  logic                    source_valid[SOURCES];
-  logic        [TAG_W-1:0] source_tag  [SOURCES];
-  kd_event_e               source_code [SOURCES];
-  logic                    slot_hit    [  SLOTS];
-  logic                    slot_ra     [  SLOTS];
-  logic                    slot_forced [  SLOTS];
-  kd_end_e                 slot_reason [  SLOTS];
-  logic                    slot_no_data[  SLOTS];
+  logic                   source_valid[SOURCES];
+  logic       [TAG_W-1:0] source_tag  [SOURCES];
+  kd_event_e              source_code [SOURCES];
+  logic                   slot_hit    [  SLOTS];
+  logic                   slot_ra     [  SLOTS];
+  logic                   slot_forced [  SLOTS];
+  kd_end_e                slot_reason [  SLOTS];
+  logic                   slot_no_data[  SLOTS];
 
-  logic                    issue_start;
-  logic                    issue_sig;
-  logic                    issue_end;
-  logic        [SNR_W-1:0] snr_held;
-  logic signed [SFO_W-1:0] sfo_held;
+  logic                   issue_start;
+  logic                   issue_sig;
+  logic                   issue_end;
 
   // Map an event to its rx_end reason
   function automatic kd_end_e end_reason(kd_event_e code);
@@ -156,6 +158,11 @@ module kd_ctl_ppdu
         data_marked[index].rssi = rssi;
         data_marked[index].cfo = cfo;
       end
+      if (quality_valid && slot[index].valid && (quality_tag == slot[index].tag)) begin
+        slot_marked[index].quality_known = 1'b1;
+        data_marked[index].snr = snr;
+        data_marked[index].sfo = sfo;
+      end
     end
   end
 
@@ -192,7 +199,8 @@ module kd_ctl_ppdu
             reason: END_GOOD,
             no_data: 1'b0,
             sig_known: 1'b0,
-            sig_sent: 1'b0
+            sig_sent: 1'b0,
+            quality_known: 1'b0
         };
       end else if (issue_start) begin
         slot[PENDING] <= '0;
@@ -209,17 +217,6 @@ module kd_ctl_ppdu
       data[OPEN] <= data_marked[OPEN];
     end
     data[PENDING] <= data_marked[PENDING];
-  end
-
-  // Hold the latest quality report
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snr_held <= '0;
-      sfo_held <= '0;
-    end else if (quality_valid) begin
-      snr_held <= snr;
-      sfo_held <= sfo;
-    end
   end
 
   // Drive the receive events and vector
@@ -244,10 +241,11 @@ module kd_ctl_ppdu
         rxv.rssi <= data[OPEN].rssi;
         rxv.cfo  <= data[OPEN].cfo;
       end
+      // Report zero quality for a PPDU that ended before its own measurement
       if (issue_end) begin
         rx_end_reason <= slot[OPEN].reason;
-        rxv.snr <= snr_held;
-        rxv.sfo <= sfo_held;
+        rxv.snr <= slot_marked[OPEN].quality_known ? data_marked[OPEN].snr : '0;
+        rxv.sfo <= slot_marked[OPEN].quality_known ? data_marked[OPEN].sfo : '0;
       end
     end
   end
