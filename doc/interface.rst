@@ -214,7 +214,9 @@ separates PPDUs by ``seq``.
      - 
      - One-cycle pulse with ``rx_end`` of a PPDU that reached its data, that
        is every PPDU except those ended by SIG CRC, unsupported or the ID
-       filter.
+       filter. A PPDU that ends before the equalizer has measured it
+       (overflow, carrier lost, the address filter) reports an SNR and SFO
+       of zero.
    * - ``rxv_snr``
      - 8
      - ``rxv_quality_valid``
