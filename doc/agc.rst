@@ -45,7 +45,8 @@ L/4 samples so that the RF change has taken effect before the next window starts
      - 320
 
 At the end of each window the error is e = ``cfg.agc_target_db`` - measured power, and the gain
-index moves by a step s:
+index moves by a step s. The loop is in acquisition for the four windows that follow a window
+with a negative step, and in listen otherwise. The first matching row applies:
 
 .. list-table::
    :header-rows: 1
@@ -56,10 +57,18 @@ index moves by a step s:
      - min(round(e), 0) - 6
    * - e < -3 dB (too strong, attack)
      - round(e)
-   * - e > +3 dB (too weak, decay)
+   * - Acquisition and e > +3 dB
      - ceil(e / 2)
+   * - e - 20 dB > +3 dB (decay)
+     - min(ceil((e - 20 dB) / 2), 3)
    * - Otherwise
      - 0
+
+In listen the loop therefore raises the gain by at most 3 dB per window and stops when the level
+is within 20 to 23 dB below the target. Noise settles about 20 dB below the target, so an STF that
+is attacked down to the target still rises by up to 20 dB over the noise that preceded it, and the
+detector's power-rise check can pass. A weaker signal is left at its level, between the noise and
+the target. Acquisition lets the loop undo the 6 dB clipping back-off within the STF.
 
 The index is clamped to 0..127. The index after reset is 64, and the first 16 samples after
 reset are skipped. ``settled`` is high when the last window of every chain left its index
@@ -74,13 +83,13 @@ unchanged, and it drops with any change.
      - Cycles
    * - 2 MHz
      - 20 dB noise to 60 dB STF
-     - 468
+     - 340
    * - 4 MHz
      - 20 dB noise to 55 dB STF
      - 348
    * - 8 MHz
      - 20 dB noise to 75 dB STF
-     - 544
+     - 480
    * - 2 MHz
      - 20 dB noise to 90 dB STF
      - 468
@@ -119,7 +128,8 @@ Reports
      - While ``data_phase`` is high, one report per symbol length of samples counted from the
        rise of ``data_phase``: the antenna-referred mean power of that symbol in dB, the stronger
        chain, clamped to 0..255. The report comes three cycles after the strobe of the symbol's last
-       sample.
+       sample. A report whose cycle finds ``data_phase`` low is dropped, so ``symbol_power_valid``
+       is never high outside the data phase.
    * - ``settled``
      - See above.
 
@@ -143,5 +153,21 @@ Checks
 
 ``kd_agc_check`` (bound with ``kd_agc_bind``) asserts that the index is never unknown, follows
 ``cfg.manual_gain`` when the loop is off, holds while frozen or disabled, and that two loop steps
-are at least one skip and one window apart. It also asserts that symbol powers come only in the
-data phase.
+are at least one skip and one window apart. It also asserts that ``symbol_power_valid`` is high
+only in cycles where ``data_phase`` is high.
+
+Burst test
+----------
+
+``tb_agc`` also plays a stream of 2 MHz S1G_SHORT MCS 0 PPDUs from the Python transmitter, written
+by ``dv/unit/agc/gen.py``, through the same RF model. The stream holds a burst 40 dB above the
+noise after 6,000 noise samples, a second one after a 960-sample gap, a burst 25 dB weaker 64
+samples after a strong one, two bursts after 96-sample gaps, and a burst 20 dB above noise at
+-35 dBFS. ``freeze`` rises 24 samples after each STF and falls at the end of the burst, and
+``data_phase`` covers the data symbols. ``dv/unit/agc/check.py`` reads the logged ADC codes and
+gain indices and checks, per burst, that the last gain step inside the STF takes effect within
+four STF periods, that the detector's normalized correlation at the STF's last sample reaches 0.5
+with a power rise of at least 3 dB over the early blocks, that the last six STF periods sit within
+3 dB of the target (or between 3 dB below the listen level and the target for a weak burst), and
+that the gain does not move while frozen. It also checks that the noise sits 20 dB below the
+target at the end.

@@ -51,6 +51,7 @@ module kd_agc
   logic signed [    FLOOR_W-1:0] floor_acc;
   logic signed [    FLOOR_W-1:0] floor_target;
   logic signed [      QDB_W-1:0] floor_qdb;
+  logic                          symbol_report;
 
   // Run one loop per chain
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
@@ -209,18 +210,21 @@ module kd_agc
   assign floor_qdb = QDB_W'(floor_reported >>> FLOOR_SHIFT);
   assign status.noise_floor_db = quarter_to_unsigned_db(floor_qdb);
 
-  // Report the symbol power
+  // Report the symbol power. The report trails the symbol's last sample by three cycles, so it
+  // is dropped once data_phase has fallen, to keep every report inside the data phase.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status.symbol_power_valid <= 1'b0;
+      symbol_report <= 1'b0;
       status.symbol_power_db <= '0;
     end else if (unit.enable) begin
-      status.symbol_power_valid <= symbol_valid[0];
+      symbol_report <= symbol_valid[0] && status.data_phase;
       if (symbol_valid[0]) begin
         status.symbol_power_db <= quarter_to_unsigned_db(strongest_symbol);
       end
     end
   end
+
+  assign status.symbol_power_valid = symbol_report && status.data_phase;
 
   assign unit.idle = 1'b1;
 

@@ -33,6 +33,10 @@ module kd_agc_chain
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(64);
   localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(64);
   localparam int signed DEAD_BAND_QDB = 12;
+  localparam int signed LISTEN_HEADROOM_QDB = 80;
+  localparam int signed DECAY_LIMIT_DB = 3;
+  localparam int unsigned ACQUIRE_WINDOWS = 4;
+  localparam int unsigned ACQUIRE_W = 3;
   localparam int signed CLIP_EXTRA_DB = 6;
   localparam int unsigned SETTLE_RESET = 16;
 
@@ -45,46 +49,49 @@ module kd_agc_chain
   localparam logic signed [ADC_W-1:0] CODE_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] CODE_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
 
-  logic signed [SQUARE_W-1:0] re_square;
-  logic signed [SQUARE_W-1:0] im_square;
-  logic        [SQUARE_W-1:0] sample_power;
-  logic                       sample_clipped;
+  logic signed [ SQUARE_W-1:0] re_square;
+  logic signed [ SQUARE_W-1:0] im_square;
+  logic        [ SQUARE_W-1:0] sample_power;
+  logic                        sample_clipped;
 
-  logic        [ COUNT_W-1:0] window_last;
-  logic        [ COUNT_W-1:0] settle_samples;
-  logic        [ COUNT_W-1:0] symbol_last;
-  logic        [    DB_W-1:0] window_qdb;
-  logic        [    DB_W-1:0] symbol_qdb;
+  logic        [  COUNT_W-1:0] window_last;
+  logic        [  COUNT_W-1:0] settle_samples;
+  logic        [  COUNT_W-1:0] symbol_last;
+  logic        [     DB_W-1:0] window_qdb;
+  logic        [     DB_W-1:0] symbol_qdb;
 
-  logic        [ COUNT_W-1:0] window_count;
-  logic        [ COUNT_W-1:0] settle_count;
-  logic        [   SUM_W-1:0] window_sum;
-  logic                       window_clipped;
-  logic                       decide;
-  logic        [   SUM_W-1:0] decide_sum;
-  logic                       decide_clipped;
+  logic        [  COUNT_W-1:0] window_count;
+  logic        [  COUNT_W-1:0] settle_count;
+  logic        [    SUM_W-1:0] window_sum;
+  logic                        window_clipped;
+  logic                        decide;
+  logic        [    SUM_W-1:0] decide_sum;
+  logic                        decide_clipped;
 
-  logic        [ COUNT_W-1:0] half_last;
-  logic        [ COUNT_W-1:0] half_count;
-  logic        [   SUM_W-1:0] half_sum;
-  logic        [   SUM_W-1:0] previous_half;
-  logic                       halves_done;
-  logic        [   SUM_W-1:0] halves_sum;
-  logic        [    DB_W-1:0] halves_qdb;
+  logic        [  COUNT_W-1:0] half_last;
+  logic        [  COUNT_W-1:0] half_count;
+  logic        [    SUM_W-1:0] half_sum;
+  logic        [    SUM_W-1:0] previous_half;
+  logic                        halves_done;
+  logic        [    SUM_W-1:0] halves_sum;
+  logic        [     DB_W-1:0] halves_qdb;
 
-  logic        [ COUNT_W-1:0] symbol_count;
-  logic        [   SUM_W-1:0] symbol_sum;
-  logic                       symbol_done;
-  logic        [   SUM_W-1:0] symbol_done_sum;
+  logic        [  COUNT_W-1:0] symbol_count;
+  logic        [    SUM_W-1:0] symbol_sum;
+  logic                        symbol_done;
+  logic        [    SUM_W-1:0] symbol_done_sum;
 
-  logic        [    DB_W-1:0] decide_qdb;
-  logic        [    DB_W-1:0] symbol_done_qdb;
-  logic signed [   QDB_W-1:0] measured_qdb;
-  logic signed [   QDB_W-1:0] gain_offset_qdb;
-  logic signed [   QDB_W-1:0] error_qdb;
-  logic signed [  STEP_W-1:0] step_db;
-  logic signed [  STEP_W-1:0] gain_sum;
-  logic        [  GAIN_W-1:0] next_gain;
+  logic        [     DB_W-1:0] decide_qdb;
+  logic        [     DB_W-1:0] symbol_done_qdb;
+  logic signed [    QDB_W-1:0] measured_qdb;
+  logic signed [    QDB_W-1:0] gain_offset_qdb;
+  logic signed [    QDB_W-1:0] error_qdb;
+  logic signed [   STEP_W-1:0] decay_qdb;
+  logic        [ACQUIRE_W-1:0] acquire_count;
+  logic signed [   STEP_W-1:0] decay_db;
+  logic signed [   STEP_W-1:0] step_db;
+  logic signed [   STEP_W-1:0] gain_sum;
+  logic        [   GAIN_W-1:0] next_gain;
 
   // Select the window per width
   always_comb begin
@@ -265,17 +272,41 @@ module kd_agc_chain
   assign gain_offset_qdb = (QDB_W'(gain) - QDB_W'(GAIN_UNITY)) <<< 2;
   assign error_qdb = QDB_W'({target_db, 2'b00}) - measured_qdb;
 
-  // Attack fully, decay by half, and back off further on clipping
+  // Attack fully, and back off further on clipping. For four windows after an attack the loop
+  // decays by half the error toward the target, to undo the clipping back-off within the STF.
+  // Otherwise it decays at most 3 dB per window and stops 20 dB below the target, because a loop
+  // that raised the noise to the target would let no STF rise above it, and the detector needs
+  // that rise.
+  assign decay_qdb = error_qdb - STEP_W'(LISTEN_HEADROOM_QDB);
+  assign decay_db = (decay_qdb + STEP_W'(7)) >>> 3;
+
   always_comb begin
     if (decide_clipped) begin
       step_db = (error_qdb > 0) ? STEP_W'(-CLIP_EXTRA_DB)
           : ((error_qdb + STEP_W'(2)) >>> 2) - STEP_W'(CLIP_EXTRA_DB);
     end else if (error_qdb < -STEP_W'(DEAD_BAND_QDB)) begin
       step_db = (error_qdb + STEP_W'(2)) >>> 2;
-    end else if (error_qdb > STEP_W'(DEAD_BAND_QDB)) begin
+    end else if ((acquire_count != '0) && (error_qdb > STEP_W'(DEAD_BAND_QDB))) begin
       step_db = (error_qdb + STEP_W'(7)) >>> 3;
+    end else if (decay_qdb > STEP_W'(DEAD_BAND_QDB)) begin
+      step_db = (decay_db > STEP_W'(DECAY_LIMIT_DB)) ? STEP_W'(DECAY_LIMIT_DB) : decay_db;
     end else begin
       step_db = '0;
+    end
+  end
+
+  // Count the windows since the last attack
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acquire_count <= '0;
+    end else if (enable) begin
+      if (flush) begin
+        acquire_count <= '0;
+      end else if (decide && agc_enable && !freeze && (step_db < 0)) begin
+        acquire_count <= ACQUIRE_W'(ACQUIRE_WINDOWS);
+      end else if (decide && (acquire_count != '0)) begin
+        acquire_count <= acquire_count - 1'b1;
+      end
     end
   end
 

@@ -81,6 +81,6 @@ module kd_agc_check
 
   // Allow symbol powers only in the data phase
   a_symbol_in_data :
-  assert property (symbol_power_valid |-> $past(data_phase, 2));
+  assert property (symbol_power_valid |-> data_phase);
 
 endmodule

@@ -17,6 +17,7 @@ module tb_agc;
   int failed = 0;
   int cycle = 0;
   int seed = 11;
+  string build_dir = ".";
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -70,11 +71,13 @@ module tb_agc;
 
   // Count symbol power reports
   int  symbol_reports = 0;
+  int  stray_reports = 0;
   real symbol_db_sum = 0.0;
   always @(posedge clk) begin
     if (rst_n && status.symbol_power_valid) begin
       symbol_reports++;
       symbol_db_sum += real'(status.symbol_power_db);
+      if (!status.data_phase) stray_reports++;
     end
   end
 
@@ -239,8 +242,8 @@ module tb_agc;
     signal_db[0]   = step_db - 10.0;
     signal_db[1]   = step_db - 16.0;
     play(8 * 5 * lag);
-    status.data_phase <= 1'b0;
     repeat (4) @(posedge clk);
+    status.data_phase <= 1'b0;
     check(symbol_reports == 8, $sformatf("%0d symbol power reports in eight symbols", symbol_reports
           ));
     if (symbol_reports > 0) begin
@@ -279,7 +282,94 @@ module tb_agc;
     end
   endtask
 
+  // End the data phase in the cycle after a symbol's last sample
+  task automatic run_data_end();
+    $display("tb_agc: data phase ending right after a symbol");
+    status.freeze <= 1'b1;
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    stray_reports  = 0;
+    play(5 * lag - 1);
+    @(posedge clk);
+    samples.valid <= 1'b1;
+    samples.index <= INDEX_W'(sample_index);
+    sample_index++;
+    @(posedge clk);
+    samples.valid <= 1'b0;
+    status.data_phase <= 1'b0;
+    repeat (8) @(posedge clk);
+    status.freeze <= 1'b0;
+    check(stray_reports == 0, $sformatf(
+          "%0d symbol reports after the data phase ended", stray_reports));
+  endtask
+
+  // Play the burst file through the RF model and log codes and gain indices
+  task automatic run_bursts();
+    int in_file;
+    int out_file;
+    int count;
+    int frozen;
+    int phase;
+    real re;
+    real im;
+    string path;
+    lag = 16;
+    cycles_per_sample = 16;
+    path = {build_dir, "/agc_bursts.txt"};
+    in_file = $fopen(path, "r");
+    if (in_file == 0) begin
+      check(1'b0, {"open ", path});
+      return;
+    end
+    out_file = $fopen({build_dir, "/agc_codes.txt"}, "w");
+    void'($fscanf(in_file, "%d", count));
+    $display("tb_agc: %0d samples of OFDM bursts from %s", count, path);
+
+    rst_n <= 1'b0;
+    cfg.bw = BW_2MHZ;
+    cfg.agc_enable = 1'b1;
+    status.freeze <= 1'b0;
+    status.data_phase <= 1'b0;
+    stray_reports = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    agc_unit.enable <= 1'b1;
+
+    for (int n = 0; n < count; n++) begin
+      void'($fscanf(in_file, "%f %f %d %d", re, im, frozen, phase));
+      @(posedge clk);
+      status.freeze <= frozen != 0;
+      status.data_phase <= phase != 0;
+      samples.valid <= 1'b1;
+      samples.index <= INDEX_W'(sample_index);
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        real scale;
+        scale = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        samples.re[chain] <= ADC_W'(clip12(re * scale));
+        samples.im[chain] <= ADC_W'(clip12(im * scale));
+        if (chain == 0) begin
+          $fwrite(out_file, "%0d %0d %0d\n", clip12(re * scale), clip12(im * scale),
+                  status.gain[0]);
+        end
+      end
+      sample_index++;
+      if (n % 4000 == 3999) $display("tb_agc:   %0d samples played", n + 1);
+      @(posedge clk);
+      samples.valid <= 1'b0;
+      repeat (cycles_per_sample - 2) @(posedge clk);
+    end
+    $fclose(in_file);
+    $fclose(out_file);
+    status.freeze <= 1'b0;
+    status.data_phase <= 1'b0;
+    check(stray_reports == 0, $sformatf("%0d symbol reports outside the data phase", stray_reports
+          ));
+    check(status.gain[0] == status.gain[1], "equal chains at equal gain");
+    $display("tb_agc:   codes written, check.py judges settling and detectability");
+  endtask
+
   initial begin
+    void'($value$plusargs("build=%s", build_dir));
     cfg = '0;
     cfg.agc_target_db = 7'($rtoi(TARGET_DB));
     cfg.ed_threshold_db = 7'd40;
@@ -302,6 +392,8 @@ module tb_agc;
     run_width(BW_4MHZ, 55.0);
     run_width(BW_8MHZ, 75.0);
     run_width(BW_2MHZ, 90.0);
+    run_data_end();
+    run_bursts();
 
     // Manual gain
     $display("tb_agc: manual gain");
