@@ -103,10 +103,21 @@ A rising enable, a ``flush`` or a change of ``cfg.bw`` restarts the detector. It
 and ``ready`` and then rebuilds them from the ring, oldest word first, until it has caught up with
 the newest complete word:
 
-* If it has been ready before and the width has not changed, it starts at the beginning of the
-  block 13 blocks before the newest complete word. The ring holds this history because it is
-  written in every state. Only the newest samples are read for the first 4 blocks, both the
-  newest and the lagged samples for the next 9 blocks, and all four taps from then on.
+* If it has been ready before and the width has not changed, it starts at the beginning of a
+  block before the newest complete word, 13 blocks back at 2 and 4 MHz and 8 blocks back at
+  8 MHz. The ring holds this history because it is written in every state. Only the newest
+  samples are read for the first 4 blocks, both the newest and the lagged samples for the next
+  9 blocks, and all four taps from then on.
+
+The depth is the largest that keeps every tap read inside the ring. The oldest read is that of
+tap 3 (10 blocks back) when the subtraction starts, 13 blocks into the rebuild, and by then the
+writer has moved on by the words that arrived during the catch-up. The detector fetches a word
+with four taps in at most 11 cycles (10, plus one grant lost to a ring write), and at 8 MHz a word
+arrives every 16 cycles, so a rebuild of 13 blocks would read up to about 265 words back from a
+256-word ring. The depth is computed at elaboration from the ring size, so the station's 128-word
+ring keeps 13 blocks at 4 MHz. The checker asserts that no granted read is 256 words (the ring
+size) or more behind the newest complete word. At 8 MHz the shallower rebuild does not delay
+``ready``, because the fetch rate, not the history, bounds the catch-up.
 * Otherwise (after reset or a width change) the ring history is not trusted, and the detector
   starts at the next block boundary, so ``ready`` comes 13 blocks (13 L samples) after the first
   sample.
@@ -153,6 +164,11 @@ check adds a second condition that stationary noise almost never meets, because 
 needs the mean of 144 samples to be twice the mean of the 48 samples before. ``tb_det``
 plays 100 ms of noise at -15 dBFS at 2 MHz and counts no detection.
 
+The ``tb_det`` cases ``replay_2mhz``, ``replay_4mhz`` and ``replay_8mhz`` play a PPDU with two
+periodic fields, keep the enable low from the detection to the end of the PPDU as the receiver's
+control does, and then play a second STF 1,600 samples later. Both detections must report
+``stf_end`` within -L to +L/4 of the true end.
+
 A signal that is periodic at every lag, such as a CW tone that switches on, does pass both checks
 at its onset and is reported once.
 
@@ -163,6 +179,9 @@ Known limits
   of about 0 dB or more in the STF. The ``stf_2mhz_low_snr`` case (3 dB) is detected with it,
   and would be missed with a margin of 6 dB.
 * A reset of the detector alone leaves the ring's history untrusted until 13 blocks have passed.
+* The early power of the first block after a rebuild includes one block of the history register
+  that the rebuild has not yet refilled (a value from before the restart, or unknown after
+  reset). It affects the rise check for that one block only.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -54,8 +54,15 @@ rho * c + b for b = 0 to rho - 1 and c = 0 to N_COL - 1 (rho = 4, 6, 9 at 2, 4, 
 with 16 columns for the SIG). Data tones are mapped to bins by skipping the sorted pilot positions.
 Each tone is rotated by -q_(n+1)(k). SIG1 and the SIG2 of S1G_SHORT are also turned by -90
 degrees, so that the demapper sees BPSK. At 4 and 8 MHz the SIG copies of each subchannel are
-combined with CSI weights. The beat carries sum(CSI_i * z_i) / 2^m and a CSI of 2^m, so their
-product is the maximal-ratio sum.
+combined with CSI weights. The beat carries sum(CSI_i * z_i) / sum(CSI_i), within one LSB, and
+a CSI of sum(CSI_i) saturated to 65535. A SIG tone whose copies are all above 30 dB therefore
+carries a CSI of 65535, as at 2 MHz. The division uses a pipelined reciprocal with a 16-bit
+mantissa, and a single copy (2 MHz and every data tone) passes unscaled.
+
+A ``flush`` clears every valid of pass 1, the fit and pass 2, the output queue included. The
+CORDICs and reciprocals inside the unit are cleared by reset only, so their outputs are taken
+only together with a flushed valid that runs alongside them. After a flush no beat leaves until
+a new symbol has arrived, and the checker asserts this.
 
 Output
 ------
@@ -133,6 +140,9 @@ reported 400 cycles after SIG2.
        unit tone
    * - ``w2_flush``
      - flush in mid-symbol, then a checked pass
+   * - ``w8_flush_rotate``
+     - 8 MHz, two chains, a flush while pass 2 of a data symbol has rotations in flight, then a
+       checked pass. Any beat between the flush and the next tone fails the case.
    * - ``w2_enable_hold``
      - a first pass, then a checked pass with enable low for 300 cycles after each data symbol
    * - ``w2_reset``
@@ -146,6 +156,8 @@ reported 400 cycles after SIG2.
 pass, or the second) and checks:
 
 * every SIG decision and the data EVM below -25 dB,
+* no SIG beat with a CSI of 0, and the median ratio of the SIG CSI to the saturated sum of the
+  copies' per-tone SNR within the noise limit below,
 * exactly one timing offset, equal to the one ``gen.py`` derives from the channel,
 * exactly one format report, with the sent format,
 * csi * scale on the last data symbol against the per-tone SNR that the bench added (median of

@@ -15,6 +15,12 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``unit/agc``
+     - After a 90 dB level step at 2 MHz, chain 1 settles 3.0x dB above the
+       target, just outside the bench's +/-3 dB band (printed as 54.0 dB
+       against 51 dB). The loop's dead band is +/-3 dB on half-period
+       windows, while the bench measures over six periods. Every other
+       check of the bench passes.
    * - ``unit/eq:w4_short_mrc``
      - The case adds noise only 20 dB below the signal, so the noise alone
        gives an EVM of -18.2 dB and the bench's -25 dB limit cannot be met.
@@ -26,6 +32,10 @@ Failing tests
        also reads 3.9 dB high, beyond its 3.4 dB limit. About 1.5 dB of it
        comes from the 1.5 amplitude of traveling pilots. The rest is not
        understood.
+   * - ``unit/eq:w8_flush_rotate``
+     - The reported SNR is 36.75 dB against 40.2 +/- 3.4 dB expected, for the
+       same reason as ``w2_data_noise`` below (noise 40 dB down). The flush
+       part of the case passes.
    * - ``unit/eq:w2_data_noise``
      - The reported SNR is 26.5 dB against 30.2 dB expected. The CSI format
        saturates at 30.1 dB, so when most tones are above that the reported

@@ -33,6 +33,33 @@ module kd_det
   localparam int unsigned EARLY_W = 2 * ADC_W + 1 + CHAIN_BITS + $clog2(MAX_LAG) + 2;
   localparam int unsigned FETCHED_W = $clog2(13 * MAX_LAG / 4 + 1);
   localparam int unsigned HISTORY_BLOCKS = 13;
+  localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
+  // One word with all four taps takes ten cycles, one more when a ring write takes the grant
+  localparam int unsigned WORD_CYCLES_MAX = 11;
+
+  // Deepest rebuild whose oldest tap read still finds its word in the ring. The oldest read is
+  // tap 3 when the subtraction starts, 13 blocks in, and by then the writer has moved on by the
+  // words that arrived during the catch-up.
+  function automatic int unsigned rebuild_blocks(int unsigned lag_log2_value);
+    int unsigned block_words;
+    int unsigned arrival_cycles;
+    int unsigned catch_up_words;
+    int unsigned depth;
+    block_words = 1 << (lag_log2_value - 2);
+    arrival_cycles = 1 << (10 - lag_log2_value);
+    catch_up_words = (HISTORY_BLOCKS * block_words * WORD_CYCLES_MAX + arrival_cycles - 1)
+        / arrival_cycles;
+    depth = HISTORY_BLOCKS;
+    while (depth > 0 &&
+           (depth + 1) * block_words + catch_up_words > RING_WORDS - 3 + 3 * block_words) begin
+      depth--;
+    end
+    return depth;
+  endfunction
+
+  localparam int unsigned REBUILD_BLOCKS_2MHZ = rebuild_blocks(4);
+  localparam int unsigned REBUILD_BLOCKS_4MHZ = rebuild_blocks(5);
+  localparam int unsigned REBUILD_BLOCKS_8MHZ = rebuild_blocks(6);
 
   typedef enum logic {
     DET_START = 1'b0,
@@ -53,6 +80,7 @@ module kd_det
   kd_bw_e                           bw_held;
   logic                             history_known;
   logic         [   LAG_LOG2_W-1:0] lag_log2;
+  logic         [WORD_NUMBER_W-1:0] rebuild_words;
   logic         [WORD_NUMBER_W-1:0] block_words_mask;
   logic         [WORD_NUMBER_W-1:0] tap_offset       [TAPS];
   logic         [    FETCHED_W-1:0] add_after;
@@ -119,9 +147,18 @@ module kd_det
   // Derive the lag geometry from the held width
   always_comb begin
     case (bw_held)
-      BW_2MHZ: lag_log2 = LAG_LOG2_W'(4);
-      BW_4MHZ: lag_log2 = LAG_LOG2_W'(5);
-      default: lag_log2 = LAG_LOG2_W'(6);
+      BW_2MHZ: begin
+        lag_log2 = LAG_LOG2_W'(4);
+        rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_2MHZ) << 2;
+      end
+      BW_4MHZ: begin
+        lag_log2 = LAG_LOG2_W'(5);
+        rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_4MHZ) << 3;
+      end
+      default: begin
+        lag_log2 = LAG_LOG2_W'(6);
+        rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_8MHZ) << 4;
+      end
     endcase
   end
 
@@ -137,11 +174,10 @@ module kd_det
   assign arrival_word = samples.index[INDEX_W-1:2];
   assign arrival_complete = (samples.index[1:0] == 2'd3) ? arrival_word : arrival_word - 1'b1;
 
-  // Rebuild from thirteen blocks back when the ring holds them, else from the next block
+  // Rebuild from as far back as the ring allows, else from the next block
   always_comb begin
     if (history_known) begin
-      start_word = (arrival_complete & ~block_words_mask)
-          - (WORD_NUMBER_W'(HISTORY_BLOCKS) << (lag_log2 - 2));
+      start_word = (arrival_complete & ~block_words_mask) - rebuild_words;
     end else begin
       start_word = (arrival_word | block_words_mask) + 1'b1;
     end

@@ -1,7 +1,8 @@
 // Detector checker binding
 
 bind kd_det kd_det_check #(
-    .WORD_ADDR_W(WORD_ADDR_W)
+    .WORD_ADDR_W  (WORD_ADDR_W),
+    .WORD_NUMBER_W(WORD_NUMBER_W)
 ) u_kd_det_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -13,5 +14,6 @@ bind kd_det kd_det_check #(
     .word_address(ring.word_address),
     .grant(ring.grant),
     .read_valid(ring.read_valid),
-    .return_expected(return2_valid)
+    .return_expected(return2_valid),
+    .read_distance(newest_word - (fetch_word - tap_offset[request_tap]))
 );

@@ -1,20 +1,24 @@
 // Detector assertions
 
 module kd_det_check #(
-    parameter int unsigned WORD_ADDR_W = 8
+    parameter int unsigned WORD_ADDR_W   = 8,
+    parameter int unsigned WORD_NUMBER_W = 22
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   enable,
-    input logic                   restart,
-    input logic                   detect,
-    input logic                   ready,
-    input logic                   request,
-    input logic [WORD_ADDR_W-1:0] word_address,
-    input logic                   grant,
-    input logic                   read_valid,
-    input logic                   return_expected
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     enable,
+    input logic                     restart,
+    input logic                     detect,
+    input logic                     ready,
+    input logic                     request,
+    input logic [  WORD_ADDR_W-1:0] word_address,
+    input logic                     grant,
+    input logic                     read_valid,
+    input logic                     return_expected,
+    input logic [WORD_NUMBER_W-1:0] read_distance
 );
+
+  localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -40,6 +44,10 @@ module kd_det_check #(
 
   a_request_held :
   assert property (request && !grant ##1 enable && !restart |-> request && $stable(word_address));
+
+  // A tap read finds its word still in the ring
+  a_read_in_ring :
+  assert property (request && grant |-> read_distance < WORD_NUMBER_W'(RING_WORDS));
 
   a_return_on_time :
   assert property (enable && return_expected |-> read_valid);

@@ -23,6 +23,10 @@ bind kd_eq kd_eq_check #(
     .context_match(sig_result.ctx.tag == fit_tag.tag),
     .read_enable(weights.read_enable),
     .estimate_ready(weights.estimate_ready),
+    .rotate_expected(u_reorder.track_valid[u_reorder.ROTATE_LATENCY-1]),
+    .rotate_valid(u_reorder.cordic_valid),
+    .vector_expected(u_pilot.vector_track[u_pilot.VECTOR_LATENCY-1]),
+    .vector_valid(u_pilot.cordic_valid),
     .out_valid(out.valid),
     .out_ready(out.ready),
     .out_payload({out.re, out.im, out.csi, out.scale, out.sig_mode, out.symbol_last})

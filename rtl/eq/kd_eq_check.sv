@@ -25,6 +25,10 @@ module kd_eq_check
     input logic             context_match,
     input logic             read_enable,
     input logic             estimate_ready,
+    input logic             rotate_expected,
+    input logic             rotate_valid,
+    input logic             vector_expected,
+    input logic             vector_valid,
     input logic             out_valid,
     input logic             out_ready,
     input logic [OUT_W-1:0] out_payload
@@ -78,6 +82,29 @@ module kd_eq_check
   ) && $stable(
       out_payload
   ));
+
+  // The flushed valids and the CORDIC valids agree outside a flush
+  a_rotate_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rotate_expected |-> rotate_valid);
+
+  a_vector_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) vector_expected |-> vector_valid);
+
+  // Nothing of a flushed symbol leaves after the flush
+  logic quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet <= 1'b0;
+    end else if (flush) begin
+      quiet <= 1'b1;
+    end else if (symbol_start) begin
+      quiet <= 1'b0;
+    end
+  end
+
+  a_quiet_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !out_valid);
 
   // No beat in reset
   a_out_reset :

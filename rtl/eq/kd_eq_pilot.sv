@@ -44,6 +44,7 @@ module kd_eq_pilot
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned VECTOR_STAGES = 14;
   localparam int unsigned VECTOR_LATENCY = VECTOR_STAGES + 2;
+  localparam int unsigned RECIP_LATENCY = 5;
   localparam int unsigned MAG_W = EQ_W + 1;
   localparam int unsigned SIG_PILOTS = 4 << (FFT_LOG2_MAX - 6);
   localparam int unsigned READ_PILOTS = (SIG_PILOTS > DATA_PILOTS) ? SIG_PILOTS : DATA_PILOTS;
@@ -121,83 +122,87 @@ module kd_eq_pilot
   endfunction
 
   // Held request
-  logic                            sig;
-  logic                            last_data;
-  logic                            first_data;
-  logic                            sgi;
-  logic        [              3:0] size_log2;
-  logic        [       SLOT_W-1:0] count;
-  logic signed [ SUBCARRIER_W-1:0] pilot             [   DATA_PILOTS];
-  logic        [  DATA_PILOTS-1:0] negative;
-  logic        [        MAG_W-1:0] reference;
-  logic        [       NSYM_W-1:0] n_sym;
+  logic                             sig;
+  logic                             last_data;
+  logic                             first_data;
+  logic                             sgi;
+  logic        [               3:0] size_log2;
+  logic        [        SLOT_W-1:0] count;
+  logic signed [  SUBCARRIER_W-1:0] pilot             [   DATA_PILOTS];
+  logic        [   DATA_PILOTS-1:0] negative;
+  logic        [         MAG_W-1:0] reference;
+  logic        [        NSYM_W-1:0] n_sym;
 
   // Read and measure
-  logic        [       SLOT_W-1:0] read_slot;
-  logic        [       SLOT_W-1:0] measured;
-  logic                            read_q;
-  logic signed [ SUBCARRIER_W-1:0] read_subcarrier;
-  logic                            read_negative;
-  logic signed [ SUBCARRIER_W-1:0] read_subcarrier_q;
-  logic                            read_negative_q;
-  logic        [       SLOT_W-1:0] read_slot_q;
-  logic signed [         EQ_W-1:0] pilot_re;
-  logic signed [         EQ_W-1:0] pilot_im;
-  logic                            vector_valid;
-  logic signed [      ANGLE_W-1:0] vector_angle;
-  logic        [        MAG_W-1:0] vector_magnitude;
-  logic signed [ SUBCARRIER_W-1:0] track_subcarrier  [VECTOR_LATENCY];
-  logic        [       SLOT_W-1:0] track_slot        [VECTOR_LATENCY];
-  logic        [        CSI_W-1:0] track_csi         [VECTOR_LATENCY];
-  logic signed [  PHASE_ACC_W-1:0] predicted;
-  logic signed [      ANGLE_W-1:0] residual;
+  logic        [        SLOT_W-1:0] read_slot;
+  logic        [        SLOT_W-1:0] measured;
+  logic                             read_q;
+  logic signed [  SUBCARRIER_W-1:0] read_subcarrier;
+  logic                             read_negative;
+  logic signed [  SUBCARRIER_W-1:0] read_subcarrier_q;
+  logic                             read_negative_q;
+  logic        [        SLOT_W-1:0] read_slot_q;
+  logic signed [          EQ_W-1:0] pilot_re;
+  logic signed [          EQ_W-1:0] pilot_im;
+  logic                             cordic_valid;
+  logic                             vector_valid;
+  logic        [VECTOR_LATENCY-1:0] vector_track;
+  logic signed [       ANGLE_W-1:0] vector_angle;
+  logic        [         MAG_W-1:0] vector_magnitude;
+  logic signed [  SUBCARRIER_W-1:0] track_subcarrier  [VECTOR_LATENCY];
+  logic        [        SLOT_W-1:0] track_slot        [VECTOR_LATENCY];
+  logic        [         CSI_W-1:0] track_csi         [VECTOR_LATENCY];
+  logic signed [   PHASE_ACC_W-1:0] predicted;
+  logic signed [       ANGLE_W-1:0] residual;
 
   // Pilots of a data symbol kept for the noise step
-  logic signed [      ANGLE_W-1:0] slot_residual     [   DATA_PILOTS];
-  logic        [        MAG_W-1:0] slot_magnitude    [   DATA_PILOTS];
-  logic signed [ SUBCARRIER_W-1:0] slot_subcarrier   [   DATA_PILOTS];
-  logic        [        CSI_W-1:0] slot_csi          [   DATA_PILOTS];
+  logic signed [       ANGLE_W-1:0] slot_residual     [   DATA_PILOTS];
+  logic        [         MAG_W-1:0] slot_magnitude    [   DATA_PILOTS];
+  logic signed [  SUBCARRIER_W-1:0] slot_subcarrier   [   DATA_PILOTS];
+  logic        [         CSI_W-1:0] slot_csi          [   DATA_PILOTS];
 
   // Least-squares sums
-  logic signed [    PHI_SUM_W-1:0] sum_phi;
-  logic signed [   KPHI_SUM_W-1:0] sum_kphi;
-  logic signed [      K_SUM_W-1:0] sum_k;
-  logic        [     KK_SUM_W-1:0] sum_kk;
-  logic        [       SLOT_W-1:0] sum_count;
-  logic        [      DELTA_W-1:0] delta;
+  logic signed [     PHI_SUM_W-1:0] sum_phi;
+  logic signed [    KPHI_SUM_W-1:0] sum_kphi;
+  logic signed [       K_SUM_W-1:0] sum_k;
+  logic        [      KK_SUM_W-1:0] sum_kk;
+  logic        [        SLOT_W-1:0] sum_count;
+  logic        [       DELTA_W-1:0] delta;
 
   // Shared reciprocal
-  logic                            recip_in_valid;
-  logic        [      RECIP_W-1:0] recip_value;
-  logic                            recip_valid;
-  logic        [             15:0] recip_mantissa;
-  logic        [  RECIP_EXP_W-1:0] recip_exponent;
-  logic        [             15:0] fit_mantissa;
-  logic        [  RECIP_EXP_W-1:0] fit_exponent;
-  logic signed [  NUMERATOR_W-1:0] numerator_phase;
-  logic signed [  NUMERATOR_W-1:0] numerator_slope;
-  logic signed [  PHASE_ACC_W-1:0] phase_step;
-  logic signed [  PHASE_ACC_W-1:0] slope_step;
+  logic                             recip_in_valid;
+  logic        [       RECIP_W-1:0] recip_value;
+  logic                             recip_out_valid;
+  logic                             recip_valid;
+  logic        [ RECIP_LATENCY-1:0] recip_track;
+  logic        [              15:0] recip_mantissa;
+  logic        [   RECIP_EXP_W-1:0] recip_exponent;
+  logic        [              15:0] fit_mantissa;
+  logic        [   RECIP_EXP_W-1:0] fit_exponent;
+  logic signed [   NUMERATOR_W-1:0] numerator_phase;
+  logic signed [   NUMERATOR_W-1:0] numerator_slope;
+  logic signed [   PHASE_ACC_W-1:0] phase_step;
+  logic signed [   PHASE_ACC_W-1:0] slope_step;
 
   // Noise step
-  logic        [       SLOT_W-1:0] noise_slot;
-  logic                            noise_issue;
-  logic        [              3:0] noise_track;
-  logic signed [      ANGLE_W-1:0] error_angle;
-  logic signed [      ANGLE_W-1:0] error_angle_q;
-  logic signed [      ERROR_W-1:0] error_radial_q;
-  logic        [        MAG_W-1:0] error_magnitude_q;
-  logic        [        CSI_W-1:0] error_csi_q;
-  logic signed [MAG_W+ANGLE_W-1:0] arc_q;
-  logic signed [      ERROR_W-1:0] radial_q2;
-  logic        [        CSI_W-1:0] csi_q2;
-  logic signed [      ERROR_W-1:0] arc_q3;
-  logic signed [      ERROR_W-1:0] radial_q3;
-  logic        [        CSI_W-1:0] csi_q3;
-  logic        [       TERM_W-1:0] term_q4;
-  logic        [     ENERGY_W-1:0] energy;
-  logic        [        DOF_W-1:0] dof;
-  logic signed [  PHASE_ACC_W-1:0] first_slope;
+  logic        [        SLOT_W-1:0] noise_slot;
+  logic                             noise_issue;
+  logic        [               3:0] noise_track;
+  logic signed [       ANGLE_W-1:0] error_angle;
+  logic signed [       ANGLE_W-1:0] error_angle_q;
+  logic signed [       ERROR_W-1:0] error_radial_q;
+  logic        [         MAG_W-1:0] error_magnitude_q;
+  logic        [         CSI_W-1:0] error_csi_q;
+  logic signed [ MAG_W+ANGLE_W-1:0] arc_q;
+  logic signed [       ERROR_W-1:0] radial_q2;
+  logic        [         CSI_W-1:0] csi_q2;
+  logic signed [       ERROR_W-1:0] arc_q3;
+  logic signed [       ERROR_W-1:0] radial_q3;
+  logic        [         CSI_W-1:0] csi_q3;
+  logic        [        TERM_W-1:0] term_q4;
+  logic        [      ENERGY_W-1:0] energy;
+  logic        [         DOF_W-1:0] dof;
+  logic signed [   PHASE_ACC_W-1:0] first_slope;
 
   // Walk the request
   always_ff @(posedge clk) begin
@@ -330,10 +335,21 @@ module kd_eq_pilot
       .in_valid(read_q),
       .x(pilot_re),
       .y(pilot_im),
-      .out_valid(vector_valid),
+      .out_valid(cordic_valid),
       .angle(vector_angle),
       .magnitude(vector_magnitude)
   );
+
+  // Qualify the CORDIC output with a flushed valid, because the CORDIC is cleared by reset only
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      vector_track <= '0;
+    end else if (enable) begin
+      vector_track <= {vector_track[VECTOR_LATENCY-2:0], read_q};
+    end
+  end
+
+  assign vector_valid = cordic_valid && vector_track[VECTOR_LATENCY-1];
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -424,10 +440,21 @@ module kd_eq_pilot
       .enable(enable),
       .in_valid(recip_in_valid),
       .value(recip_value),
-      .out_valid(recip_valid),
+      .out_valid(recip_out_valid),
       .mantissa(recip_mantissa),
       .exponent(recip_exponent)
   );
+
+  // Drop a reciprocal that was in flight at a flush
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      recip_track <= '0;
+    end else if (enable) begin
+      recip_track <= {recip_track[RECIP_LATENCY-2:0], recip_in_valid};
+    end
+  end
+
+  assign recip_valid = recip_out_valid && recip_track[RECIP_LATENCY-1];
 
   // Solve the affine fit
   always_ff @(posedge clk) begin

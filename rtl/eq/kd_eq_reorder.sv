@@ -45,6 +45,12 @@ module kd_eq_reorder
   localparam int unsigned CREDIT_LIMIT = FIFO_DEPTH - 2;
   localparam int unsigned CSI_LINEAR_W = CSI_W;
   localparam int unsigned COMBINE_W = EQ_W + CSI_LINEAR_W + 3;
+  localparam int unsigned TOTAL_W = CSI_LINEAR_W + 2;
+  localparam int unsigned RECIP_LATENCY = 5;
+  localparam int unsigned MANTISSA_W = 16;
+  localparam int unsigned MANTISSA_FRACTION = MANTISSA_W - 1;
+  localparam int unsigned TOTAL_EXP_W = $clog2(TOTAL_W);
+  localparam int unsigned NORMALIZED_W = COMBINE_W + MANTISSA_W + 1;
   localparam int unsigned BEAT_W = 2 * EQ_W + CSI_W + SCALE_W + 3 + 1 + 1 + $bits(kd_sym_tag_t);
 
   // Data tones of one SIG subchannel
@@ -114,11 +120,13 @@ module kd_eq_reorder
   logic        [ROTATE_LATENCY-1:0] track_last_copy;
   logic        [ROTATE_LATENCY-1:0] track_last;
   logic        [         CSI_W-1:0] track_csi       [ROTATE_LATENCY];
+  logic                             cordic_valid;
   logic                             rotate_valid;
+  logic        [ RECIP_LATENCY-1:0] normalize_valid;
   logic signed [          EQ_W-1:0] rotate_re;
   logic signed [          EQ_W-1:0] rotate_im;
 
-  logic        [  CSI_LINEAR_W+1:0] csi_total;
+  logic        [       TOTAL_W-1:0] csi_total;
   logic signed [     COMBINE_W-1:0] combine_re;
   logic signed [     COMBINE_W-1:0] combine_im;
 
@@ -130,7 +138,7 @@ module kd_eq_reorder
       case (state)
         ST_IDLE: if (start) state <= ST_RUN;
         ST_RUN:  if (issue && issue_last) state <= ST_DRAIN;
-        default: if (!read_q && track_valid == '0 && !rotate_valid) state <= ST_IDLE;
+        default: if (!read_q && track_valid == '0 && normalize_valid == '0) state <= ST_IDLE;
       endcase
     end
   end
@@ -278,7 +286,7 @@ module kd_eq_reorder
       .x(buffer_data[CSI_W+:EQ_W]),
       .y(buffer_data[CSI_W+EQ_W+:EQ_W]),
       .angle(angle_q),
-      .out_valid(rotate_valid),
+      .out_valid(cordic_valid),
       .x_out(rotate_re),
       .y_out(rotate_im)
   );
@@ -290,6 +298,9 @@ module kd_eq_reorder
       track_valid <= {track_valid[ROTATE_LATENCY-2:0], read_q};
     end
   end
+
+  // Qualify the CORDIC output with the flushed valid, because the CORDIC is cleared by reset only
+  assign rotate_valid = cordic_valid && track_valid[ROTATE_LATENCY-1];
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -305,27 +316,24 @@ module kd_eq_reorder
   // Combine SIG copies weighted by their CSI
   logic                           copy_first;
   logic        [CSI_LINEAR_W-1:0] copy_csi;
-  logic        [CSI_LINEAR_W+1:0] next_total;
+  logic        [     TOTAL_W-1:0] next_total;
   logic signed [   COMBINE_W-1:0] next_re;
   logic signed [   COMBINE_W-1:0] next_im;
-  logic        [             4:0] total_leading;
-  logic signed [        EQ_W-1:0] beat_re;
-  logic signed [        EQ_W-1:0] beat_im;
-  logic        [       CSI_W-1:0] beat_csi;
+  logic                           combine_push;
+  logic        [       CSI_W-1:0] total_csi;
 
   assign copy_csi = track_csi[ROTATE_LATENCY-1];
 
   always_comb begin
-    next_total = (copy_first ? '0 : csi_total) + (CSI_LINEAR_W + 2)'(copy_csi);
+    next_total = (copy_first ? '0 : csi_total) + TOTAL_W'(copy_csi);
     next_re = (copy_first ? '0 : combine_re) +
         COMBINE_W'(COMBINE_W'(rotate_re) * $signed({1'b0, copy_csi}));
     next_im = (copy_first ? '0 : combine_im) +
         COMBINE_W'(COMBINE_W'(rotate_im) * $signed({1'b0, copy_csi}));
-    total_leading = '0;
-    for (int bit_index = 0; bit_index < CSI_LINEAR_W + 2; bit_index++) begin
-      if (next_total[bit_index]) total_leading = 5'(bit_index);
-    end
   end
+
+  assign combine_push = enable && rotate_valid && track_last_copy[ROTATE_LATENCY-1];
+  assign total_csi = (next_total > TOTAL_W'({CSI_W{1'b1}})) ? '1 : CSI_W'(next_total);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -343,29 +351,102 @@ module kd_eq_reorder
     end
   end
 
-  function automatic logic signed [EQ_W-1:0] saturate(logic signed [COMBINE_W-1:0] value);
-    localparam logic signed [COMBINE_W-1:0] LIMIT = COMBINE_W'((1 << (EQ_W - 1)) - 1);
+  // Divide the weighted sum by the total CSI
+  logic                           recip_valid;
+  logic        [  MANTISSA_W-1:0] recip_mantissa;
+  logic        [ TOTAL_EXP_W-1:0] recip_exponent;
+  logic                           normalize_single[RECIP_LATENCY];
+  logic                           normalize_last  [RECIP_LATENCY];
+  logic signed [   COMBINE_W-1:0] normalize_re    [RECIP_LATENCY];
+  logic signed [   COMBINE_W-1:0] normalize_im    [RECIP_LATENCY];
+  logic        [       CSI_W-1:0] normalize_csi   [RECIP_LATENCY];
+  logic signed [NORMALIZED_W-1:0] product_re;
+  logic signed [NORMALIZED_W-1:0] product_im;
+  logic        [             5:0] normalize_shift;
+  logic signed [NORMALIZED_W-1:0] normalize_half;
+  logic signed [        EQ_W-1:0] beat_re;
+  logic signed [        EQ_W-1:0] beat_im;
+  logic                           beat_valid;
+
+  kd_recip #(
+      .IN_W  (TOTAL_W),
+      .MANT_W(MANTISSA_W)
+  ) u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .in_valid(combine_push),
+      .value(next_total),
+      .out_valid(recip_valid),
+      .mantissa(recip_mantissa),
+      .exponent(recip_exponent)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      normalize_valid <= '0;
+    end else if (enable) begin
+      normalize_valid <= {normalize_valid[RECIP_LATENCY-2:0], combine_push};
+    end
+  end
+
+  // Carry a single copy through unscaled
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      normalize_single[0] <= (copies_log2 == 2'd0);
+      normalize_last[0] <= track_last[ROTATE_LATENCY-1];
+      normalize_re[0] <= (copies_log2 == 2'd0) ? COMBINE_W'(rotate_re) : next_re;
+      normalize_im[0] <= (copies_log2 == 2'd0) ? COMBINE_W'(rotate_im) : next_im;
+      normalize_csi[0] <= total_csi;
+      for (int stage = 1; stage < RECIP_LATENCY; stage++) begin
+        normalize_single[stage] <= normalize_single[stage-1];
+        normalize_last[stage] <= normalize_last[stage-1];
+        normalize_re[stage] <= normalize_re[stage-1];
+        normalize_im[stage] <= normalize_im[stage-1];
+        normalize_csi[stage] <= normalize_csi[stage-1];
+      end
+    end
+  end
+
+  assign normalize_shift = 6'(MANTISSA_FRACTION) + 6'(recip_exponent);
+  assign normalize_half = NORMALIZED_W'(1) <<< (normalize_shift - 1'b1);
+  assign product_re = NORMALIZED_W'(normalize_re[RECIP_LATENCY-1]) * $signed(
+      {1'b0, recip_mantissa}
+  );
+  assign product_im = NORMALIZED_W'(normalize_im[RECIP_LATENCY-1]) * $signed(
+      {1'b0, recip_mantissa}
+  );
+
+  function automatic logic signed [EQ_W-1:0] saturate(logic signed [NORMALIZED_W-1:0] value);
+    localparam logic signed [NORMALIZED_W-1:0] LIMIT = NORMALIZED_W'((1 << (EQ_W - 1)) - 1);
     if (value > LIMIT) return EQ_W'(LIMIT);
     if (value < -LIMIT) return EQ_W'(-LIMIT);
     return EQ_W'(value);
   endfunction
 
   always_comb begin
-    if (copies_log2 == 2'd0) begin
-      beat_re  = rotate_re;
-      beat_im  = rotate_im;
-      beat_csi = copy_csi;
+    if (normalize_single[RECIP_LATENCY-1]) begin
+      beat_re = EQ_W'(normalize_re[RECIP_LATENCY-1]);
+      beat_im = EQ_W'(normalize_im[RECIP_LATENCY-1]);
     end else begin
-      beat_re  = saturate(next_re >>> total_leading);
-      beat_im  = saturate(next_im >>> total_leading);
-      beat_csi = (next_total == '0) ? '0 : CSI_W'(1) << total_leading;
+      beat_re = saturate((product_re + normalize_half) >>> normalize_shift);
+      beat_im = saturate((product_im + normalize_half) >>> normalize_shift);
     end
   end
 
+  assign beat_valid = normalize_valid[RECIP_LATENCY-1] && recip_valid;
+
   // Output queue
-  assign fifo_push = enable && rotate_valid && track_last_copy[ROTATE_LATENCY-1];
+  assign fifo_push = enable && beat_valid;
   assign fifo_push_data = {
-    beat_re, beat_im, beat_csi, scale, modulation, sig, track_last[ROTATE_LATENCY-1], tag
+    beat_re,
+    beat_im,
+    normalize_csi[RECIP_LATENCY-1],
+    scale,
+    modulation,
+    sig,
+    normalize_last[RECIP_LATENCY-1],
+    tag
   };
 
   always_ff @(posedge clk) begin

@@ -66,7 +66,8 @@ def write_case(path, bw, chains, samples, expect, rise_db=3):
         handle.write(
             f"{bw} {samples.shape[1]} {expect['detections']} {expect['stf_end']} "
             f"{expect['cfo']} {expect['enable_at']} {rise_db} "
-            f"{expect.get('reset_at', -1)} {expect.get('flush_at', -1)}\n"
+            f"{expect.get('reset_at', -1)} {expect.get('flush_at', -1)} "
+            f"{expect.get('second_stf_end', -1)}\n"
         )
         for n in range(samples.shape[1]):
             handle.write(" ".join(f"{re[c, n]} {im[c, n]}" for c in range(chains)) + "\n")
@@ -109,6 +110,42 @@ def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead):
     return samples, expect
 
 
+def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
+    """A PPDU, noise, then a second STF: the detector rebuilds its history from the ring."""
+    lag = LAGS[bw]
+    rate = RATES[bw]
+    period = unit_power(stf_period(bw))
+    # The PPDU carries a second periodic field, so that a stale tap read leaves a large residue
+    first = np.concatenate([
+        np.tile(period, 10),
+        unit_power(ofdm_noise_like(rng, bw, ppdu_symbols)),
+        np.tile(period, 10),
+        unit_power(ofdm_noise_like(rng, bw, 2)),
+    ])
+    second = np.concatenate([np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 2))])
+    second_start = lead + first.size + gap
+    n = second_start + second.size + 6 * lag * 5
+    amplitude = FULL_SCALE * 10 ** (-15 / 20)
+    samples = amplitude * 10 ** (-20 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = 15e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / rate)
+    for chain in range(chains):
+        gain = (1.0 if chain == 0 else 0.7) * np.exp(2j * np.pi * rng.random())
+        signal = np.zeros(n, dtype=complex)
+        signal[lead : lead + first.size] = first * amplitude * gain
+        signal[second_start : second_start + second.size] = second * amplitude * gain
+        samples[chain] += signal * rotation
+    expect = {
+        "detections": 2,
+        "stf_end": lead + 10 * lag,
+        "cfo": int(round(cfo_hz / rate * 2**24)),
+        # Back to listen at the end of the PPDU, as the receiver's control does
+        "enable_at": lead + first.size,
+        "second_stf_end": second_start + 10 * lag,
+    }
+    return samples, expect
+
+
 def main():
     build = Path(sys.argv[1])
     build.mkdir(parents=True, exist_ok=True)
@@ -134,6 +171,13 @@ def main():
         if name == "stf_4mhz":
             # Flush three periods into the STF: the rebuild must pick the STF up from the ring
             expect["flush_at"] = lead + 3 * LAGS[bw]
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # A second PPDU after the detector came back to listen at the end of the first
+    for name, bw, symbols in (("replay_8mhz", 2, 4), ("replay_4mhz", 1, 4), ("replay_2mhz", 0, 4)):
+        samples, expect = replay_case(rng, bw, chains, 1200, symbols, 1600)
         write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")

@@ -151,6 +151,8 @@ module tb_det;
   logic [INDEX_W-1:0] first_stf_end;
   logic signed [CFO_W-1:0] first_cfo;
   logic [15:0] first_metric;
+  logic [INDEX_W-1:0] last_stf_end;
+  logic [INDEX_W-1:0] last_stf_end_sta;
   logic [INDEX_W-1:0] first_stf_end_sta;
   logic signed [CFO_W-1:0] first_cfo_sta;
   logic sta_active;
@@ -179,6 +181,9 @@ module tb_det;
         first_metric = report.metric;
         first_detect_index = samples.index;
       end
+      last_stf_end = report.stf_end;
+      $display("tb_det:   detection at sample %0d, stf_end %0d, metric %0d",
+               int'(samples.index - INDEX_BASE), int'(report.stf_end - INDEX_BASE), report.metric);
       detections++;
       det_unit.enable <= 1'b0;
     end
@@ -187,6 +192,7 @@ module tb_det;
         first_stf_end_sta = report_sta.stf_end;
         first_cfo_sta = report_sta.coarse_cfo;
       end
+      last_stf_end_sta = report_sta.stf_end;
       detections_sta++;
       det_unit_sta.enable <= 1'b0;
     end
@@ -220,6 +226,7 @@ module tb_det;
     int rise_db;
     int reset_at;
     int flush_at;
+    int second_stf_end;
     int re[AP_CHAINS];
     int im[AP_CHAINS];
     int cycles_per_sample;
@@ -236,7 +243,7 @@ module tb_det;
     end
     code = $fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d\n",
         bw,
         n,
         expect_detections,
@@ -245,7 +252,8 @@ module tb_det;
         enable_at,
         rise_db,
         reset_at,
-        flush_at
+        flush_at,
+        second_stf_end
     );
     cfg.det_rise_db = 8'(rise_db);
     cycles_per_sample = (bw == 0) ? 16 : ((bw == 1) ? 8 : 4);
@@ -318,6 +326,11 @@ module tb_det;
       check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
             "%s: coarse CFO error %0.0f Hz within 3 kHz", name, error_hz));
     end
+    if (second_stf_end >= 0 && detections > 1) begin
+      error_samples = int'($signed(last_stf_end - (INDEX_BASE + INDEX_W'(second_stf_end))));
+      check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
+            "%s: second stf_end error %0d within [-%0d, %0d]", name, error_samples, lag, lag / 4));
+    end
 
     // Check the station instance on chain 0
     if (sta_active) begin
@@ -332,6 +345,11 @@ module tb_det;
               "%s (station): stf_end error %0d", name, error_samples));
         check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
               "%s (station): coarse CFO error %0.0f Hz", name, error_hz));
+      end
+      if (second_stf_end >= 0 && detections_sta > 1) begin
+        error_samples = int'($signed(last_stf_end_sta - (INDEX_BASE + INDEX_W'(second_stf_end))));
+        check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
+              "%s (station): second stf_end error %0d", name, error_samples));
       end
     end
   endtask

@@ -52,6 +52,8 @@ def check(out_dir, name):
     noise_alone = []
     last_symbol = max(int(have[6]) for want, have in zip(expected, got) if want[0] == "data")
     noise_ratio = []
+    sig_csi_ratio = []
+    sig_csi_zero = 0
     last_scale = None
     for want, have in zip(expected, got):
         re = int(have[0]) / 4096.0
@@ -64,6 +66,10 @@ def check(out_dir, name):
                 failures += fail(name, "SIG beat without sig_mode")
             if np.sign(re) != np.sign(float(want[1])) or abs(im) > abs(re):
                 sig_errors += 1
+            if csi == 0:
+                sig_csi_zero += 1
+            else:
+                sig_csi_ratio.append(10 * np.log10(csi / float(want[3])))
             continue
         if sig_mode != 0:
             failures += fail(name, "data beat with sig_mode")
@@ -80,6 +86,17 @@ def check(out_dir, name):
           f"(the added noise alone gives {floor:.1f} dB)")
     if sig_errors:
         failures += fail(name, "SIG decisions")
+
+    # SIG copies combine to the saturated sum of their CSI
+    sig_tolerance = limits["noise_tolerance_db"]
+    if sig_csi_zero:
+        failures += fail(name, f"{sig_csi_zero} SIG beats with CSI 0")
+    if sig_csi_ratio:
+        sig_ratio = float(np.median(sig_csi_ratio))
+        print(f"check: {name}: SIG CSI against the combined copies {sig_ratio:+.2f} dB "
+              f"(limit +/-{sig_tolerance:.2f} dB)")
+        if abs(sig_ratio) > sig_tolerance:
+            failures += fail(name, "SIG CSI does not match the combined copies")
     if evm > EVM_LIMIT_DB:
         failures += fail(name, f"EVM above {EVM_LIMIT_DB} dB")
 

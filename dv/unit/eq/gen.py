@@ -39,11 +39,14 @@ CASES = (
      "noise": 1e-3, "seed": 9},
     {"name": "w2_data_noise", "width": 2, "chains": 1, "fmt": "short", "error": -0.8, "n_data": 12,
      "noise": 2.5e-4, "data_noise": 1e-3, "sfo_ppm": 25.0, "seed": 10, "smoothing": True},
+    {"name": "w8_flush_rotate", "width": 8, "chains": 2, "fmt": "short", "error": 1.1, "n_data": 3,
+     "noise": 1e-4, "seed": 11},
 )
 SFO_PPM = -50.0
 TABLES = tables.load()
 
 AMPLITUDE = 1500.0
+CSI_MAX = 65535 / 64.0
 QPSK = np.array([1 + 1j, -1 + 1j, 1 - 1j, -1 - 1j]) / np.sqrt(2)
 
 
@@ -173,12 +176,19 @@ def build(case, out_dir):
     rotations = (1j, 1j) if case["fmt"] == "short" else (1j, 1.0)
     phase = 0.0
     slope = 0.0
+    # The copies of a SIG tone combine to the sum of their CSI, each copy and the sum saturated
+    sig_noise = noise + estimate_share * noise
+    sig_csi = []
+    for k in phy.SIG_DATA_TONES:
+        copies = [min(sum(abs(r[offset + k]) ** 2 for r in responses) / sig_noise, CSI_MAX)
+                  for offset in plan.sig_offsets]
+        sig_csi.append(min(sum(copies), CSI_MAX))
     for index, rotation in enumerate(rotations):
         tones, bits = sig_tones(plan, rng, rotation)
         phase += 0.03
         emit(lines, plan, chains, responses, tones, SYM["SIG1"] + index, 0, later_delay, phase, 0.0,
              rng, noise, AMPLITUDE)
-        expected.append(("sig", [2.0 * b - 1.0 for b in bits]))
+        expected.append(("sig", list(zip([2.0 * b - 1.0 for b in bits], sig_csi))))
     if case["fmt"] == "long":
         emit(lines, plan, chains, responses, ltf, SYM["DLTF"], 0, later_delay, phase, 0, rng, noise,
              AMPLITUDE)
@@ -203,7 +213,8 @@ def build(case, out_dir):
         if kind == "sig":
             order = [3 * c + b for b in range(3) for c in range(16)]
             for t in order:
-                rows.append(f"sig {values[t]:.6f} 0")
+                value, csi = values[t]
+                rows.append(f"sig {value:.6f} 0 {csi:.3f}")
         else:
             rho = {2: 4, 4: 6, 8: 9}[case["width"]]
             columns = plan.n_columns

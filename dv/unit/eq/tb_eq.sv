@@ -10,7 +10,8 @@ module tb_eq_harness
     parameter kd_bw_e MAX_BW = BW_8MHZ,
     parameter string CASE_NAME = "w2_short",
     parameter int unsigned SEED = 1,
-    // 0 plain, 1 flush in mid-symbol, 2 enable low after each data symbol, 3 reset in mid-traffic
+    // 0 plain, 1 flush in mid-symbol, 2 enable low after each data symbol, 3 reset in mid-traffic,
+    // 4 flush while the readout has rotations in flight
     parameter int unsigned MODE = 0
 ) (
     input logic clk,
@@ -27,6 +28,9 @@ module tb_eq_harness
 
   logic local_rst_n;
   logic disturb_reset;
+  logic flush_armed;
+  logic flush_done;
+  logic quiet;
   logic traveling;
   logic smoothing;
   int   pattern_total [3];
@@ -107,6 +111,9 @@ module tb_eq_harness
     sig_result.ctx.modulation = MOD_QPSK;
     sig_result.ctx.tag = 4'd3;
     disturb_reset = 1'b0;
+    flush_armed = 1'b0;
+    flush_done = 1'b0;
+    quiet = 1'b0;
     tables.crc = '0;
     tables.sig_layout = '{default: '0};
     tones.valid = 1'b0;
@@ -179,8 +186,10 @@ module tb_eq_harness
     handle   = $fopen({build_dir, "/", CASE_NAME, ".tones"}, "r");
     if (handle == 0) $fatal(1, "tb_eq: no tones for %s", CASE_NAME);
     $display("tb_eq: %s: playing %0d tones", CASE_NAME, tone_count);
+    flush_armed = disturb && MODE == 4;
     for (int tone = 0; tone < tone_count; tone++) begin
-      if (disturb && tone == DISTURB_TONE) begin
+      if (flush_armed && flush_done) break;
+      if (disturb && MODE != 4 && tone == DISTURB_TONE) begin
         tones.valid <= 1'b0;
         @(posedge clk);
         if (MODE == 1) begin
@@ -229,10 +238,12 @@ module tb_eq_harness
           sig_result.done <= 1'b0;
           repeat (SYMBOL_CYCLES - (1 << fields[6]) - SIG_DONE_CYCLES - 1) @(posedge clk);
         end else begin
-          repeat (SYMBOL_CYCLES - (1 << fields[6])) @(posedge clk);
+          wait_gap(SYMBOL_CYCLES - (1 << fields[6]));
         end
+        if (flush_armed && flush_done) break;
       end
       previous_sym = fields[0];
+      quiet <= 1'b0;
       tones.valid <= 1'b1;
       tones.tag.sym <= kd_sym_e'(fields[0]);
       tones.tag.data_index <= DATA_INDEX_W'(fields[1]);
@@ -249,7 +260,27 @@ module tb_eq_harness
       @(posedge clk);
     end
     tones.valid <= 1'b0;
+    flush_armed = 1'b0;
     $fclose(handle);
+  endtask
+
+  // Wait out a tone gap, flushing once a data symbol's readout has rotations in flight
+  task automatic wait_gap(input int gap_cycles);
+    for (int cycle = 0; cycle < gap_cycles; cycle++) begin
+      if (flush_armed && !flush_done && u_eq.u_reorder.busy && !u_eq.u_reorder.sig &&
+          u_eq.u_reorder.track_valid != '0) begin
+        $display("tb_eq: %s: flush with rotations in flight", CASE_NAME);
+        chest_unit.flush <= 1'b1;
+        eq_unit.flush <= 1'b1;
+        flush_done = 1'b1;
+        @(posedge clk);
+        chest_unit.flush <= 1'b0;
+        eq_unit.flush <= 1'b0;
+        quiet <= 1'b1;
+        return;
+      end
+      @(posedge clk);
+    end
   endtask
 
   // Play the tone file
@@ -286,8 +317,12 @@ module tb_eq_harness
       $display("tb_eq: %s: first pass (mode %0d)", CASE_NAME, MODE);
       play(MODE != 2);
       repeat (2 * SYMBOL_CYCLES) @(posedge clk);
-      if (MODE == 1 && !(chest_unit.idle && eq_unit.idle)) begin
+      if ((MODE == 1 || MODE == 4) && !(chest_unit.idle && eq_unit.idle)) begin
         $display("tb_eq: %s: FAIL units not idle after the flush", CASE_NAME);
+        errors++;
+      end
+      if (MODE == 4 && !flush_done) begin
+        $display("tb_eq: %s: FAIL no flush with rotations in flight", CASE_NAME);
         errors++;
       end
       offset_seen = 0;
@@ -330,6 +365,10 @@ module tb_eq_harness
   always @(posedge clk) begin
     int beat_re;
     int beat_im;
+    if (local_rst_n && quiet && equalized.valid) begin
+      $display("tb_eq: %s: FAIL beat after the flush", CASE_NAME);
+      errors++;
+    end
     if (local_rst_n && eq_unit.enable && equalized.valid && equalized.ready) begin
       beat_re = int'($signed(equalized.re));
       beat_im = int'($signed(equalized.im));
@@ -361,7 +400,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 10;
+  localparam int unsigned CASES = 11;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -528,6 +567,22 @@ module tb_eq;
       .go(go),
       .finished(finished[9]),
       .errors(errors[9])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(2),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w8_flush_rotate"),
+      .SEED(11),
+      .MODE(4)
+  ) u_case_10 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[10]),
+      .errors(errors[10])
   );
 
   // Cycle watchdog

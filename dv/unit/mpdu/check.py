@@ -57,7 +57,7 @@ def check_case(number, case, beats, events):
         if not got:
             return "nothing delivered before the overflow"
         total = sum(len(m["data"]) // 2 for m in got)
-        if total > 4 * 1028:
+        if total > 4 * 1024:
             return f"{total} bytes delivered, more than the buffer holds"
         for position, mpdu in enumerate(got):
             ref = want[position]

@@ -19,7 +19,7 @@ SIGNATURE = 0x4E
 EV_RA_FILTER, EV_OVERFLOW, EV_DONE, NO_EVENT = 3, 5, 6, 7
 STALL_RANDOM, STALL_UNTIL_EVENT, STALL_NONE = 0, 1, 2
 # The sink sees the 1,024-word buffer plus the 4-word read FIFO ahead of the port
-BUFFER_WORDS = 1024 + 4
+BUFFER_WORDS = 1024
 
 
 def mac_bytes(text):
