@@ -1,0 +1,209 @@
+Top-level test plan
+===================
+
+Each top-level test plays one case of the reference model, or a testbench scenario
+built on one, into the access-point or the station receiver. The tests are the lines
+of ``dv/tests/tests.txt``, and the testbench document describes the checks they run.
+The tables below give the tests that check each feature, target and corner case of
+the requirements and of the interface specification. "Not yet" means that no
+top-level test checks the item today. Unit benches, formal proofs and the
+sensitivity and listen-power measurements appear here only where no top-level test
+exists.
+
+Every test runs these checks on every PPDU it plays, so they are not repeated below:
+``rx_start`` and ``rx_end`` alternate with one ``rx_end`` per ``rx_start``, the
+reason is the expected one, MPDUs leave in air order and each exactly once with the
+expected bytes and ``tuser`` status, the ``tuser`` sequence number equals ``rxv_seq``,
+the SIG fields at ``rxv_sig_valid`` are the expected ones, ``rxv_quality_valid``
+comes with ``rx_end``, the front state is LISTEN 64 cycles after the computed end,
+``cca_busy`` is held from detection to the computed end and falls before the next
+PPDU, ``rx_end`` and the last byte arrive within 768 cycles of the
+last sample, the stream keeps its beat while stalled, the outputs are inactive in
+reset, every table and configuration write completes without error, there is no
+``rx_start`` outside a PPDU of the case, and the capture passes ``pcap_check.py``.
+
+Reception
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - 2 MHz S1G_SHORT, MCS 0, one MPDU, no impairment
+     - ``mcs0_clean``, ``sta_mcs0_clean``
+   * - +50 kHz CFO, 25 ppm SFO, two-tap channel, 15 dB SNR
+     - ``mcs0_impaired``, ``sta_mcs0_impaired``
+   * - -50 kHz CFO
+     - ``mcs0_cfo_neg``
+   * - Single-user S1G_LONG with D-STF, D-LTF and SIG-A
+     - ``mcs0_long``
+   * - A-MPDU with EOF padding
+     - ``ampdu``
+   * - A-MPDU delimiter with a corrupted length, recovered by the signature scan
+     - ``ampdu_resync``, ``sta_ampdu_resync``
+   * - A-MPDU delimiter whose length runs past the PSDU, MPDU closed truncated
+     - ``ampdu_len_past_end``
+   * - A-MPDU whose only delimiter is corrupt, reason good with no MPDU
+     - ``ampdu_only_delim_bad``
+   * - PPDUs 200 samples apart
+     - ``back_to_back``
+   * - PPDUs 40 us apart, the second detected while the first is still decoded
+     - ``back_to_back_short``
+   * - MCS above 0 delivered
+     - ``pilot_interferer`` (MCS 2), ``back_to_back_short`` (MCS 3), ``mrc_equal``
+       (MCS 4), ``sgi_first_symbol`` (MCS 5), ``w2_mcs7_sgi``, ``w4_mcs7`` and
+       ``sta_w4_mcs7`` (MCS 7), ``w8_mcs9_sgi`` and ``mrc_unequal`` (MCS 9)
+   * - MCS 1, 6 and 8 delivered
+     - Not yet
+   * - 4 MHz channel
+     - ``w4_mcs7``, ``w4_mcs0_long``, ``sta_w4_mcs7``
+   * - 8 MHz channel
+     - ``w8_mcs9_sgi``, ``mrc_unequal``
+   * - Two chains with maximal-ratio combining, equal and unequal chain SNR
+     - ``mrc_equal``, ``mrc_unequal``. The other access-point tests play one chain's
+       samples into both chains.
+   * - Short guard interval, normal guard interval on the first data symbol
+     - ``sgi_first_symbol``, ``w2_mcs7_sgi``, ``w8_mcs9_sgi``
+   * - Traveling pilots, 511-symbol PPDU across the 14-pattern and 127-symbol wraps
+     - ``tp_wrap``
+   * - Narrowband interferer on a pilot tone
+     - ``pilot_interferer``
+   * - Channel smoothing
+     - Not yet
+   * - Gain loop settling within four STF repetitions, gain steps, 12-bit clipping
+     - Not yet. The cases write ``CTRL`` = 1, which leaves the gain loop off at the
+       manual gain index 64.
+
+Filters and early ends
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - ID filter drops a foreign ID, reason filtered, nothing delivered
+     - ``filtered_id``
+   * - RA filter drops a foreign receiver address
+     - ``filtered_ra``
+   * - RA filter on a short frame whose address is decoded after the computed end
+     - ``short_frame_ra``, ``sta_short_frame_ra``
+   * - Group address passes the RA filter
+     - ``back_to_back`` (second PPDU)
+   * - S1G Beacon (extension frame) passes the RA filter
+     - ``beacon``
+   * - Second ID pair (group ID)
+     - ``group_id``
+   * - Uplink indication in the ID filter
+     - Not yet
+   * - SIG-A CRC failure, and the D-STF behind it does not restart detection
+     - ``long_dstf_sigfail``
+   * - Unsupported LDPC PPDU, sleeping to the computed end
+     - ``ldpc_unsupported``
+   * - MCS outside the build
+     - ``sta_mcs8_unsupported``
+   * - Width and MCS pair that does not exist, back in listen at once
+     - ``mcs9_2mhz_invalid``
+   * - Unsupported STBC, MU, NDP, other width, reserved value
+     - Not yet
+   * - Signal stops mid-data, reason carrier lost, truncated MPDU, ``cca_busy`` held
+       to the computed end
+     - ``carrier_lost``, ``sta_carrier_lost``
+   * - No detection on noise after a PPDU (20 ms)
+     - ``noise_after``
+   * - At most one false detection in 100 ms of noise
+     - Not yet as a top-level test. ``noise_after`` covers 20 ms and allows none.
+
+Output stream and buffer
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - MAC stalls at random
+     - ``backpressure`` (50 %), ``backpressure_ampdu`` (80 %), ``sta_backpressure``
+   * - Buffer overflow under a long stall, truncated last MPDU, recovery
+     - ``overflow`` (22 held plays of ``back_to_back``, 1,034 words of MPDU data),
+       ``overflow_mid_mpdu`` (14 held plays of a 300-byte MPDU, 1,050 words),
+       ``sta_overflow`` (43 held plays of a 100-byte MPDU, 1,075 words)
+   * - Buffer overflow exactly at an MPDU boundary
+     - Not certain. The scenario accepts either outcome and prints which one happened.
+   * - ``tkeep`` on a last beat of 1 or 2 bytes
+     - ``beacon`` (25 bytes), ``ampdu`` (a 50-byte MPDU)
+   * - ``tkeep`` on a last beat of 3 bytes
+     - Not yet
+
+Reset, registers and interrupt
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - Reset in the middle of a PPDU, then a clean PPDU
+     - ``reset_mid_ppdu``, ``sta_reset_mid_ppdu``
+   * - Reset while an MPDU is on the stream
+     - ``reset_mid_stream``
+   * - APB access in the first cycle after reset
+     - ``reset_mid_ppdu``, ``reset_mid_stream``, ``sta_reset_mid_ppdu``
+   * - Outputs inactive and gain index 64 in reset
+     - Every test
+   * - Register reset values and ``BUILD`` of each build
+     - ``registers``, ``sta_registers``
+   * - ``PSLVERR`` for an unmapped or unaligned address, a read-only register, a
+       ``CHAN`` width the build lacks, a table write while enabled
+     - ``registers``, ``sta_registers``
+   * - No wait state outside the traveling-pilot table
+     - Every test
+   * - Random initial state of the design
+     - ``random_init``, ``sta_random_init``
+   * - Partial write with ``pstrb``
+     - Not yet. The Registers and APB4 port sections of the specification disagree.
+   * - ``irq`` and ``IRQ_STATUS`` bits for good, SIG CRC and filtered outcomes,
+       write-1-to-clear
+     - ``irq_back_to_back``, ``irq_sigfail``, ``sta_irq_filtered``
+   * - ``IRQ_STATUS`` bits for carrier lost and overflow
+     - Not yet
+   * - Event counters, ``ERR_STATUS`` staying 0
+     - Every test except ``overflow``
+   * - Collisions of ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware
+       updates
+     - Not yet
+   * - Duty counters, ``SAMPLE_COUNT``
+     - Not yet
+   * - Configuration written during a PPDU, ``CTRL.RX_EN`` cleared during a PPDU
+     - Not yet
+   * - Chain-1 strobe without a chain-0 strobe
+     - Not yet
+   * - APB read of the pilot table while the equalizer reads it
+     - Not yet
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Tests
+   * - Back in listen within 2 us (64 cycles) of the computed end
+     - Every test, through the front state in ``STATUS``
+   * - Last byte and ``rx_end`` within 768 cycles of the last data sample
+     - Every test. ``w8_mcs9_sgi`` plays 8 MHz MCS 9 with short GI, which the
+       architecture names as the worst case. A PSDU whose last byte falls at the end
+       of the last symbol is not built on purpose.
+   * - Sensitivity, PER of 10 % or less at 1 dB above the floating-point receiver
+     - Not in the top-level list
+   * - Post-FFT duty with filters on at most 25 % of the same mix with filters off
+     - Not yet
+
+Cover points
+------------
+
+The testbench has no covergroups yet. The scoreboard prints the reason, latency and
+release time of every PPDU, so the log of each test shows which case it reached, but
+nothing collects them.

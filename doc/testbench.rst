@@ -1,0 +1,477 @@
+Top-level testbench
+===================
+
+The top-level testbench is a module-based SystemVerilog bench in ``dv/tb``. Its top
+module, ``tb_top``, instantiates the access-point receiver ``kd_rx_ap`` or, when the
+define ``KD_BUILD_STA`` is set, the station receiver ``kd_rx_sta``. It plays a case
+written by the reference model (see the reference model document) into the ADC
+ports, boots the tables and the case's configuration over APB, takes the MPDU
+stream with a sink that stalls at random, and compares everything the receiver
+reports with the case's expected-result file. Every test ends with one line of the
+form ``<test>: N passed, M failed``, and a failing test ends with ``$fatal``, so
+the simulator exits with a nonzero status.
+
+.. list-table:: Testbench files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``kd_tb_pkg.sv``
+     - Case readers, expected and delivered PPDU and MPDU records, the check counter
+       and the seeded generator
+   * - ``tb_top.sv``
+     - Clock, reset, device, sample player, scenarios, register checks, the probe of
+       ``STATUS`` at each computed end, and the cycle watchdog
+   * - ``tb_adc.sv``
+     - ADC and RF gain model, one instance per chain
+   * - ``tb_apb.sv``
+     - APB4 master
+   * - ``tb_axis_sink.sv``
+     - AXI4-Stream sink with stalls, protocol checks and the capture writer
+   * - ``tb_scoreboard.sv``
+     - Receive events, receive vector, MPDUs, latency and release checks
+   * - ``tb_echo.sv``
+     - Behavioural receiver used only to check the testbench itself
+   * - ``tb.f``
+     - File list
+   * - ``pcap_check.py``
+     - Dissects the capture with tshark and compares it with the case
+   * - ``selftest.txt``
+     - Self-check runs against the behavioural receiver
+
+Running a test
+--------------
+
+``make test`` builds both receivers with the testbench and runs every line of
+``dv/tests/tests.txt``, followed by the capture check. A line of that list reads
+``<name> <build> <case stem> <plusargs>``, where the build is ``ap`` or ``sta``.
+To run one test by hand, build once from the repository root and start the
+binary with the test's plusargs::
+
+   verilator --binary --assert --timing -j 0 -Wno-fatal --top-module tb_top \
+       -Mdir build/obj_ap -f rtl/kd_rx_ap.f -f rtl/kd_check.f -f dv/tb/tb.f
+   build/obj_ap/Vtb_top +test=mcs0_clean +case=dv/tests/cases/mcs0_clean \
+       +tables=dv/tables/kd_tables.txt +out=build
+   python3 dv/tb/pcap_check.py build/mcs0_clean.pcap dv/tests/cases/mcs0_clean.exp
+
+For the station build, add ``-DKD_BUILD_STA``, use ``rtl/kd_rx_sta.f`` and a separate
+``-Mdir``. For a random initial state, add ``+verilator+rand+reset+2`` and
+``+verilator+seed+N`` to the run. The same file lists also run in the project's
+four-state simulator, whose command is given in ``tools/README.rst``.
+
+Every run prints its progress with the cycle count in brackets: the boot, each play
+of the sample file, every ``rx_start``, the SIG fields, the quality fields, every
+``rx_end`` with its reason and latency, every MPDU with its first bytes, and the
+time at which ``cca_busy`` fell. A failed check prints ``ERROR check <name>`` and a
+specific message. The first ten failures of each check are printed, and all are
+counted. At the end the failures are listed per check.
+
+An assertion inside the receiver stops the simulation at once, before the summary
+line. The test then fails on its exit status.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+test=<name>``
+     - ``unnamed``
+     - Name printed in the summary and used for the capture file
+   * - ``+case=<stem>``
+     - ``dv/tests/cases/mcs0_clean``
+     - Case files ``<stem>.smp``, ``<stem>.cfg`` and ``<stem>.exp``
+   * - ``+tables=<file>``
+     - ``dv/tables/kd_tables.txt``
+     - Table boot file
+   * - ``+out=<folder>``
+     - ``.``
+     - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
+   * - ``+scenario=<name>``
+     - ``play``
+     - ``play``, ``overflow``, ``reset`` or ``registers``
+   * - ``+repeat=<n>``
+     - 1
+     - Plays of the sample file in the ``play`` and ``overflow`` scenarios
+   * - ``+max_cycles=<n>``
+     - 3,000,000
+     - Cycle budget. The watchdog fails the test when it is used up.
+   * - ``+stall_pct=<n>``
+     - 0
+     - Percentage of cycles with ``m_axis_tready`` low
+   * - ``+stall_seed=<n>``
+     - 1
+     - Seed of the stall pattern
+   * - ``+pre_lines=<n>``, ``+post_lines=<n>``
+     - 0, 100
+     - Sample periods of padding before the first play and after the last
+   * - ``+pad_noise=<rms>``
+     - 0
+     - Gaussian noise in the padding, in file units (1/16 LSB at gain index 64).
+       With 0 the padding is zero.
+   * - ``+drain_cycles=<n>``
+     - 40,000
+     - Longest wait for the last ``rx_end`` and MPDU after the last sample
+   * - ``+reset_line=<n>``
+     - middle of the first PPDU
+     - Sample line at which the ``reset`` scenario asserts ``rst_n``
+   * - ``+reset_on_stream``
+     - off
+     - The ``reset`` scenario asserts ``rst_n`` once the sink holds 8 bytes of an
+       unfinished MPDU
+   * - ``+irq``
+     - off
+     - Enables every interrupt after the boot and checks ``irq`` and ``IRQ_STATUS``
+       after each ``rx_end``
+   * - ``+echo``
+     - off
+     - The behavioural receiver answers in place of the device
+   * - ``+break_check=<check>``
+     - none
+     - Corrupts one expectation of the named check
+
+Stimulus
+--------
+
+The sample player strobes ``adc<c>_valid`` every 16, 8 or 4 cycles, as the width in
+the case's ``CHAN`` write gives, with both chains in the same cycle. A case with one
+chain plays the same samples into chain 1 of the access-point build. Between and
+after plays the antenna signal is zero unless ``+pad_noise`` is given.
+
+Each ADC model turns the antenna value x of the sample file into a code with
+``code = clip12(round(x/16 * 10^((g-64)/20)))``, where g is the receiver's own
+``gain<c>_index`` and rounding is half to even, as the reference model does it. A
+gain change takes effect 32 cycles after the index changes. An unknown gain index
+counts as 64 and is reported at the end.
+
+The APB master drives a setup and an access phase, waits up to 256 cycles for
+``pready`` and returns ``prdata`` and ``pslverr``. It boots every line of the table
+file, then every line of the case's configuration file. Only transfers to the
+traveling-pilot table may have wait states.
+
+The sink drives ``m_axis_tready`` from a seeded xorshift generator, so the stall
+pattern is the same in every simulator. The ``overflow`` scenario holds
+``tready`` low for whole plays.
+
+Checks
+------
+
+Each check has a name, which is the name printed on failure and the name that
+``+break_check`` takes. The expected values come from the case's files and from
+the specification, never from the receiver.
+
+.. list-table:: Checks
+   :header-rows: 1
+
+   * - Check
+     - What it compares
+   * - ``mpdu_bytes``
+     - Bytes of every MPDU with the expected MPDU. An expected MPDU marked truncated,
+       and under overflow an MPDU delivered as truncated, may be a prefix.
+   * - ``mpdu_subframe``, ``mpdu_aggregated``, ``mpdu_resync``
+     - ``tuser`` subframe index, aggregated and resynchronized flags
+   * - ``mpdu_fcs``, ``mpdu_truncated``
+     - ``fcs_ok`` and ``truncated`` of the last beat
+   * - ``mpdu_seq``
+     - ``tuser`` sequence number against ``rxv_seq`` of the PPDU
+   * - ``mpdu_order``, ``mpdu_once``
+     - MPDUs in air order, none skipped, none delivered twice, none before the
+       ``rx_start`` of its PPDU
+   * - ``mpdu_missing``, ``mpdu_unexpected``
+     - Every expected MPDU delivered by the end, and no MPDU beyond them
+   * - ``axis_protocol``, ``axis_keep``, ``axis_user``
+     - Beat stable while stalled, ``tkeep`` all ones except a low-aligned last beat,
+       and ``tuser`` fields other than the last-beat status equal on every beat
+   * - ``rx_end_reason``
+     - Reason of every ``rx_end``
+   * - ``rx_pair``
+     - ``rx_start`` and ``rx_end`` alternate, and every ``rx_start`` has its
+       ``rx_end``
+   * - ``unexpected_detection``, ``missed_detection``
+     - An ``rx_start`` only while a PPDU of the case is in the air, and one for every
+       PPDU
+   * - ``seq``
+     - ``rxv_seq`` one more than the previous PPDU's, and unchanged at
+       ``rxv_sig_valid``
+   * - ``sig_valid``, ``sig_format``, ``sig_bw``, ``sig_mcs``, ``sig_length``,
+       ``sig_aggregated``, ``sig_short_gi``, ``sig_id``, ``sig_uplink``
+     - One ``rxv_sig_valid`` for every PPDU whose SIG passes, none for a SIG CRC
+       failure, and each field at the pulse
+   * - ``sig_known``
+     - Sequence number, RSSI and CFO known at ``rxv_sig_valid``
+   * - ``sig_hold``, ``quality``
+     - ``rxv_quality_valid`` with ``rx_end`` of every good or carrier-lost PPDU, never
+       for a SIG CRC failure or an unsupported PPDU, SNR and SFO known, and the SIG
+       fields unchanged since ``rxv_sig_valid``
+   * - ``listen_status``
+     - ``STATUS`` front state LISTEN, read so that it is sampled 64 cycles after the
+       computed end
+   * - ``cca_hold``
+     - ``cca_busy`` high from the cycle after ``rx_start`` until 64 cycles before the
+       computed end, for every PPDU except a SIG CRC failure. The receiver's computed
+       end comes from its own timing estimate, so it may lead the model's by up to the
+       64 cycles allowed for the release.
+   * - ``cca_release``
+     - ``cca_busy`` falls after each computed end before the next PPDU's first sample
+       or the end of the run. The time is printed. The specification bounds the return
+       to listen but gives no bound for the energy-detect part of ``cca_busy``.
+   * - ``latency_end``
+     - ``rx_end`` at most 768 cycles after the PPDU's last sample
+   * - ``latency_byte``
+     - Last byte of the PPDU's last MPDU at most 768 cycles after its last sample.
+       With stalls it is printed only.
+   * - ``reset_outputs``, ``axis_reset``
+     - From the second reset cycle on, every output that the specification names is
+       low, and the gain index is 64
+   * - ``apb_first_access``
+     - A read of ``BUILD`` that starts in the first cycle after reset returns the
+       build's value without error
+   * - ``reg_reset``, ``reg_error``, ``reg_write``, ``reg_table``
+     - Reset values, refused transfers, read-back of a written register, and a
+       refused table write while the receiver is enabled
+   * - ``apb_wait``
+     - No wait state below the traveling-pilot table
+   * - ``event_count``
+     - At the end of every scenario but ``overflow``, each event counter equals the
+       number of PPDUs since the last reset with that outcome (detections in counter
+       0), and ``ERR_STATUS`` is 0
+   * - ``irq``
+     - With ``+irq``, two cycles after each ``rx_end`` the ``irq`` line is high and
+       ``IRQ_STATUS`` holds exactly the bits of that PPDU's outcome. Writing them back
+       clears ``IRQ_STATUS`` and ``irq``.
+   * - ``table_write``, ``config_write``
+     - Every boot write completes without ``pslverr``
+   * - ``gain_known``
+     - Gain index known out of reset
+   * - ``overflow``
+     - At least one PPDU ends with reason overflow in the ``overflow`` scenario
+   * - ``watchdog``
+     - The test ends within its cycle budget
+   * - ``file``, ``pcap``, ``scenario``
+     - Case files parsed completely, capture written, scenario known
+
+The ``STATUS`` probe is skipped for a PPDU when the next PPDU of the case is already
+in the air 64 cycles after its computed end. A PPDU counts as in the air from its
+first sample line.
+
+Scenarios
+---------
+
+``play``
+   Boots, plays the sample file ``+repeat`` times and waits until every PPDU has
+   ended and every MPDU has arrived. Random stalls come from ``+stall_pct``.
+
+``overflow``
+   Holds ``tready`` low for ``+repeat`` plays, releases it, waits until the stream has
+   been idle for 256 cycles, and plays the file once more. Until then a PPDU that
+   expects reason good may end with overflow instead, and an MPDU delivered as
+   truncated may be a prefix of the expected one. The final play must be received
+   completely. In every scenario the MPDUs of a PPDU that ended with overflow must
+   arrive in order up to the overflow, and the rest may be missing.
+
+``reset``
+   Asserts ``rst_n`` for 16 cycles in the middle of the first PPDU, or with
+   ``+reset_on_stream`` in the middle of an MPDU on the stream. The PPDU that was
+   cut off and every MPDU not yet delivered are dropped from the expectations.
+   ``rst_n`` rises in the same edge as the setup phase of a read of ``BUILD``. The
+   tables and the configuration are then loaded again and the file is played once
+   more, and that play must be received completely.
+
+``registers``
+   Reads every register that has a reset value, checks refused transfers (an
+   unmapped address, an unaligned address, a write to ``BUILD``, a ``CHAN`` width
+   the build lacks, a table write while ``CTRL.RX_EN`` is set) and read-back, then
+   boots and plays the case as ``play`` does.
+
+Capture check
+-------------
+
+The sink writes every delivered MPDU to ``<out>/<test>.pcap`` with link type 127 and
+a 9-byte radiotap header whose flags carry FCS-at-end and, when ``fcs_ok`` is low,
+bad FCS. At the end the testbench writes ``<test>.pcap.plan``. For a single play of
+the file it holds ``full``, and ``pcap_check.py`` then expects every MPDU of the
+expected-result file once, in order. For the other scenarios it lists the index in
+the case and the delivered length of each captured MPDU.
+
+``pcap_check.py <pcap> <exp>`` runs ``tshark -r <pcap> -o wlan.check_checksum:TRUE
+-T fields`` with ``frame.len``, ``radiotap.length``, ``radiotap.flags.badfcs``,
+``wlan.fc.type_subtype`` and ``wlan.fcs.status``. It compares the frame count, each
+length, the type and subtype of protocol version 0 frames, and the FCS status that
+tshark computes with the expected one. It exits with 1 on a mismatch and with 2
+when tshark is missing or a file cannot be read.
+
+Checking the testbench
+----------------------
+
+``tb_echo`` is a behavioural receiver that answers from the expected-result file in
+place of the device. It pulses ``rx_start`` 100 sample periods into each PPDU and
+``rxv_sig_valid`` 300 sample periods in, holds ``cca_busy`` to the computed end,
+ends the PPDU 200 cycles after its computed end (at once after the SIG for a PPDU
+that ends early), streams the expected MPDUs, and answers APB transfers from a
+register model of the reset values and access rules. With ``+echo`` the device is
+held in reset and its APB select is low. The behavioural receiver has no output
+buffer, so it never overflows.
+
+With ``+break_check=<check>`` the scoreboard corrupts one expectation of that check,
+for example a byte of the expected MPDU, the expected reason, or the expected
+computed end. APB transfers made under the same check name also expect the inverted
+``pslverr``. Such a run passes only if the named check fails. ``dv/tb/selftest.txt``
+lists one clean run per case type and one corrupted run per check, in the format of
+the test list.
+
+Every corrupted run of ``dv/tb/selftest.txt`` was run in Verilator against the
+behavioural receiver and its check was seen to fail. The clean runs passed with no
+failure. The table gives the failures that each corrupted run produced.
+
+.. list-table:: Corrupted runs
+   :header-rows: 1
+
+   * - Check
+     - Case
+     - Corruption
+     - Failures seen
+   * - ``mpdu_bytes``
+     - ``mcs0_clean``
+     - First expected byte flipped
+     - ``mpdu_bytes`` once
+   * - ``mpdu_subframe``, ``mpdu_aggregated``
+     - ``ampdu``
+     - Expected value changed
+     - The named check for each of the 3 MPDUs
+   * - ``mpdu_resync``
+     - ``ampdu_resync``
+     - Expected flag inverted
+     - ``mpdu_resync`` for each of the 2 MPDUs
+   * - ``mpdu_fcs``, ``mpdu_truncated``, ``mpdu_seq``, ``axis_user``
+     - ``mcs0_clean``
+     - Expected value changed
+     - The named check once
+   * - ``mpdu_order``
+     - ``ampdu``
+     - First two expected MPDUs swapped
+     - ``mpdu_order`` twice
+   * - ``mpdu_once``
+     - ``mcs0_clean``
+     - Expected MPDU marked as delivered already
+     - ``mpdu_once`` once
+   * - ``mpdu_missing``
+     - ``mcs0_clean``
+     - One more MPDU expected
+     - ``mpdu_missing`` once
+   * - ``axis_keep``
+     - ``mcs0_clean``
+     - Keep rule inverted
+     - ``axis_keep`` on all 25 beats
+   * - ``axis_protocol``
+     - ``mcs0_clean``, 50 % stalls
+     - Held data expected to change
+     - ``axis_protocol`` on every stalled beat
+   * - ``rx_end_reason``, ``rx_pair``, ``sig_valid``, ``sig_hold``, ``quality``
+     - ``mcs0_clean``
+     - Expected value changed
+     - The named check once
+   * - ``sig_format`` to ``sig_uplink``
+     - ``mcs0_clean``
+     - Expected field changed
+     - The named check once each
+   * - ``seq``
+     - ``back_to_back``
+     - Expected increment changed
+     - ``seq`` twice
+   * - ``unexpected_detection``
+     - ``mcs0_clean``
+     - Start of the PPDU moved to its end
+     - ``unexpected_detection``, and the PPDU then counts as missed, so
+       ``missed_detection``, ``mpdu_order`` and ``mpdu_seq`` fail too
+   * - ``missed_detection``
+     - ``mcs0_clean``
+     - One more PPDU expected after the last
+     - ``missed_detection`` once, and ``event_count`` twice because the extra PPDU
+       is counted
+   * - ``listen_status``
+     - ``mcs0_clean``
+     - Computed end moved 1,000 cycles earlier, and ``pslverr`` expected on the read
+     - ``listen_status`` twice
+   * - ``cca_release``
+     - ``mcs0_clean``
+     - ``cca_busy`` required low at the computed end
+     - ``cca_release`` once
+   * - ``cca_hold``
+     - ``mcs0_clean``
+     - ``cca_busy`` required low during the PPDU
+     - ``cca_hold`` once
+   * - ``latency_end``, ``latency_byte``
+     - ``mcs0_clean``
+     - Limit set to 0 cycles
+     - The named check once
+   * - ``reset_outputs``
+     - ``mcs0_clean``
+     - ``rx_start`` expected high in reset
+     - ``reset_outputs`` on every reset cycle
+   * - ``gain_known``
+     - ``mcs0_clean``
+     - One unknown cycle expected
+     - ``gain_known`` once per chain
+   * - ``table_write``, ``config_write``
+     - ``mcs0_clean``
+     - ``pslverr`` expected high
+     - The named check on every boot write
+   * - ``apb_first_access``
+     - ``mcs0_clean``, ``reset``
+     - Expected ``BUILD`` value changed
+     - ``apb_first_access`` once
+   * - ``reg_reset``
+     - ``mcs0_clean``, ``registers``
+     - Expected reset values inverted
+     - ``reg_reset`` for every register read
+   * - ``reg_error``
+     - ``mcs0_clean``, ``registers``
+     - Expected ``pslverr`` inverted
+     - ``reg_error`` on each of its 5 transfers
+   * - ``apb_wait``
+     - ``mcs0_clean``
+     - One wait state expected
+     - ``apb_wait`` on every transfer below the pilot table (54)
+   * - ``event_count``
+     - ``mcs0_clean``
+     - Every expected count one higher, and ``pslverr`` expected on its reads
+     - ``event_count`` 15 times (7 counters and 8 reads)
+   * - ``irq``
+     - ``back_to_back``, ``+irq``
+     - Expected ``IRQ_STATUS`` bits inverted, and ``pslverr`` expected on its reads
+     - ``irq`` 13 times over the 3 PPDUs
+   * - ``overflow``
+     - ``back_to_back``, ``overflow``
+     - One more overflow required
+     - ``overflow`` once
+   * - ``watchdog``
+     - ``mcs0_clean``
+     - Budget cut to 5,000 cycles
+     - ``watchdog``, then ``missed_detection`` and ``mpdu_missing`` because the run
+       stops early
+
+The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
+reported the frame count and the length as mismatches.
+
+These checks have no corrupted run: ``mpdu_unexpected``, ``sig_known``,
+``reg_write``, ``reg_table``, ``file``, ``pcap`` and ``scenario``. Of them, only
+``file`` and ``pcap`` have been seen to fail, on an unparsed sample file and on a
+missing output folder.
+
+Limits
+------
+
+* A case with one chain plays the same samples into both chains of the
+  access-point build. Only ``mrc_equal``, ``mrc_unequal`` and ``w8_mcs9_sgi`` have
+  two chains of their own.
+* The cases write ``CTRL`` without ``AGC_EN``, which turns the gain loop off, so the
+  gain model only ever applies the manual gain index 64.
+* The ``overflow`` test needs 22 held plays of ``back_to_back`` to fill the 4 KiB
+  buffer, about 2.8 million cycles and more than a minute of simulation.
+* RSSI, CFO, SNR and SFO are checked for being known, not for their values.
+* The duty counters and ``SAMPLE_COUNT`` are never read, and the collisions of
+  ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware updates are not
+  provoked.
+* Partial writes (``pstrb`` not all ones) are not tested, because the Registers
+  section (every writable register honours ``PSTRB``) and the APB4 port section
+  (a partial write is answered with ``PSLVERR``) of the specification disagree.

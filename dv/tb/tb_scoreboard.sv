@@ -1,0 +1,617 @@
+// Receive scoreboard
+
+module tb_scoreboard
+  import kd_pkg::*;
+  import kd_tb_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                rx_start,
+    input logic                rx_end,
+    input logic [         2:0] rx_end_reason,
+    input logic                cca_busy,
+    input logic                rxv_sig_valid,
+    input logic                rxv_quality_valid,
+    input logic [   TAG_W-1:0] rxv_seq,
+    input logic                rxv_format,
+    input logic [         1:0] rxv_bw,
+    input logic [   MCS_W-1:0] rxv_mcs,
+    input logic [LENGTH_W-1:0] rxv_length,
+    input logic                rxv_aggregated,
+    input logic                rxv_short_gi,
+    input logic [    ID_W-1:0] rxv_id,
+    input logic                rxv_uplink,
+    input logic [  RSSI_W-1:0] rxv_rssi,
+    input logic [   CFO_W-1:0] rxv_cfo,
+    input logic [   SNR_W-1:0] rxv_snr,
+    input logic [   SFO_W-1:0] rxv_sfo
+);
+
+  exp_ppdu ppdus[$];
+  exp_mpdu mpdus[$];
+  localparam int NO_PPDU = -1;
+  localparam int UNEXPECTED_PPDU = -2;
+  int open_ppdu = NO_PPDU;
+  int last_closed = -1;
+  int next_mpdu;
+  int starts;
+  int ends;
+  int aborted_open;
+  int overflow_ends;
+  int truncated_seen;
+  int last_seq = -1;
+  longint last_reset_cycle;
+  int plan_index[$];
+  int plan_length[$];
+
+  // Set by the test
+  bit stream_stalled;
+  bit expect_overflow;
+  bit overflow_scenario;
+
+  // SIG fields seen at rxv_sig_valid
+  logic [31:0] sig_snapshot;
+
+  function automatic logic [31:0] sig_word();
+    return 32'({
+      rxv_format, rxv_bw, rxv_mcs, rxv_length, rxv_aggregated, rxv_short_gi, rxv_id, rxv_uplink
+    });
+  endfunction
+
+  // Copy the case's expectations for one play of the sample file
+  function automatic void schedule_play(longint first_cycle, int cycles_per_sample, int play);
+    int mpdu_base = mpdus.size();
+    int ppdu_base = ppdus.size();
+    exp_ppdu ppdu;
+    exp_mpdu mpdu;
+    foreach (case_ppdus[i]) begin
+      ppdu = new case_ppdus[i];
+      ppdu.play = play;
+      ppdu.mpdu_first = mpdu_base + case_ppdus[i].mpdu_first;
+      ppdu.start_cycle = first_cycle + longint'(ppdu.start_line) * cycles_per_sample;
+      ppdu.end_cycle = first_cycle + longint'(ppdu.end_line) * cycles_per_sample;
+      ppdu.last_sample_cycle = ppdu.end_cycle - cycles_per_sample;
+      if (i == 0 && play == 0 && corrupt("unexpected_detection")) begin
+        ppdu.start_cycle = ppdu.end_cycle;
+      end
+      ppdus.push_back(ppdu);
+    end
+    foreach (case_mpdus[i]) begin
+      mpdu = new case_mpdus[i];
+      mpdu.ppdu = ppdu_base + case_mpdus[i].ppdu;
+      mpdus.push_back(mpdu);
+    end
+    if (play == 0 && corrupt("mpdu_order") && mpdus.size() >= 2) begin
+      mpdu = mpdus[0];
+      mpdus[0] = mpdus[1];
+      mpdus[1] = mpdu;
+    end
+    if (play == 0 && corrupt("mpdu_once") && mpdus.size() >= 1) begin
+      mpdus[0].delivered = 1'b1;
+    end
+    if (play == 0 && corrupt("missed_detection")) begin
+      ppdu = new ppdus[ppdus.size()-1];
+      ppdu.mpdu_count = 0;
+      ppdu.start_cycle = ppdus[ppdus.size()-1].end_cycle + 64;
+      ppdu.end_cycle = ppdu.start_cycle + 64;
+      ppdu.last_sample_cycle = ppdu.end_cycle - cycles_per_sample;
+      ppdus.push_back(ppdu);
+    end
+    note($sformatf(
+         "play %0d scheduled: %0d PPDUs, %0d MPDUs, first sample at cycle %0d",
+         play,
+         case_ppdus.size(),
+         case_mpdus.size(),
+         first_cycle
+         ));
+  endfunction
+
+  // Forget everything a reset cuts off
+  function automatic void abort_all();
+    last_reset_cycle = cycle;
+    foreach (ppdus[i]) begin
+      if (!ppdus[i].ended && !ppdus[i].aborted) begin
+        ppdus[i].aborted = 1'b1;
+        note($sformatf("reset aborts PPDU %0d of play %0d", ppdus[i].index, ppdus[i].play));
+      end
+    end
+    foreach (mpdus[i]) begin
+      if (!mpdus[i].delivered) mpdus[i].aborted = 1'b1;
+    end
+    if (open_ppdu != NO_PPDU) aborted_open++;
+    open_ppdu = NO_PPDU;
+    last_seq  = -1;
+  endfunction
+
+  // Pick the PPDU in the air for a detection
+  function automatic int match_start();
+    int found = -1;
+    foreach (ppdus[i]) begin
+      if (ppdus[i].started || ppdus[i].aborted) continue;
+      if (ppdus[i].start_cycle <= cycle && cycle <= ppdus[i].end_cycle + LISTEN_LIMIT_CYCLES)
+        found = i;
+    end
+    return found;
+  endfunction
+
+  // Receive events, in the order they can meet in one cycle
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (rxv_quality_valid === 1'b1) take_quality();
+      if (rx_end === 1'b1) take_end();
+      if (rx_start === 1'b1) take_start();
+      if (rxv_sig_valid === 1'b1) begin
+        check(open_ppdu != NO_PPDU, "sig_valid", "rxv_sig_valid outside a PPDU");
+        if (open_ppdu >= 0) check_sig(ppdus[open_ppdu]);
+      end
+    end
+  end
+
+  function automatic void take_start();
+    int found;
+    starts++;
+    found = match_start();
+    check(open_ppdu == NO_PPDU, "rx_pair", $sformatf(
+          "rx_start while PPDU %0d has had no rx_end", open_ppdu));
+    check(found >= 0, "unexpected_detection", "rx_start with no PPDU in the air");
+    if (found >= 0) begin
+      for (int earlier = 0; earlier < found; earlier++) begin
+        if (!ppdus[earlier].started && !ppdus[earlier].aborted) begin
+          check(0, "missed_detection", $sformatf(
+                "PPDU %0d of play %0d was never detected", ppdus[earlier].index, ppdus[earlier].play
+                ));
+          ppdus[earlier].aborted = 1'b1;
+        end
+      end
+      ppdus[found].started = 1'b1;
+      ppdus[found].rx_start_cycle = cycle;
+      ppdus[found].seq = $isunknown(rxv_seq) ? -1 : int'(rxv_seq);
+      if (ppdus[found].reason != REASON_SIG_CRC) hold_ppdu = found;
+      note($sformatf(
+           "rx_start for PPDU %0d of play %0d, %0d cycles after its first sample",
+           ppdus[found].index,
+           ppdus[found].play,
+           cycle - ppdus[found].start_cycle
+           ));
+    end
+    check(!$isunknown(rxv_seq), "seq", "rxv_seq unknown at rx_start");
+    if (last_seq >= 0) begin
+      check(rxv_seq === TAG_W'(last_seq + 1 + corrupt("seq")), "seq", $sformatf(
+            "rxv_seq %0d after %0d", rxv_seq, last_seq));
+    end
+    last_seq  = $isunknown(rxv_seq) ? -1 : int'(rxv_seq);
+    open_ppdu = (found >= 0) ? found : UNEXPECTED_PPDU;
+  endfunction
+
+  function automatic void take_end();
+    ends++;
+    check(open_ppdu != NO_PPDU, "rx_pair", "rx_end without an open rx_start");
+    if (open_ppdu >= 0) close_ppdu(ppdus[open_ppdu], rx_end_reason);
+    if (open_ppdu == UNEXPECTED_PPDU) begin
+      note($sformatf(
+           "rx_end reason %s for the unexpected detection", reason_name(int'(rx_end_reason))));
+    end
+    last_closed = open_ppdu;
+    open_ppdu   = NO_PPDU;
+  endfunction
+
+  function automatic void take_quality();
+    exp_ppdu ppdu;
+    check(open_ppdu != NO_PPDU, "quality", "rxv_quality_valid outside a PPDU");
+    check(rx_end === 1'b1, "quality", "rxv_quality_valid without rx_end in the same cycle");
+    if (open_ppdu < 0) return;
+    ppdu = ppdus[open_ppdu];
+    check(!ppdu.quality_seen, "quality", $sformatf("PPDU %0d: second rxv_quality_valid", ppdu.index
+          ));
+    ppdu.quality_seen = 1'b1;
+    check(!$isunknown({rxv_snr, rxv_sfo}), "quality", $sformatf(
+          "PPDU %0d: snr %h sfo %h not known", ppdu.index, rxv_snr, rxv_sfo));
+    if (ppdu.sig_seen) begin
+      check(sig_word() === (sig_snapshot ^ 32'(corrupt("sig_hold"))), "sig_hold", $sformatf(
+            "PPDU %0d: SIG fields changed between rxv_sig_valid and rxv_quality_valid", ppdu.index
+            ));
+    end
+    note($sformatf("PPDU %0d quality: snr %0d sfo %0d", ppdu.index, rxv_snr, $signed(rxv_sfo)));
+  endfunction
+
+  function automatic void check_sig(exp_ppdu ppdu);
+    string where = $sformatf("PPDU %0d", ppdu.index);
+    check(ppdu.reason != REASON_SIG_CRC, "sig_valid", {
+          where, ": rxv_sig_valid although its SIG fails"});
+    check(!ppdu.sig_seen, "sig_valid", {where, ": second rxv_sig_valid"});
+    ppdu.sig_seen = 1'b1;
+    check(ppdu.seq >= 0 && rxv_seq === TAG_W'(ppdu.seq), "seq", $sformatf(
+          "%s: rxv_seq %0d at rxv_sig_valid, %0d at rx_start", where, rxv_seq, ppdu.seq));
+    sig_snapshot = sig_word();
+    check(rxv_format === (ppdu.fmt_long ^ corrupt("sig_format")), "sig_format", $sformatf(
+          "%s: rxv_format %b, expected %b", where, rxv_format, ppdu.fmt_long));
+    check(rxv_bw === 2'(bw_code(ppdu.bw_mhz) + corrupt("sig_bw")), "sig_bw", $sformatf(
+          "%s: rxv_bw %0d, expected %0d (%0d MHz)", where, rxv_bw, bw_code(ppdu.bw_mhz), ppdu.bw_mhz
+          ));
+    check(rxv_mcs === MCS_W'(ppdu.mcs + corrupt("sig_mcs")), "sig_mcs", $sformatf(
+          "%s: rxv_mcs %0d, expected %0d", where, rxv_mcs, ppdu.mcs));
+    check(rxv_length === LENGTH_W'(ppdu.length + corrupt("sig_length")), "sig_length", $sformatf(
+          "%s: rxv_length %0d, expected %0d", where, rxv_length, ppdu.length));
+    check(rxv_aggregated === (ppdu.aggregated ^ corrupt("sig_aggregated")), "sig_aggregated",
+          $sformatf("%s: rxv_aggregated %b, expected %b", where, rxv_aggregated, ppdu.aggregated));
+    check(rxv_short_gi === (ppdu.short_gi ^ corrupt("sig_short_gi")), "sig_short_gi", $sformatf(
+          "%s: rxv_short_gi %b, expected %b", where, rxv_short_gi, ppdu.short_gi));
+    check(rxv_id === ID_W'(ppdu.id + corrupt("sig_id")), "sig_id", $sformatf(
+          "%s: rxv_id %0d, expected %0d", where, rxv_id, ppdu.id));
+    check(rxv_uplink === (ppdu.uplink ^ corrupt("sig_uplink")), "sig_uplink", $sformatf(
+          "%s: rxv_uplink %b, expected %b", where, rxv_uplink, ppdu.uplink));
+    check(!$isunknown(rxv_seq) && !$isunknown(rxv_rssi) && !$isunknown(rxv_cfo), "sig_known",
+          $sformatf("%s: seq %h rssi %h cfo %h not all known", where, rxv_seq, rxv_rssi, rxv_cfo));
+    note($sformatf(
+         "%s SIG: fmt %0d bw %0d mcs %0d length %0d agg %0d sgi %0d id %0d uplink %0d seq %0d rssi %0d cfo %0d",
+         where,
+         rxv_format,
+         rxv_bw,
+         rxv_mcs,
+         rxv_length,
+         rxv_aggregated,
+         rxv_short_gi,
+         rxv_id,
+         rxv_uplink,
+         rxv_seq,
+         $signed(
+             rxv_rssi
+         ),
+         $signed(
+             rxv_cfo
+         )
+         ));
+  endfunction
+
+  function automatic bit reason_ok(exp_ppdu ppdu, int seen);
+    int expected = (ppdu.reason + corrupt("rx_end_reason")) % 6;
+    if (seen == expected) return 1'b1;
+    return expect_overflow && expected == REASON_GOOD && seen == REASON_OVERFLOW;
+  endfunction
+
+  function automatic void close_ppdu(exp_ppdu ppdu, logic [2:0] reason);
+    longint latency;
+    int limit;
+    string where = $sformatf("PPDU %0d of play %0d", ppdu.index, ppdu.play);
+    ppdu.ended = 1'b1;
+    ppdu.rx_end_cycle = cycle;
+    ppdu.seen_reason = $isunknown(reason) ? -1 : int'(reason);
+    if (ppdu.seen_reason == REASON_OVERFLOW) overflow_ends++;
+    check(reason_ok(ppdu, ppdu.seen_reason), "rx_end_reason", $sformatf(
+          "%s: rx_end reason %s, expected %s",
+          where,
+          reason_name(
+              ppdu.seen_reason
+          ),
+          reason_name(
+              ppdu.reason
+          )
+          ));
+    if (ppdu.reason inside {REASON_GOOD, REASON_CARRIER_LOST}) begin
+      check(ppdu.quality_seen ^ corrupt("quality"), "quality", $sformatf(
+            "%s: no rxv_quality_valid with rx_end", where));
+    end
+    if (ppdu.reason inside {REASON_SIG_CRC, REASON_UNSUPPORTED}) begin
+      check(!ppdu.quality_seen, "quality", $sformatf(
+            "%s: rxv_quality_valid for a PPDU that never reached its data", where));
+    end
+    if (ppdu.reason != REASON_SIG_CRC) begin
+      check(ppdu.sig_seen ^ corrupt("sig_valid"), "sig_valid", $sformatf(
+            "%s: no rxv_sig_valid by rx_end", where));
+    end
+    latency = cycle - ppdu.last_sample_cycle;
+    limit   = corrupt("latency_end") ? 0 : LATENCY_LIMIT_CYCLES;
+    check(latency <= limit, "latency_end", $sformatf(
+          "%s: rx_end %0d cycles after the last sample, limit %0d", where, latency, limit));
+    note($sformatf(
+         "rx_end for %s, reason %s, %0d cycles after its last sample",
+         where,
+         reason_name(
+             ppdu.seen_reason
+         ),
+         latency
+         ));
+  endfunction
+
+  // Hold cca_busy from detection to the computed end. The receiver's end comes from its own
+  // timing estimate, so it may lead the model's by up to the 64 cycles allowed for the release.
+  int hold_ppdu = -1;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      hold_ppdu = -1;
+    end else if (hold_ppdu >= 0 && cycle > ppdus[hold_ppdu].rx_start_cycle) begin
+      if (cycle >= ppdus[hold_ppdu].end_cycle - LISTEN_LIMIT_CYCLES) begin
+        check(1'b1, "cca_hold", "");
+        hold_ppdu = -1;
+      end else if (cca_busy !== (1'b1 ^ corrupt("cca_hold"))) begin
+        check(0, "cca_hold", $sformatf(
+              "PPDU %0d of play %0d: cca_busy fell %0d cycles before the computed end",
+              ppdus[hold_ppdu].index,
+              ppdus[hold_ppdu].play,
+              ppdus[hold_ppdu].end_cycle - cycle
+              ));
+        hold_ppdu = -1;
+      end
+    end
+  end
+
+  // Release cca_busy after the computed end, before the next PPDU or the end of the run
+  int next_release;
+  bit release_waiting;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      release_waiting = 1'b0;
+      while (next_release < ppdus.size() && ppdus[next_release].start_cycle <= cycle)
+      next_release++;
+    end else if (release_waiting) begin
+      if (cca_busy === 1'b0) begin
+        check(!(corrupt("cca_release") && cycle > release_deadline(next_release)), "cca_release",
+              $sformatf(
+              "PPDU %0d of play %0d: cca_busy fell %0d cycles after the computed end",
+              ppdus[next_release].index,
+              ppdus[next_release].play,
+              cycle - ppdus[next_release].end_cycle
+              ));
+        note($sformatf(
+             "cca_busy fell %0d cycles after the computed end of PPDU %0d of play %0d",
+             cycle - ppdus[next_release].end_cycle,
+             ppdus[next_release].index,
+             ppdus[next_release].play
+             ));
+        release_waiting = 1'b0;
+        next_release++;
+      end else if (next_release + 1 < ppdus.size() && cycle >= ppdus[next_release+1].start_cycle) begin
+        check(0, "cca_release", $sformatf(
+              "PPDU %0d of play %0d: cca_busy still high when the next PPDU starts",
+              ppdus[next_release].index,
+              ppdus[next_release].play
+              ));
+        release_waiting = 1'b0;
+        next_release++;
+      end
+    end else if (next_release < ppdus.size() && cycle >= ppdus[next_release].end_cycle) begin
+      if (ppdus[next_release].aborted) next_release++;
+      else release_waiting = 1'b1;
+    end
+  end
+
+  // Deadline used only by a corrupted run
+  function automatic longint release_deadline(int index);
+    return ppdus[index].end_cycle;
+  endfunction
+
+  function automatic longint release_due(int index);
+    longint due = ppdus[index].end_cycle + LISTEN_LIMIT_CYCLES;
+    if (break_name == "listen_status") due -= 1000;
+    return due;
+  endfunction
+
+  // The next PPDU is already in the air at the release time
+  function automatic bit next_in_air(int index);
+    return index + 1 < ppdus.size() && ppdus[index+1].start_cycle <= release_due(index);
+  endfunction
+
+  // Delivered MPDUs
+  always @(posedge clk) begin
+    while (delivered_q.size() > 0) check_mpdu(delivered_q.pop_front());
+  end
+
+  function automatic bit same_bytes(const ref byte unsigned seen[$],
+                                    const ref byte unsigned wanted[$], input bit allow_prefix);
+    if (seen.size() > wanted.size()) return 1'b0;
+    if (!allow_prefix && seen.size() != wanted.size()) return 1'b0;
+    foreach (seen[i]) if (seen[i] !== wanted[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Find the expected MPDU a delivered one stands for, the next undelivered one first
+  function automatic int find_mpdu(seen_mpdu mpdu, bit allow_prefix);
+    int seq = int'(mpdu.first_user[TUSER_SEQ_LSB+:TAG_W]);
+
+    // Match the sequence number too, because repeated plays carry identical MPDUs
+    for (int i = next_mpdu; i < mpdus.size(); i++) begin
+      if (mpdus[i].aborted || mpdus[i].delivered || ppdus[mpdus[i].ppdu].seq != seq) continue;
+      if (same_bytes(mpdu.data, mpdus[i].data, allow_prefix || mpdus[i].truncated)) return i;
+    end
+    for (int i = next_mpdu; i < mpdus.size(); i++) begin
+      if (mpdus[i].aborted || mpdus[i].delivered) continue;
+      if (same_bytes(mpdu.data, mpdus[i].data, allow_prefix || mpdus[i].truncated)) return i;
+    end
+    for (int i = 0; i < mpdus.size(); i++) begin
+      if (mpdus[i].aborted) continue;
+      if (same_bytes(mpdu.data, mpdus[i].data, allow_prefix || mpdus[i].truncated)) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void check_mpdu(seen_mpdu mpdu);
+    int position;
+    exp_mpdu wanted;
+    exp_ppdu ppdu;
+    bit truncated = mpdu.last_user[TUSER_TRUNCATED] === 1'b1;
+    string where;
+    longint latency;
+
+    // Skip expectations cut off by a reset
+    while (next_mpdu < mpdus.size() && (mpdus[next_mpdu].aborted || mpdus[next_mpdu].delivered)) begin
+      if (mpdus[next_mpdu].delivered && !mpdus[next_mpdu].aborted && corrupt("mpdu_once")) break;
+      next_mpdu++;
+    end
+
+    note($sformatf(
+         "MPDU of %0d bytes, tuser first %h last %h: %s",
+         mpdu.data.size(),
+         mpdu.first_user,
+         mpdu.last_user,
+         hex_bytes(
+             mpdu.data, 24
+         )
+         ));
+    position = find_mpdu(mpdu, expect_overflow && truncated);
+    if (position < 0) begin
+      if (next_mpdu < mpdus.size()) begin
+        check(0, "mpdu_bytes", $sformatf(
+              "%0d bytes %s match no expected MPDU; next expected %0d bytes %s",
+              mpdu.data.size(),
+              hex_bytes(
+                  mpdu.data, 24
+              ),
+              mpdus[next_mpdu].data.size(),
+              hex_bytes(
+                  mpdus[next_mpdu].data, 24
+              )
+              ));
+        position = next_mpdu;
+      end else begin
+        check(0, "mpdu_unexpected", $sformatf(
+              "MPDU of %0d bytes after every expected one", mpdu.data.size()));
+        return;
+      end
+    end else begin
+      check(!mpdus[position].delivered, "mpdu_once", $sformatf(
+            "MPDU %0d of PPDU %0d delivered twice",
+            mpdus[position].subframe,
+            ppdus[mpdus[position].ppdu].index
+            ));
+      check(position >= next_mpdu, "mpdu_order", $sformatf(
+            "expected MPDU %0d delivered after later ones", position));
+      for (int skipped = next_mpdu; skipped < position; skipped++) begin
+        if (mpdus[skipped].aborted || mpdus[skipped].delivered) continue;
+        if (ppdus[mpdus[skipped].ppdu].seen_reason == REASON_OVERFLOW) begin
+          mpdus[skipped].aborted = 1'b1;
+          note($sformatf("expected MPDU %0d lost to the overflow of its PPDU", skipped));
+          continue;
+        end
+        check(0, "mpdu_order", $sformatf(
+              "expected MPDU %0d (%0d bytes) skipped", skipped, mpdus[skipped].data.size()));
+      end
+    end
+    if (position >= next_mpdu) next_mpdu = position + 1;
+    wanted = mpdus[position];
+    wanted.delivered = 1'b1;
+    plan_index.push_back(position % case_mpdus.size());
+    plan_length.push_back(mpdu.data.size());
+    ppdu  = ppdus[wanted.ppdu];
+    where = $sformatf("MPDU %0d of PPDU %0d", wanted.subframe, ppdu.index);
+
+    // Bytes and status
+    if (corrupt("mpdu_bytes")) wanted.data[0] ^= 8'h01;
+    check(same_bytes(mpdu.data, wanted.data, wanted.truncated || (expect_overflow && truncated)),
+          "mpdu_bytes", $sformatf(
+          "%s: bytes differ, %0d seen, %0d expected", where, mpdu.data.size(), wanted.data.size()));
+    check(!mpdu.user_changed ^ corrupt("axis_user"), "axis_user", $sformatf(
+          "%s: tuser index, aggregation, resync or sequence changed inside the MPDU", where));
+    check(mpdu.first_user[TUSER_SUBFRAME_LSB+:SUBFRAME_W] === SUBFRAME_W'(wanted.subframe + corrupt(
+          "mpdu_subframe")), "mpdu_subframe", $sformatf(
+          "%s: subframe index %0d", where, mpdu.first_user[TUSER_SUBFRAME_LSB+:SUBFRAME_W]));
+    check(mpdu.first_user[TUSER_AGGREGATED] === (wanted.aggregated ^ corrupt("mpdu_aggregated")),
+          "mpdu_aggregated", $sformatf(
+          "%s: aggregated %b, expected %b",
+          where,
+          mpdu.first_user[TUSER_AGGREGATED],
+          wanted.aggregated
+          ));
+    check(mpdu.first_user[TUSER_RESYNC] === (wanted.resync ^ corrupt("mpdu_resync")), "mpdu_resync",
+          $sformatf(
+          "%s: resynchronized %b, expected %b", where, mpdu.first_user[TUSER_RESYNC], wanted.resync
+          ));
+    if (!(expect_overflow && truncated)) begin
+      check(mpdu.last_user[TUSER_FCS_OK] === (wanted.fcs_good ^ corrupt("mpdu_fcs")), "mpdu_fcs",
+            $sformatf(
+            "%s: FCS good %b, expected %b", where, mpdu.last_user[TUSER_FCS_OK], wanted.fcs_good));
+      check(truncated === (wanted.truncated ^ corrupt("mpdu_truncated")), "mpdu_truncated",
+            $sformatf("%s: truncated %b, expected %b", where, truncated, wanted.truncated));
+    end else begin
+      truncated_seen++;
+      note($sformatf(
+           "%s truncated after %0d of %0d bytes by the overflow",
+           where,
+           mpdu.data.size(),
+           wanted.data.size()
+           ));
+    end
+    check(ppdu.started, "mpdu_order", $sformatf("%s delivered before its rx_start", where));
+    check(ppdu.seq >= 0 && mpdu.first_user[TUSER_SEQ_LSB+:TAG_W] === TAG_W'(ppdu.seq + corrupt(
+          "mpdu_seq")), "mpdu_seq", $sformatf(
+          "%s: sequence %0d, rxv_seq of its PPDU %0d",
+          where,
+          mpdu.first_user[TUSER_SEQ_LSB+:TAG_W],
+          ppdu.seq
+          ));
+
+    // Last byte of the PPDU
+    if (position == ppdu.mpdu_first + ppdu.mpdu_count - 1) begin
+      latency = mpdu.last_cycle - ppdu.last_sample_cycle;
+      ppdu.last_byte_cycle = mpdu.last_cycle;
+      if (stream_stalled) begin
+        note($sformatf(
+             "%s: last byte %0d cycles after the last sample (stream stalled, not checked)",
+             where,
+             latency
+             ));
+      end else begin
+        check(latency <= (corrupt("latency_byte") ? 0 : LATENCY_LIMIT_CYCLES), "latency_byte",
+              $sformatf(
+              "%s: last byte %0d cycles after the last sample, limit %0d",
+              where,
+              latency,
+              LATENCY_LIMIT_CYCLES
+              ));
+        note($sformatf("%s: last byte %0d cycles after the last sample", where, latency));
+      end
+    end
+  endfunction
+
+  // Expected event counts since the last reset, by reason, detections last
+  function automatic void expected_events(ref int counts[NUM_EVENT_COUNTERS]);
+    foreach (counts[k]) counts[k] = 0;
+    foreach (ppdus[i]) begin
+      if (ppdus[i].aborted || ppdus[i].start_cycle <= last_reset_cycle) continue;
+      counts[0]++;
+      counts[1+int'(ppdus[i].reason)]++;
+    end
+  endfunction
+
+  // Checks at the end of the run
+  function automatic void final_check();
+    int missing = 0;
+    foreach (ppdus[i]) begin
+      if (ppdus[i].aborted) continue;
+      check(ppdus[i].started, "missed_detection", $sformatf(
+            "PPDU %0d of play %0d was never detected", ppdus[i].index, ppdus[i].play));
+      if (ppdus[i].started) begin
+        check(ppdus[i].ended, "rx_pair", $sformatf(
+              "PPDU %0d of play %0d has no rx_end", ppdus[i].index, ppdus[i].play));
+      end
+    end
+    foreach (mpdus[i]) begin
+      if (mpdus[i].aborted || mpdus[i].delivered) continue;
+      if (ppdus[mpdus[i].ppdu].seen_reason == REASON_OVERFLOW) continue;
+      missing++;
+      check(0, "mpdu_missing", $sformatf(
+            "MPDU %0d of PPDU %0d of play %0d (%0d bytes) never delivered",
+            mpdus[i].subframe,
+            ppdus[mpdus[i].ppdu].index,
+            ppdus[mpdus[i].ppdu].play,
+            mpdus[i].data.size()
+            ));
+    end
+    if (corrupt("mpdu_missing")) check(0, "mpdu_missing", "one more MPDU expected");
+    if (release_waiting) begin
+      check(0, "cca_release", $sformatf(
+            "PPDU %0d of play %0d: cca_busy still high at the end of the run",
+            ppdus[next_release].index,
+            ppdus[next_release].play
+            ));
+    end
+    check(starts == ends + aborted_open + corrupt("rx_pair"), "rx_pair", $sformatf(
+          "%0d rx_start, %0d rx_end, %0d cut by reset", starts, ends, aborted_open));
+    if (overflow_scenario) begin
+      check(overflow_ends > 32'(corrupt("overflow")), "overflow",
+            "no PPDU ended with reason overflow");
+      note($sformatf(
+           "%0d PPDUs ended in overflow, %0d MPDUs truncated", overflow_ends, truncated_seen));
+    end
+  endfunction
+
+endmodule

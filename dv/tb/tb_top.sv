@@ -1,0 +1,852 @@
+// Receiver top-level testbench
+
+module tb_top;
+  import kd_pkg::*;
+  import kd_tb_pkg::*;
+
+`ifdef KD_BUILD_STA
+  localparam int unsigned CHAINS = 1;
+  localparam string BUILD_NAME = "sta";
+`else
+  localparam int unsigned CHAINS = 2;
+  localparam string BUILD_NAME = "ap";
+`endif
+
+  localparam longint DEFAULT_MAX_CYCLES = 3_000_000;
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam longint WATCHDOG_BROKEN_BUDGET = 5000;
+  localparam int STATUS_READ_CYCLES = 2;
+  localparam int IDLE_STREAM_CYCLES = 256;
+
+  logic clk;
+  logic rst_n;
+
+  // ADC side
+  logic              strobe;
+  int                antenna_re    [TB_CHAINS];
+  int                antenna_im    [TB_CHAINS];
+  logic              adc_valid     [TB_CHAINS];
+  logic [ADC_W-1:0]  adc_i         [TB_CHAINS];
+  logic [ADC_W-1:0]  adc_q         [TB_CHAINS];
+  logic [GAIN_W-1:0] gain_index    [TB_CHAINS];
+
+  // Stream, register port and events
+  logic                   m_axis_tvalid;
+  logic                   m_axis_tready;
+  logic [AXIS_DATA_W-1:0] m_axis_tdata;
+  logic [AXIS_KEEP_W-1:0] m_axis_tkeep;
+  logic                   m_axis_tlast;
+  logic [    TUSER_W-1:0] m_axis_tuser;
+  logic                   psel;
+  logic                   penable;
+  logic                   pwrite;
+  logic [ APB_ADDR_W-1:0] paddr;
+  logic [ APB_DATA_W-1:0] pwdata;
+  logic [            3:0] pstrb;
+  logic [            2:0] pprot;
+  logic [ APB_DATA_W-1:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  logic                   rx_start;
+  logic                   rx_end;
+  logic [            2:0] rx_end_reason;
+  logic                   cca_busy;
+  logic                   irq;
+  logic                   rxv_sig_valid;
+  logic                   rxv_quality_valid;
+  logic [      TAG_W-1:0] rxv_seq;
+  logic                   rxv_format;
+  logic [            1:0] rxv_bw;
+  logic [      MCS_W-1:0] rxv_mcs;
+  logic [   LENGTH_W-1:0] rxv_length;
+  logic                   rxv_aggregated;
+  logic                   rxv_short_gi;
+  logic [       ID_W-1:0] rxv_id;
+  logic                   rxv_uplink;
+  logic                   rxv_smoothing;
+  logic                   rxv_traveling_pilots;
+  logic [            1:0] rxv_response;
+  logic [     RSSI_W-1:0] rxv_rssi;
+  logic [      CFO_W-1:0] rxv_cfo;
+  logic [      SNR_W-1:0] rxv_snr;
+  logic [      SFO_W-1:0] rxv_sfo;
+
+  // Device and self-check outputs
+  logic dut_m_axis_tvalid;
+  logic echo_m_axis_tvalid;
+  logic [AXIS_DATA_W-1:0] dut_m_axis_tdata;
+  logic [AXIS_DATA_W-1:0] echo_m_axis_tdata;
+  logic [AXIS_KEEP_W-1:0] dut_m_axis_tkeep;
+  logic [AXIS_KEEP_W-1:0] echo_m_axis_tkeep;
+  logic dut_m_axis_tlast;
+  logic echo_m_axis_tlast;
+  logic [TUSER_W-1:0] dut_m_axis_tuser;
+  logic [TUSER_W-1:0] echo_m_axis_tuser;
+  logic [APB_DATA_W-1:0] dut_prdata;
+  logic [APB_DATA_W-1:0] echo_prdata;
+  logic dut_pready;
+  logic echo_pready;
+  logic dut_pslverr;
+  logic echo_pslverr;
+  logic dut_rx_start;
+  logic echo_rx_start;
+  logic dut_rx_end;
+  logic echo_rx_end;
+  logic [2:0] dut_rx_end_reason;
+  logic [2:0] echo_rx_end_reason;
+  logic dut_cca_busy;
+  logic echo_cca_busy;
+  logic dut_irq;
+  logic echo_irq;
+  logic dut_rxv_sig_valid;
+  logic echo_rxv_sig_valid;
+  logic dut_rxv_quality_valid;
+  logic echo_rxv_quality_valid;
+  logic [TAG_W-1:0] dut_rxv_seq;
+  logic [TAG_W-1:0] echo_rxv_seq;
+  logic dut_rxv_format;
+  logic echo_rxv_format;
+  logic [1:0] dut_rxv_bw;
+  logic [1:0] echo_rxv_bw;
+  logic [MCS_W-1:0] dut_rxv_mcs;
+  logic [MCS_W-1:0] echo_rxv_mcs;
+  logic [LENGTH_W-1:0] dut_rxv_length;
+  logic [LENGTH_W-1:0] echo_rxv_length;
+  logic dut_rxv_aggregated;
+  logic echo_rxv_aggregated;
+  logic dut_rxv_short_gi;
+  logic echo_rxv_short_gi;
+  logic [ID_W-1:0] dut_rxv_id;
+  logic [ID_W-1:0] echo_rxv_id;
+  logic dut_rxv_uplink;
+  logic echo_rxv_uplink;
+  logic [RSSI_W-1:0] dut_rxv_rssi;
+  logic [RSSI_W-1:0] echo_rxv_rssi;
+  logic [CFO_W-1:0] dut_rxv_cfo;
+  logic [CFO_W-1:0] echo_rxv_cfo;
+  logic [SNR_W-1:0] dut_rxv_snr;
+  logic [SNR_W-1:0] echo_rxv_snr;
+  logic [SFO_W-1:0] dut_rxv_sfo;
+  logic [SFO_W-1:0] echo_rxv_sfo;
+  logic [GAIN_W-1:0] dut_gain_index[TB_CHAINS];
+  logic [GAIN_W-1:0] echo_gain_index;
+  bit echo_mode;
+  logic dut_rst_n;
+  logic dut_psel;
+
+  // Run settings
+  string case_stem;
+  string tables_path;
+  string out_dir;
+  string scenario;
+  longint max_cycles;
+  int cycles_per_sample;
+  int repeat_count;
+  int pre_lines;
+  int post_lines;
+  int pad_noise;
+  int drain_cycles;
+  int reset_line;
+  bit finished;
+  bit reset_on_stream;
+  bit irq_checks;
+
+  // Player state
+  bit play_active;
+  int play_line;
+  int play_lines;
+  int strobe_phase;
+  int unsigned noise_state = 32'h9e37_79b9;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Device under test
+`ifdef KD_BUILD_STA
+  kd_rx_sta u_dut (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .adc0_valid(adc_valid[0]),
+      .adc0_i(adc_i[0]),
+      .adc0_q(adc_q[0]),
+      .gain0_index(dut_gain_index[0]),
+`else
+  kd_rx_ap u_dut (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .adc0_valid(adc_valid[0]),
+      .adc0_i(adc_i[0]),
+      .adc0_q(adc_q[0]),
+      .gain0_index(dut_gain_index[0]),
+      .adc1_valid(adc_valid[1]),
+      .adc1_i(adc_i[1]),
+      .adc1_q(adc_q[1]),
+      .gain1_index(dut_gain_index[1]),
+`endif
+      .m_axis_tvalid(dut_m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(dut_m_axis_tdata),
+      .m_axis_tkeep(dut_m_axis_tkeep),
+      .m_axis_tlast(dut_m_axis_tlast),
+      .m_axis_tuser(dut_m_axis_tuser),
+      .psel(dut_psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(dut_prdata),
+      .pready(dut_pready),
+      .pslverr(dut_pslverr),
+      .rx_start(dut_rx_start),
+      .rx_end(dut_rx_end),
+      .rx_end_reason(dut_rx_end_reason),
+      .cca_busy(dut_cca_busy),
+      .irq(dut_irq),
+      .rxv_sig_valid(dut_rxv_sig_valid),
+      .rxv_quality_valid(dut_rxv_quality_valid),
+      .rxv_seq(dut_rxv_seq),
+      .rxv_format(dut_rxv_format),
+      .rxv_bw(dut_rxv_bw),
+      .rxv_mcs(dut_rxv_mcs),
+      .rxv_length(dut_rxv_length),
+      .rxv_aggregated(dut_rxv_aggregated),
+      .rxv_short_gi(dut_rxv_short_gi),
+      .rxv_id(dut_rxv_id),
+      .rxv_uplink(dut_rxv_uplink),
+      .rxv_smoothing(rxv_smoothing),
+      .rxv_traveling_pilots(rxv_traveling_pilots),
+      .rxv_response(rxv_response),
+      .rxv_rssi(dut_rxv_rssi),
+      .rxv_cfo(dut_rxv_cfo),
+      .rxv_snr(dut_rxv_snr),
+      .rxv_sfo(dut_rxv_sfo)
+  );
+
+`ifdef KD_BUILD_STA
+  assign dut_gain_index[1] = 7'd64;
+`endif
+
+  // Select the device or the behavioural receiver, which keeps the device in reset
+  assign dut_rst_n = rst_n && !echo_mode;
+  assign dut_psel = psel && !echo_mode;
+  assign m_axis_tvalid = echo_mode ? echo_m_axis_tvalid : dut_m_axis_tvalid;
+  assign m_axis_tdata = echo_mode ? echo_m_axis_tdata : dut_m_axis_tdata;
+  assign m_axis_tkeep = echo_mode ? echo_m_axis_tkeep : dut_m_axis_tkeep;
+  assign m_axis_tlast = echo_mode ? echo_m_axis_tlast : dut_m_axis_tlast;
+  assign m_axis_tuser = echo_mode ? echo_m_axis_tuser : dut_m_axis_tuser;
+  assign prdata = echo_mode ? echo_prdata : dut_prdata;
+  assign pready = echo_mode ? echo_pready : dut_pready;
+  assign pslverr = echo_mode ? echo_pslverr : dut_pslverr;
+  assign rx_start = echo_mode ? echo_rx_start : dut_rx_start;
+  assign rx_end = echo_mode ? echo_rx_end : dut_rx_end;
+  assign rx_end_reason = echo_mode ? echo_rx_end_reason : dut_rx_end_reason;
+  assign cca_busy = echo_mode ? echo_cca_busy : dut_cca_busy;
+  assign irq = echo_mode ? echo_irq : dut_irq;
+  assign rxv_sig_valid = echo_mode ? echo_rxv_sig_valid : dut_rxv_sig_valid;
+  assign rxv_quality_valid = echo_mode ? echo_rxv_quality_valid : dut_rxv_quality_valid;
+  assign rxv_seq = echo_mode ? echo_rxv_seq : dut_rxv_seq;
+  assign rxv_format = echo_mode ? echo_rxv_format : dut_rxv_format;
+  assign rxv_bw = echo_mode ? echo_rxv_bw : dut_rxv_bw;
+  assign rxv_mcs = echo_mode ? echo_rxv_mcs : dut_rxv_mcs;
+  assign rxv_length = echo_mode ? echo_rxv_length : dut_rxv_length;
+  assign rxv_aggregated = echo_mode ? echo_rxv_aggregated : dut_rxv_aggregated;
+  assign rxv_short_gi = echo_mode ? echo_rxv_short_gi : dut_rxv_short_gi;
+  assign rxv_id = echo_mode ? echo_rxv_id : dut_rxv_id;
+  assign rxv_uplink = echo_mode ? echo_rxv_uplink : dut_rxv_uplink;
+  assign rxv_rssi = echo_mode ? echo_rxv_rssi : dut_rxv_rssi;
+  assign rxv_cfo = echo_mode ? echo_rxv_cfo : dut_rxv_cfo;
+  assign rxv_snr = echo_mode ? echo_rxv_snr : dut_rxv_snr;
+  assign rxv_sfo = echo_mode ? echo_rxv_sfo : dut_rxv_sfo;
+  for (genvar chain = 0; chain < TB_CHAINS; chain++) begin : g_gain
+    assign gain_index[chain] = echo_mode ? echo_gain_index : dut_gain_index[chain];
+  end
+
+  // ADC models
+  for (genvar chain = 0; chain < TB_CHAINS; chain++) begin : g_adc
+    tb_adc #(
+        .CHAIN(chain)
+    ) u_adc (
+        .clk(clk),
+        .rst_n(rst_n),
+        .strobe(strobe),
+        .antenna_re(antenna_re[chain]),
+        .antenna_im(antenna_im[chain]),
+        .gain_index(gain_index[chain]),
+        .adc_valid(adc_valid[chain]),
+        .adc_i(adc_i[chain]),
+        .adc_q(adc_q[chain])
+    );
+  end
+
+  tb_echo #(
+      .WIDEST_CHANNEL(CHAINS == 1 ? 1 : 2)
+  ) u_echo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gain_index(echo_gain_index),
+      .tvalid(echo_m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata(echo_m_axis_tdata),
+      .tkeep(echo_m_axis_tkeep),
+      .tlast(echo_m_axis_tlast),
+      .tuser(echo_m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(echo_prdata),
+      .pready(echo_pready),
+      .pslverr(echo_pslverr),
+      .rx_start(echo_rx_start),
+      .rx_end(echo_rx_end),
+      .rx_end_reason(echo_rx_end_reason),
+      .cca_busy(echo_cca_busy),
+      .irq(echo_irq),
+      .rxv_sig_valid(echo_rxv_sig_valid),
+      .rxv_quality_valid(echo_rxv_quality_valid),
+      .rxv_seq(echo_rxv_seq),
+      .rxv_format(echo_rxv_format),
+      .rxv_bw(echo_rxv_bw),
+      .rxv_mcs(echo_rxv_mcs),
+      .rxv_length(echo_rxv_length),
+      .rxv_aggregated(echo_rxv_aggregated),
+      .rxv_short_gi(echo_rxv_short_gi),
+      .rxv_id(echo_rxv_id),
+      .rxv_uplink(echo_rxv_uplink),
+      .rxv_rssi(echo_rxv_rssi),
+      .rxv_cfo(echo_rxv_cfo),
+      .rxv_snr(echo_rxv_snr),
+      .rxv_sfo(echo_rxv_sfo)
+  );
+
+  tb_apb u_apb (
+      .clk(clk),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_axis_sink u_sink (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata(m_axis_tdata),
+      .tkeep(m_axis_tkeep),
+      .tlast(m_axis_tlast),
+      .tuser(m_axis_tuser)
+  );
+
+  tb_scoreboard u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_start(rx_start),
+      .rx_end(rx_end),
+      .rx_end_reason(rx_end_reason),
+      .cca_busy(cca_busy),
+      .rxv_sig_valid(rxv_sig_valid),
+      .rxv_quality_valid(rxv_quality_valid),
+      .rxv_seq(rxv_seq),
+      .rxv_format(rxv_format),
+      .rxv_bw(rxv_bw),
+      .rxv_mcs(rxv_mcs),
+      .rxv_length(rxv_length),
+      .rxv_aggregated(rxv_aggregated),
+      .rxv_short_gi(rxv_short_gi),
+      .rxv_id(rxv_id),
+      .rxv_uplink(rxv_uplink),
+      .rxv_rssi(rxv_rssi),
+      .rxv_cfo(rxv_cfo),
+      .rxv_snr(rxv_snr),
+      .rxv_sfo(rxv_sfo)
+  );
+
+  // Outputs inactive in reset, from the second reset cycle on
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    reset_seen <= (rst_n === 1'b0);
+    if (rst_n === 1'b0 && reset_seen) begin
+      check({rx_start, rx_end, rxv_sig_valid, rxv_quality_valid, cca_busy, irq, pready, pslverr}
+            === {corrupt("reset_outputs"), 7'b0},
+            "reset_outputs",
+            $sformatf("in reset: rx_start %b rx_end %b sig_valid %b quality_valid %b cca %b irq %b pready %b pslverr %b",
+                      rx_start, rx_end, rxv_sig_valid, rxv_quality_valid, cca_busy, irq, pready,
+                      pslverr));
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        check(gain_index[chain] === 7'd64, "reset_outputs",
+              $sformatf("in reset: gain%0d_index %0d, expected 64", chain, gain_index[chain]));
+      end
+    end
+  end
+
+  // Draw one Gaussian value of the given rms
+  function automatic int gaussian(int rms);
+    real u1;
+    real u2;
+    u1 = (real'(xorshift(noise_state) % 32'hFFFFFF) + 1.0) / real'(32'h1000000);
+    u2 = real'(xorshift(noise_state) % 32'hFFFFFF) / real'(32'h1000000);
+    return int'($sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2) * rms);
+  endfunction
+
+  // Sample player, one strobe every cycles_per_sample
+  always @(posedge clk) begin
+    if (strobe_phase >= cycles_per_sample - 1) strobe_phase <= 0;
+    else strobe_phase <= strobe_phase + 1;
+    strobe <= (strobe_phase == 0);
+    if (strobe_phase == 0) begin
+      if (play_active) begin
+        for (int chain = 0; chain < TB_CHAINS; chain++) begin
+          automatic int source = (chain < file_chains) ? chain : 0;
+          antenna_re[chain] <= sample_re[source][play_line];
+          antenna_im[chain] <= sample_im[source][play_line];
+        end
+        play_line++;
+        if (play_line >= play_lines) play_active = 1'b0;
+      end else begin
+        for (int chain = 0; chain < TB_CHAINS; chain++) begin
+          antenna_re[chain] <= (pad_noise > 0) ? gaussian(pad_noise) : 0;
+          antenna_im[chain] <= (pad_noise > 0) ? gaussian(pad_noise) : 0;
+        end
+      end
+    end
+  end
+
+  // Interrupt checks after every rx_end
+  always @(posedge clk) begin
+    if (irq_checks && rst_n === 1'b1 && rx_end === 1'b1) begin
+      fork
+        begin
+          @(posedge clk);
+          if (u_scoreboard.last_closed >= 0) check_interrupts(u_scoreboard.ppdus[u_scoreboard.last_closed]);
+        end
+      join_none
+    end
+  end
+
+  // Read STATUS when the receiver must be back in listen
+  int next_probe;
+  always @(posedge clk) begin
+    while (next_probe < u_scoreboard.ppdus.size()
+           && cycle > u_scoreboard.release_due(next_probe) - STATUS_READ_CYCLES)
+      next_probe++;
+    if (rst_n === 1'b1 && next_probe < u_scoreboard.ppdus.size()
+        && cycle == u_scoreboard.release_due(next_probe) - STATUS_READ_CYCLES
+        && !u_scoreboard.ppdus[next_probe].aborted && !u_scoreboard.next_in_air(next_probe)) begin
+      fork
+        probe_listen(next_probe);
+      join_none
+    end
+  end
+
+  task automatic probe_listen(int index);
+    logic [APB_DATA_W-1:0] data;
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    u_apb.read(REG_STATUS, data, "listen_status");
+    void'(corrupt("listen_status"));
+    check(data[1:0] === 2'd0, "listen_status",
+          $sformatf("PPDU %0d of play %0d: STATUS 0x%08x, front state %0d at %0d cycles after the computed end",
+                    ppdu.index, ppdu.play, data, data[1:0], cycle - ppdu.end_cycle));
+  endtask
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle == ((break_name == "watchdog") ? WATCHDOG_BROKEN_BUDGET : max_cycles)) begin
+      void'(corrupt("watchdog"));
+      check(0, "watchdog", $sformatf("cycle budget of %0d used up in scenario %s", max_cycles, scenario));
+      finish_run();
+    end
+  end
+
+  // Wait for a number of sample strobes
+  task automatic wait_lines(int lines);
+    repeat (lines * cycles_per_sample) @(posedge clk);
+  endtask
+
+  // Play the case's sample file once and register its expectations
+  task automatic play_case(int play);
+    while (strobe_phase != cycles_per_sample - 1) @(posedge clk);
+    play_line = 0;
+    play_lines = sample_re[0].size();
+    play_active = 1'b1;
+    @(posedge clk);
+    u_scoreboard.schedule_play(cycle + 2, cycles_per_sample, play);
+    u_echo.schedule_play(cycle + 2, cycles_per_sample);
+    note($sformatf("play %0d of %s: %0d sample lines", play, case_stem, play_lines));
+  endtask
+
+  task automatic wait_play_done();
+    while (play_active) @(posedge clk);
+  endtask
+
+  // Reset for a number of cycles, returning in the edge where rst_n is driven high
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    play_active = 1'b0;
+    repeat (cycles) @(posedge clk);
+    u_scoreboard.abort_all();
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Load the boot tables and the case configuration
+  task automatic boot();
+    note($sformatf("booting %0d table writes", write_addr.size()));
+    foreach (write_addr[i]) u_apb.write(write_addr[i][APB_ADDR_W-1:0], write_data[i], "table_write");
+    note($sformatf("writing %0d configuration registers", cfg_addr.size()));
+    foreach (cfg_addr[i]) u_apb.write(cfg_addr[i][APB_ADDR_W-1:0], cfg_data[i], "config_write");
+  endtask
+
+  // Wait until the stream has been idle for a while, within the drain limit
+  task automatic wait_stream_idle();
+    longint deadline = cycle + drain_cycles;
+    int idle = 0;
+    while (idle < IDLE_STREAM_CYCLES && cycle < deadline) begin
+      @(posedge clk);
+      idle = (m_axis_tvalid === 1'b1) ? 0 : idle + 1;
+    end
+    note($sformatf("stream idle at cycle %0d", cycle));
+  endtask
+
+  // Let the last PPDUs finish
+  task automatic drain();
+    longint deadline = cycle + drain_cycles;
+    longint last_end = 0;
+    foreach (u_scoreboard.ppdus[i]) begin
+      if (u_scoreboard.ppdus[i].end_cycle > last_end) last_end = u_scoreboard.ppdus[i].end_cycle;
+    end
+    wait_lines(post_lines);
+    while (cycle < deadline && (cycle < last_end + 2 * LISTEN_LIMIT_CYCLES || !settled())) @(posedge clk);
+    note($sformatf("drain finished at cycle %0d, %s", cycle, settled() ? "settled" : "not settled"));
+  endtask
+
+  function automatic bit settled();
+    if (u_scoreboard.open_ppdu != u_scoreboard.NO_PPDU || delivered_q.size() > 0 || m_axis_tvalid === 1'b1) return 1'b0;
+    foreach (u_scoreboard.ppdus[i]) begin
+      if (!u_scoreboard.ppdus[i].aborted && !u_scoreboard.ppdus[i].ended) return 1'b0;
+    end
+    foreach (u_scoreboard.mpdus[i]) begin
+      if (!u_scoreboard.mpdus[i].aborted && !u_scoreboard.mpdus[i].delivered) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Scenarios
+  task automatic scenario_play();
+    if (irq_checks) u_apb.write(REG_IRQ_ENABLE, 32'h3F, "irq");
+    for (int play = 0; play < repeat_count; play++) begin
+      play_case(play);
+      wait_play_done();
+    end
+    drain();
+  endtask
+
+  task automatic scenario_overflow();
+    u_scoreboard.expect_overflow = 1'b1;
+    u_scoreboard.overflow_scenario = 1'b1;
+    u_scoreboard.stream_stalled = 1'b1;
+    u_sink.hold = 1'b1;
+    note($sformatf("stream held for %0d plays", repeat_count));
+    for (int play = 0; play < repeat_count; play++) begin
+      play_case(play);
+      wait_play_done();
+    end
+    u_sink.hold = 1'b0;
+    note("stream released");
+    wait_stream_idle();
+    wait_lines(post_lines);
+    u_scoreboard.expect_overflow = 1'b0;
+    play_case(repeat_count);
+    wait_play_done();
+    drain();
+  endtask
+
+  task automatic scenario_reset();
+    logic [APB_DATA_W-1:0] data;
+    logic error;
+    bit timed_out;
+    int line = reset_line;
+    if (line < 0) line = (case_ppdus[0].start_line + case_ppdus[0].end_line) / 2;
+    play_case(0);
+    if (reset_on_stream) begin
+      while (!(u_sink.assembling != null && u_sink.assembling.data.size() >= 8) && cycle < max_cycles)
+        @(posedge clk);
+      note($sformatf("reset asserted with %0d bytes of an MPDU taken",
+                     u_sink.assembling == null ? 0 : u_sink.assembling.data.size()));
+    end else begin
+      while (play_active && play_line < line) @(posedge clk);
+      note($sformatf("reset asserted at sample line %0d", play_line));
+    end
+    // Release reset and start an access in the same edge
+    apply_reset(RESET_CYCLES);
+    u_apb.access(1'b0, REG_BUILD, '0, data, error, timed_out, 1'b1);
+    check(!timed_out && error === 1'b0, "apb_first_access",
+          $sformatf("first read after reset: timed out %b, PSLVERR %b", timed_out, error));
+    check(data === (reset_values[REG_BUILD] ^ 32'(corrupt("apb_first_access"))), "apb_first_access",
+          $sformatf("first read after reset: BUILD 0x%08x, expected 0x%08x", data, reset_values[REG_BUILD]));
+    note($sformatf("first access after reset read BUILD 0x%08x", data));
+
+    boot();
+    play_case(1);
+    wait_play_done();
+    drain();
+  endtask
+
+  task automatic scenario_registers();
+    check_reset_values();
+    check_access_rules();
+    boot();
+    scenario_play();
+  endtask
+
+  // List the captured MPDUs for the capture check
+  function automatic void write_plan();
+    int fd = $fopen({out_dir, "/", test_name, ".pcap.plan"}, "w");
+    if (fd == 0) begin
+      check(0, "pcap", "cannot write the capture plan");
+      return;
+    end
+    $fdisplay(fd, "# MPDUs of %s in capture order: index in the case, bytes delivered", case_stem);
+    if (scenario == "play" && repeat_count == 1) begin
+      $fdisplay(fd, "full");
+    end else begin
+      foreach (u_scoreboard.plan_index[i]) begin
+        $fdisplay(fd, "%0d %0d", u_scoreboard.plan_index[i], u_scoreboard.plan_length[i]);
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  // Finish with the summary line
+  task automatic finish_run();
+    bit caught;
+    if (finished) return;
+    finished = 1'b1;
+    g_adc[0].u_adc.final_check();
+    if (CHAINS > 1) g_adc[1].u_adc.final_check();
+    u_scoreboard.final_check();
+    u_sink.close_pcap();
+    write_plan();
+    note($sformatf("stream: %0d beats, %0d stalled cycles, %0d partial MPDUs dropped by reset; APB: %0d transfers",
+                   u_sink.beats, u_sink.stalled_cycles, u_sink.dropped_partial, u_apb.transfers));
+    foreach (failures_by_check[name]) note($sformatf("check %s failed %0d times", name, failures_by_check[name]));
+    $display("%s: %0d passed, %0d failed", test_name, pass_count, fail_count);
+
+    // A run with a corrupted check passes only if that check failed
+    if (break_name != "") begin
+      caught = failures_by_check.exists(break_name) && break_hits > 0;
+      $display("%s: break_check %s %s", test_name, break_name, caught ? "was seen to fail" : "did NOT fail");
+      if (!caught) $fatal(1, "%s: corrupted check %s did not fail", test_name, break_name);
+    end else if (fail_count > 0 || pass_count == 0) begin
+      $fatal(1, "%s failed", test_name);
+    end
+    $finish;
+  endtask
+
+  // Register reset values
+  function automatic void fill_reset_values();
+`ifdef KD_BUILD_STA
+    reset_values[REG_BUILD] = 32'h4B44_1577;
+`else
+    reset_values[REG_BUILD] = 32'h4B44_1A98;
+`endif
+    reset_values[REG_CTRL] = 32'h0000_0010;
+    reset_values[REG_CHAN] = 32'h0;
+    reset_values[REG_ID_MATCH0] = 32'h0;
+    reset_values[REG_ID_MATCH1] = 32'h0;
+    reset_values[REG_MAC_LO] = 32'h0;
+    reset_values[REG_MAC_HI] = 32'h0;
+    reset_values[REG_DET_CFG] = 32'h0000_0380;
+    reset_values[REG_AGC_CFG] = 32'h0040_2833;
+    reset_values[REG_CARRIER_CFG] = 32'h0000_0002;
+    reset_values[REG_STATUS] = 32'h0000_0010;
+    reset_values[REG_IRQ_ENABLE] = 32'h0;
+    reset_values[REG_IRQ_STATUS] = 32'h0;
+    reset_values[REG_RXV0] = 32'h0;
+    reset_values[REG_RXV1] = 32'h0;
+    reset_values[REG_RXV2] = 32'h0;
+    reset_values[REG_ERR_STATUS] = 32'h0;
+    reset_values[REG_COUNT_CLEAR] = 32'h0;
+    for (int k = 0; k < NUM_EVENT_COUNTERS; k++) reset_values[REG_EVENT_BASE + 4 * k] = 32'h0;
+  endfunction
+
+  // Read every register with a reset value
+  task automatic check_reset_values();
+    logic [APB_DATA_W-1:0] data;
+    foreach (reset_values[address]) begin
+      u_apb.read(APB_ADDR_W'(address), data);
+      check(data === (reset_values[address] ^ 32'(corrupt("reg_reset"))), "reg_reset",
+            $sformatf("register 0x%03x reads 0x%08x after reset, expected 0x%08x", address, data,
+                      reset_values[address]));
+    end
+    note($sformatf("%0d registers read after reset", reset_values.size()));
+  endtask
+
+  // Event counters against the expected PPDU outcomes
+  task automatic check_event_counters();
+    int expected[NUM_EVENT_COUNTERS];
+    logic [APB_DATA_W-1:0] data;
+    u_scoreboard.expected_events(expected);
+    for (int k = 0; k < NUM_EVENT_COUNTERS; k++) begin
+      u_apb.read(APB_ADDR_W'(REG_EVENT_BASE + 4 * k), data, "event_count");
+      check(data === 32'(expected[k] + corrupt("event_count")), "event_count",
+            $sformatf("EVENT[%0d] reads %0d, expected %0d", k, data, expected[k]));
+    end
+    u_apb.read(REG_ERR_STATUS, data, "event_count");
+    check(data === 32'h0, "event_count", $sformatf("ERR_STATUS reads 0x%08x", data));
+    note($sformatf("event counters read: %0d detections expected", expected[0]));
+  endtask
+
+  // Interrupt status after each PPDU, then cleared
+  task automatic check_interrupts(exp_ppdu ppdu);
+    logic [APB_DATA_W-1:0] data;
+    logic [IRQ_BITS-1:0] expected;
+    expected = '0;
+    expected[IRQ_RX_START] = 1'b1;
+    expected[IRQ_SIG_VALID] = ppdu.reason != REASON_SIG_CRC;
+    expected[IRQ_RX_END] = 1'b1;
+    expected[IRQ_RX_ERROR] = ppdu.reason != REASON_GOOD;
+    expected[IRQ_OVERFLOW] = ppdu.reason == REASON_OVERFLOW;
+    repeat (2) @(posedge clk);
+    check(irq === 1'b1, "irq", $sformatf("PPDU %0d: irq %b after rx_end with every interrupt enabled", ppdu.index, irq));
+    u_apb.read(REG_IRQ_STATUS, data, "irq");
+    check(data[IRQ_BITS-1:0] === (expected ^ IRQ_BITS'(corrupt("irq"))), "irq",
+          $sformatf("PPDU %0d: IRQ_STATUS 0x%02x, expected 0x%02x", ppdu.index, data[IRQ_BITS-1:0], expected));
+    u_apb.write(REG_IRQ_STATUS, data, "irq");
+    u_apb.read(REG_IRQ_STATUS, data, "irq");
+    check(data === 32'h0 && irq === 1'b0, "irq",
+          $sformatf("PPDU %0d: IRQ_STATUS 0x%08x and irq %b after clearing", ppdu.index, data, irq));
+  endtask
+
+  // Access rules of the register port
+  task automatic check_access_rules();
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] table_word;
+
+    // Refused transfers
+    u_apb.write(12'h04C, 32'h1, "reg_error", 1'b1);
+    u_apb.write(12'h005, 32'h1, "reg_error", 1'b1);
+    u_apb.write(REG_BUILD, 32'h0, "reg_error", 1'b1);
+`ifdef KD_BUILD_STA
+    u_apb.write(REG_CHAN, 32'h2, "reg_error", 1'b1);
+`else
+    u_apb.write(REG_CHAN, 32'h3, "reg_error", 1'b1);
+`endif
+    u_apb.read(REG_CHAN, data, "reg_error");
+    check(data === 32'h0, "reg_error", $sformatf("CHAN reads 0x%08x after a refused write", data));
+
+    // Write and read back, unused bits read as 0
+    u_apb.write(REG_ID_MATCH1, 32'hFFFF_FFFF, "reg_write");
+    u_apb.read(REG_ID_MATCH1, data, "reg_write");
+    check(data === 32'h0000_07FF, "reg_write", $sformatf("ID_MATCH1 reads 0x%08x after writing all ones", data));
+    u_apb.write(REG_ID_MATCH1, 32'h0, "reg_write");
+    u_apb.write(REG_COUNT_CLEAR, 32'h1, "reg_write");
+    u_apb.read(REG_COUNT_CLEAR, data, "reg_write");
+    check(data === 32'h0, "reg_write", $sformatf("COUNT_CLEAR reads 0x%08x", data));
+
+    // Refuse a table write while the receiver is enabled
+    u_apb.read(TBL_SIG_CRC, table_word, "reg_table");
+    u_apb.write(REG_CTRL, 32'h0000_0011, "reg_table");
+    u_apb.write(TBL_SIG_CRC, ~table_word, "reg_table", 1'b1);
+    u_apb.read(TBL_SIG_CRC, data, "reg_table");
+    check(data === table_word, "reg_table",
+          $sformatf("SIG CRC table reads 0x%08x after a refused write, 0x%08x before", data, table_word));
+    u_apb.write(REG_CTRL, 32'h0000_0010, "reg_table");
+    repeat (64) @(posedge clk);
+    u_apb.read(REG_STATUS, data, "reg_table");
+    check(data[4] === 1'b1, "reg_table", $sformatf("STATUS 0x%08x not idle after clearing RX_EN", data));
+  endtask
+
+  // Main sequence
+  initial begin
+    string path;
+    rst_n = 1'b0;
+    strobe = 1'b0;
+    foreach (antenna_re[chain]) begin
+      antenna_re[chain] = 0;
+      antenna_im[chain] = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("case=%s", case_stem)) case_stem = "dv/tests/cases/mcs0_clean";
+    if (!$value$plusargs("tables=%s", tables_path)) tables_path = "dv/tables/kd_tables.txt";
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "play";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
+    if (!$value$plusargs("repeat=%d", repeat_count)) repeat_count = 1;
+    if (!$value$plusargs("pre_lines=%d", pre_lines)) pre_lines = 0;
+    if (!$value$plusargs("post_lines=%d", post_lines)) post_lines = 100;
+    if (!$value$plusargs("pad_noise=%d", pad_noise)) pad_noise = 0;
+    if (!$value$plusargs("drain_cycles=%d", drain_cycles)) drain_cycles = 40_000;
+    if (!$value$plusargs("reset_line=%d", reset_line)) reset_line = -1;
+    if (!$value$plusargs("break_check=%s", break_name)) break_name = "";
+    echo_mode = $test$plusargs("echo");
+    reset_on_stream = $test$plusargs("reset_on_stream");
+    irq_checks = $test$plusargs("irq");
+    if (echo_mode) note("the behavioural receiver answers in place of the device");
+    begin
+      int percent;
+      int seed;
+      if (!$value$plusargs("stall_pct=%d", percent)) percent = 0;
+      if (!$value$plusargs("stall_seed=%d", seed)) seed = 1;
+      u_sink.configure(percent, seed);
+      u_scoreboard.stream_stalled = (percent > 0);
+    end
+    note($sformatf("test %s, %s build, scenario %s, case %s", test_name, BUILD_NAME, scenario, case_stem));
+    fill_reset_values();
+
+    // Read the case
+    void'(read_writes(tables_path, write_addr, write_data));
+    void'(read_writes({case_stem, ".cfg"}, cfg_addr, cfg_data));
+    void'(read_samples({case_stem, ".smp"}));
+    void'(read_expected({case_stem, ".exp"}));
+    channel_width = 0;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 3;
+    cycles_per_sample = cycles_per_sample_of(channel_width);
+    note($sformatf("%0d table writes, %0d configuration writes, %0d sample lines of %0d chains, %0d PPDUs, %0d MPDUs, %0d cycles per sample",
+                   write_addr.size(), cfg_addr.size(), sample_re[0].size(), file_chains, case_ppdus.size(),
+                   case_mpdus.size(), cycles_per_sample));
+    check(sample_re[0].size() > 0 && case_ppdus.size() > 0, "file", "case has no samples or no PPDU");
+    if (file_chains < CHAINS) note("the sample file has one chain, so chain 1 plays the same samples");
+    u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
+
+    // Reset and boot
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    if (scenario == "registers") begin
+      scenario_registers();
+    end else begin
+      boot();
+      wait_lines(pre_lines);
+      case (scenario)
+        "play": scenario_play();
+        "overflow": scenario_overflow();
+        "reset": scenario_reset();
+        default: check(0, "scenario", {"unknown scenario ", scenario});
+      endcase
+      if (scenario != "overflow") check_event_counters();
+    end
+    finish_run();
+  end
+
+  function automatic int cycles_per_sample_of(int width);
+    case (width)
+      0: return CYCLES_PER_SAMPLE_2MHZ;
+      1: return CYCLES_PER_SAMPLE_4MHZ;
+      default: return CYCLES_PER_SAMPLE_8MHZ;
+    endcase
+  endfunction
+
+endmodule
