@@ -2,6 +2,7 @@
 
 SYNTH_LINT = gatesyn lint --rules chip --no-latches
 SIM4 = poppy sim
+SIM4_TESTS = bash tools/sim4.sh
 
 # Synthesis with gatesyn on ASAP7's slow corner, standard cells ahead of the macros
 SYNTH = gatesyn tools/synth.tcl $(SYNTH_THREADS) "$(SYNTH_LIBERTY)"
