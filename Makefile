@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 -include tools/tools.mk
 
-.PHONY: all lint test elab mutants mutants-ci model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint test test-sim elab mutants mutants-ci model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -28,6 +28,12 @@ $(addprefix lint-,$(VARIANTS)): lint-%:
 # Unit benches and top-level tests
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+
+# Top-level tests in the four-state simulator
+test-sim:
+	@$(if $(SIM4_TESTS),true,echo "test-sim: tools/tools.mk defines no SIM4_TESTS"; exit 1)
+	@mkdir -p $(BUILD)/sim4
+	$(SIM4_TESTS) $(BUILD)/sim4 $$(grep -v '^#' dv/tests/tests.txt | awk 'NF {print $$1}')
 
 # Structural checks of the whole design by the synthesis front end
 elab: $(addprefix elab-,$(VARIANTS))

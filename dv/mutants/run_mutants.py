@@ -2,6 +2,8 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
+import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
@@ -69,8 +71,10 @@ def main():
         rows = [row for row in rows if row[1] in units]
     print(f"mutants: {len(rows)} to run")
     bad = 0
-    for row in rows:
-        outcome = run_one(row, build)
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, build), rows))
+    for row, outcome in zip(rows, outcomes):
         if outcome == "survived" and row[0] in waivers:
             outcome = f"survived, waived: {waivers[row[0]]}"
         elif outcome != "killed":

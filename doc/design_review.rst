@@ -1,0 +1,227 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second review of the plan raised five more cases (R1 to R5). Each row
+gives the failing case, its severity, the fix now in the design, and the test
+or run that covers it. A row whose test does not exist yet says so.
+
+Microarchitecture
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - Access-point build, 8 MHz, MCS 9, short GI, last byte at the end of the
+       last symbol. One FFT shared by both chains drains two 256-point frames
+       in 512 cycles, and a single radix-4 layer needs 780 cycles for 1,560
+       bits, so the last byte comes after more than 1,200 cycles against 768.
+     - high
+     - One SDF datapath per chain with shared control, twiddles and scaling.
+       Two cascaded radix-4 layers per clock in the access-point build. The
+       equalizer hands tones over in interleaver column order so decoding
+       starts after the first column group.
+     - ``unit/fft`` (both datapaths); ``top/w8_mcs9_sgi``, whose scoreboard
+       holds the last byte to 768 cycles after the last sample (616 cycles
+       seen)
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Any PPDU with perfect timing. LTF1 windows started T_cp before the
+       useful part and later windows T_cp/2, so SIG and data kept a residual
+       phase slope and the SIG CRC failed on nearly every PPDU.
+     - high
+     - One back-off rule for the LTF1 windows and a fixed, known offset for
+       every later window (see R3). The STO is measured against the LTF1
+       back-off, later windows move by its integer part, and the channel
+       estimate is rotated by the slope of the total shift as it is written.
+       The pilot polynomial starts at zero.
+     - ``unit/eq`` (timing offset); ``unit/sync``; ``top/mcs0_clean``
+   * - F2
+     - First PPDU. PREAMBLE enabled no unit that decodes the SIG, so the
+       receiver never left PREAMBLE.
+     - high
+     - The equalizer, demapper, deinterleaver, decoder and SIG parser are
+       enabled from the SIG1 window until the SIG is parsed.
+     - ``unit/ctl``; ``top/mcs0_clean``
+   * - F3
+     - Any filtered or unsupported PPDU. SLEEP disabled the ring, whose
+       sample counter fed the end comparator, so the end was never reached.
+     - high
+     - The sample counter and end comparator form an always-on timebase in
+       the controller, compared modulo 2^24 as "reached or passed".
+     - ``unit/ctl``; ``top/filtered_id``; ``top/ldpc_unsupported``
+   * - F4
+     - A PPDU ends while the back end still decodes its last symbol for up to
+       720 cycles. One state machine could not be back in listen within 64
+       cycles.
+     - high
+     - Separate front and back state machines with a tag per PPDU.
+     - ``unit/ctl``; the controller proof of ``make formal``;
+       ``top/back_to_back_short``
+   * - F5
+     - 2 MHz, MCS 7, a 20-byte unaggregated frame with a foreign receiver
+       address. The address is known about 150 cycles after the computed
+       end, when nothing could end the PPDU any more, so no ``rx_end`` came.
+       An early end followed by the last byte could also give two.
+     - high
+     - The first terminal event per tag is latched, terminal events are taken
+       in every state, and exactly one ``rx_end`` is issued.
+     - ``unit/ctl`` (event after the end); ``top/short_frame_ra``
+   * - F6
+     - Access-point build, 8 MHz. A 512-sample ring lost the start of the
+       640-sample STF before detection, so the fine CFO paired LTF1 with STF
+       samples.
+     - high
+     - 1,024-sample ring in the access-point build. The fine CFO finishes
+       before the LTF1A burst.
+     - ``unit/sync`` (8 MHz schedule); ``top/w8_mcs9_sgi``;
+       ``top/mrc_unequal``; ``top/w8_repeat``
+   * - F7
+     - Access-point build, 8 MHz, MCS 9. One read per cycle from a survivor
+       memory of four trellis steps per word gives at most 1.8 bits per cycle
+       after a 96-step traceback.
+     - high
+     - The traceback reads at least twice the write rate. The final
+       traceback and ordered flush take at most 50 cycles.
+     - ``unit/vit`` (4 bits per cycle sustained, final flush within 34
+       cycles)
+   * - F8
+     - A station receives an S1G Beacon. Bytes 4 to 9 are the sender's
+       address, so the early address check dropped every beacon. PV1 frames
+       have no receiver address there either.
+     - high
+     - The address filter applies only to protocol version 0 data,
+       management and control frames.
+     - ``unit/mpdu``; ``top/beacon``
+   * - F9
+     - Listen-power mix. With 20 addressed PPDUs drawn at random their
+       airtime share ranged from 14 % to 27 %, and the duty ratio exceeded
+       25 % on about one seed in three.
+     - high
+     - The addressed PPDUs are every fifth in order of airtime, and the SIG
+       chain is enabled only for the two SIG symbols.
+     - ``make listen-power``. The full mix has not completed yet (see the
+       known issues).
+   * - F10
+     - A 2 MHz MCS 0 PPDU with two streams and length 256 is unsupported.
+       With single-stream N_DBPS the receiver slept 39 symbols past the real
+       end. LDPC with length 103 slept one symbol too long.
+     - high
+     - N_DBPS over every width, MCS and stream count, the LDPC and STBC
+       rules, and the extra training symbols.
+     - ``unit/sig``
+   * - F11
+     - A station receives 2 MHz MCS 8, or the access-point build 2 MHz MCS 9
+       with one stream (an invalid pair). The end was undefined.
+     - medium
+     - The end covers every SIG-encodable MCS. Invalid pairs and reserved
+       values are unsupported and return to listen at once.
+     - ``unit/sig``; ``top/mcs9_2mhz_invalid``; ``top/sta_mcs8_unsupported``
+   * - F12
+     - A MAC stall fills the buffer. Closing the MPDU needed a word that did
+       not exist, so the truncated last beat or the next PPDU's first word
+       was lost. At an MPDU boundary a good MPDU was marked truncated.
+     - high
+     - The buffer counts as full with one word still free for the close.
+       Mid-MPDU the held word closes as truncated, at a boundary as the
+       normal last beat, and ``rx_end`` follows that write.
+     - ``unit/mpdu`` (overflow mid-MPDU and at a boundary); ``top/overflow``;
+       ``top/overflow_mid_mpdu``; ``top/sta_overflow``
+   * - F13
+     - After any PPDU the detector's running sums, held while disabled,
+       subtracted products they never added, and the power-rise check after
+       a SIG-A CRC failure used a stale power.
+     - high
+     - On each entry to listen the detector rebuilds its sums and power
+       history from the ring before it qualifies a peak.
+     - ``unit/det`` (replay cases at 2, 4 and 8 MHz);
+       ``top/long_dstf_sigfail``; ``top/back_to_back``; ``top/w8_repeat``
+   * - F14
+     - Access-point build, 8 MHz, LTF1B. A one-port weights memory needed a
+       read and a write per tone to average with LTF1A.
+     - medium
+     - LTF1A is held in a separate memory, so the weights memory takes one
+       write per tone.
+     - ``unit/eq`` (``w8_long_mrc``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An aggregated PPDU whose only delimiter is corrupt, an unaggregated
+       PSDU under ten bytes, or a delimiter whose length runs past the PPDU.
+       No terminal event occurred, so the back end never left RUN and every
+       later ``rx_start`` waited.
+     - high
+     - The deaggregator raises a terminal event once it has consumed the last
+       decoded bit. An open MPDU closes as truncated, held bytes are
+       released with their FCS result, and ``rx_end`` good follows unless an
+       earlier event was latched.
+     - ``unit/mpdu`` (PPDU cut mid-MPDU); ``top/ampdu_only_delim_bad``;
+       ``top/ampdu_len_past_end``
+   * - R2
+     - Access-point build, 8 MHz MCS 9, chain 0 at 35 dB SNR and chain 1 at
+       15 dB. Both AGCs bring the chains to the same level, so weights of
+       conj(H_c)/sum|H_c|^2 split evenly and the combined SNR falls to about
+       21 dB.
+     - high
+     - Maximal-ratio weights with each chain's own noise:
+       w_c = (conj(H_c)/sigma_c^2) / sum(|H_c|^2/sigma_c^2) and
+       CSI = sum(|H_c|^2/sigma_c^2).
+     - ``top/mrc_unequal`` (8 MHz MCS 9, chains at 35 and 15 dB)
+   * - R3
+     - 8 MHz short GI. Windows starting T_cp/2 before the end of the guard
+       began at the first sample of the 32-sample short guard, so a 4-sample
+       echo or 25 ppm drift over 511 symbols pulled the previous symbol in.
+     - high
+     - Windows after LTF1 start T_cp/4 before the end of their guard. The
+       channel estimate is rotated by the extra T_cp/4 together with the STO
+       shift.
+     - ``unit/eq`` (timing offset); ``top/w8_mcs9_sgi``;
+       ``top/sgi_first_symbol``
+   * - R4
+     - A station with the ID filter on receives an S1G Beacon or broadcast
+       frame. Its SIG ID is the group one, so the PPDU was filtered before
+       the address filter could pass it.
+     - high
+     - Two programmable ID and uplink pairs, each with an enable. A PPDU is
+       filtered only if it matches no enabled pair.
+     - ``unit/ctl``; ``unit/sig`` (both pairs); ``top/group_id``
+   * - R5
+     - A 1,500-byte MPDU of an A-MPDU leaves while the rest is on the air.
+       A last-MPDU-of-PPDU flag on its first beats cannot be known, so the
+       hardware had to guess.
+     - medium
+     - The flag is replaced by a 4-bit PPDU sequence number on every beat,
+       also given in the receive vector.
+     - ``unit/mpdu``; ``top/back_to_back``, whose scoreboard matches every
+       beat's sequence number with ``rxv_seq``
