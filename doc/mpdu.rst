@@ -125,12 +125,16 @@ sleeps, and ``idle`` does not wait for the buffer to empty.
 Buffer and overflow
 -------------------
 
-The buffer holds 1,024 words of data and status in one single-port RAM,
+Words of data and status are stored in one single-port RAM of 1,024 words,
 followed by a four-word read FIFO ahead of the port. Reads take the RAM cycles
-that writes leave free. The latest word of an MPDU is held in a register and
-written only when the next byte of the same MPDU arrives, or as the last beat
-when the MPDU ends. The buffer counts as full with one word still free, which
-is kept for a close.
+that writes leave free. Words in the read FIFO and a read on its way to it
+count as occupied, so the RAM and the FIFO together never hold more than 1,024
+words (4 KiB). Under a sink that stalls from an empty buffer, exactly 1,024
+words reach the port before the overflow when it is met in the middle of an
+MPDU. The latest word of an MPDU is held in a register and written only when
+the next byte of the same MPDU arrives, or as the last beat when the MPDU
+ends. The buffer counts as full with one word still free, which is kept for a
+close.
 
 .. list-table::
    :header-rows: 1
@@ -169,13 +173,19 @@ events. The overflow cases stall the sink until the event and expect the
 MPDUs in order up to the overflow, with the last one truncated in the
 mid-MPDU case and the next one missing in the boundary case.
 
-``dv/formal/mpdu/mpdu.sby`` is a bounded proof (depth 26 cycles) of the
-framer and buffer with a 4-word buffer and a 2-word read FIFO, on free bytes,
-enables, flushes, resets and sink stalls. It proves that packets leave in
-increasing order of PPDU tag and subframe index (so each MPDU leaves at most
-once and in order), that every beat of a packet belongs to one MPDU with its
-status only on the last beat, that no MPDU is left open when the framer is
-idle, that the buffer never holds more than its size, that the stream holds
-under backpressure, and that at most one terminal event is raised per PPDU.
-Run it from the repository root with
+``dv/formal/mpdu/mpdu.sby`` is a bounded proof (depth 26 cycles) of the framer
+and buffer with a 4-word RAM and a 2-word read FIFO that together hold 4
+words, on free bytes, enables, flushes, resets and sink stalls. It proves that
+packets leave in increasing order of PPDU tag and subframe index (so each MPDU
+leaves at most once and in order), that every beat of a packet belongs to one
+MPDU with its status only on the last beat, that no MPDU is left open when the
+framer is idle, that the RAM and the read FIFO together never hold more than
+the buffer size and no word is written into a full buffer, that the stream
+holds under backpressure, and that at most one terminal event is raised per
+PPDU. Run it from the repository root with
 ``sby -f -d <build>/formal/mpdu dv/formal/mpdu/mpdu.sby``.
+
+The harness also holds cover statements for a full buffer, an overflow event
+and a truncated close into the spare word. The bounded proof does not check
+them. To see that the proof depth reaches these states, run a copy of the file
+with ``mode cover``.

@@ -22,6 +22,7 @@ bind kd_mpdu kd_mpdu_check u_kd_mpdu_check (
     .read_pointer(u_buffer.read_pointer),
     .fifo_push(u_buffer.read_returning),
     .fifo_full(u_buffer.fifo_full),
+    .fifo_count(u_buffer.fifo_count),
     .event_valid(event_out.valid),
     .event_code(event_out.event_code),
     .event_tag(event_out.tag),

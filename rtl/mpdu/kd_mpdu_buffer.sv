@@ -43,7 +43,8 @@ module kd_mpdu_buffer
 
   // Room checks count the write presented in this cycle and the words already taken for reading,
   // so that the memory and the read FIFO together never hold more than WORDS words
-  assign occupancy = write_pointer - read_pointer + POINTER_W'(fifo_count) + POINTER_W'(read_returning);
+  assign occupancy = write_pointer - read_pointer + POINTER_W'(fifo_count)
+      + POINTER_W'(read_returning);
   assign occupancy_after_write = occupancy + POINTER_W'(write_valid);
   assign room_word = occupancy_after_write < POINTER_W'(WORDS - 1);
   assign room_close = occupancy_after_write < POINTER_W'(WORDS);

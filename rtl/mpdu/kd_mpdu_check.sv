@@ -5,7 +5,9 @@ module kd_mpdu_check
   import kd_mpdu_pkg::*;
 #(
     parameter int unsigned WORDS = BUFFER_WORDS,
-    localparam int unsigned POINTER_W = $clog2(WORDS) + 1
+    parameter int unsigned FIFO_DEPTH = READ_FIFO_DEPTH,
+    localparam int unsigned POINTER_W = $clog2(WORDS) + 1,
+    localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,16 +22,17 @@ module kd_mpdu_check
     input logic                   tlast,
     input logic [    TUSER_W-1:0] tuser,
 
-    input logic                 ppdu_start,
-    input logic                 framer_active,
-    input logic                 write_valid,
-    input logic                 write_last,
-    input logic                 rollback,
-    input logic [POINTER_W-1:0] write_pointer,
-    input logic [POINTER_W-1:0] commit_pointer,
-    input logic [POINTER_W-1:0] read_pointer,
-    input logic                 fifo_push,
-    input logic                 fifo_full,
+    input logic                    ppdu_start,
+    input logic                    framer_active,
+    input logic                    write_valid,
+    input logic                    write_last,
+    input logic                    rollback,
+    input logic [   POINTER_W-1:0] write_pointer,
+    input logic [   POINTER_W-1:0] commit_pointer,
+    input logic [   POINTER_W-1:0] read_pointer,
+    input logic                    fifo_push,
+    input logic                    fifo_full,
+    input logic [FIFO_COUNT_W-1:0] fifo_count,
 
     input logic                  event_valid,
     input kd_event_e             event_code,
@@ -45,9 +48,11 @@ module kd_mpdu_check
   logic open_in_buffer;
   logic [POINTER_W-1:0] occupancy;
   logic [POINTER_W-1:0] committed;
+  logic [POINTER_W-1:0] held_words;
 
-  assign occupancy = write_pointer - read_pointer;
-  assign committed = commit_pointer - read_pointer;
+  assign occupancy  = write_pointer - read_pointer;
+  assign held_words = occupancy + POINTER_W'(fifo_push) + POINTER_W'(fifo_count);
+  assign committed  = commit_pointer - read_pointer;
 
   // Stream stability under backpressure
   a_axis_hold :
@@ -97,6 +102,14 @@ module kd_mpdu_check
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid |-> occupancy < POINTER_W'(WORDS));
+
+  // Memory, returning read and read FIFO together stay within the buffer size
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_words <= POINTER_W'(WORDS));
+
+  a_held_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid |-> held_words < POINTER_W'(WORDS));
 
   a_rollback_alone :
   assert property (@(posedge clk) disable iff (!rst_n) rollback |-> !write_valid);

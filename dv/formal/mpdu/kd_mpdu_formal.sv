@@ -126,11 +126,14 @@ module kd_mpdu_formal
   logic event_seen;
   logic [ORDER_W-1:0] head_order;
   logic [POINTER_W-1:0] occupancy;
+  logic [POINTER_W-1:0] held_words;
 
   assign head_order = {
     axis.tuser[TUSER_SEQ_LSB+:TAG_W], axis.tuser[TUSER_SUBFRAME_LSB+:SUBFRAME_W]
   };
   assign occupancy = u_buffer.write_pointer - u_buffer.read_pointer;
+  assign held_words = occupancy + POINTER_W'(u_buffer.read_returning)
+      + POINTER_W'(u_buffer.fifo_count);
 
   always_ff @(posedge clk) begin
     past_valid <= rst_n;
@@ -189,8 +192,11 @@ module kd_mpdu_formal
         assert (!open_in_buffer);
       end
 
-      // The buffer is never over-full, and the done event follows the last write
-      assert (occupancy <= POINTER_W'(WORDS));
+      // Memory and read FIFO never over-full, done event after the last write
+      assert (held_words <= POINTER_W'(WORDS));
+      if (write_valid) begin
+        assert (held_words < POINTER_W'(WORDS));
+      end
       if (event_valid) begin
         assert (!event_seen);
         assert (event_tag == ppdu_tag);
@@ -198,6 +204,16 @@ module kd_mpdu_formal
           assert (!write_valid && !open_in_buffer);
         end
       end
+    end
+  end
+
+  // Reach a full buffer, an overflow and a close into the spare word
+  always_ff @(posedge clk) begin
+    if (rst_n && past_valid) begin
+      cover (held_words == POINTER_W'(WORDS));
+      cover (event_valid && event_code == EV_OVERFLOW);
+      cover (write_valid && write_beat.last && write_beat.tuser[TUSER_TRUNCATED]
+             && held_words == POINTER_W'(WORDS - 1));
     end
   end
 

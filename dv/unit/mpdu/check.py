@@ -59,6 +59,10 @@ def check_case(number, case, beats, events):
         total = sum(len(m["data"]) // 2 for m in got)
         if total > 4 * 1024:
             return f"{total} bytes delivered, more than the buffer holds"
+        # Mid-MPDU the spare word closes the MPDU, so the buffer ends exactly full
+        words = sum((len(m["data"]) // 2 + 3) // 4 for m in got)
+        if case["overflow"] == "mid" and words != 1024:
+            return f"{words} words delivered before a mid-MPDU overflow, expected 1024"
         for position, mpdu in enumerate(got):
             ref = want[position]
             complete = position < len(got) - 1 or case["overflow"] == "boundary"
