@@ -67,7 +67,7 @@ module kd_mpdu_check
   ));
 
   a_axis_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !tvalid);
+  assert property (@(posedge clk) !rst_n |=> !tvalid);
 
   // Status only on the last beat, and no last beat with a hole in tkeep
   a_status_on_last :
