@@ -77,7 +77,7 @@ pnr:
 # Customer targets, measured at the top level outside CI
 TARGET_ARGS ?=
 
-.PHONY: targets sensitivity listen-power false-detect latency
+.PHONY: targets targets-ci sensitivity listen-power false-detect latency
 
 targets: sensitivity listen-power false-detect latency
 
@@ -92,6 +92,11 @@ false-detect:
 
 latency:
 	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets $(TARGET_ARGS)
+
+# Reduced target runs, about two minutes
+targets-ci:
+	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets --builds sta --widths 2 $(TARGET_ARGS)
+	$(PYTHON) dv/targets/false_detect.py --build $(BUILD)/targets --builds sta --samples 20000 --reuse-bench $(TARGET_ARGS)
 
 # Formal proofs
 formal:
