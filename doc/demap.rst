@@ -66,7 +66,8 @@ which is twice the max-log LLR in natural units (for BPSK on a unit point with
 
 ``in.ready`` is low in reset, during ``flush``, while ``enable`` is low and
 while both stages hold a tone the deinterleaver has not taken. ``out.valid``
-is gated with ``unit.enable``.
+is gated with ``unit.enable``. A ``flush`` clears both stages, so a beat that
+is stalled when the flush comes is dropped.
 
 The demapper is checked by the chain bench described in the deinterleaver's
 document: every LLR is compared with an independent integer model of the

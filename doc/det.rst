@@ -125,6 +125,12 @@ size) or more behind the newest complete word. At 8 MHz the shallower rebuild do
 ``ready`` rises with the first sample whose window is complete, so an STF that starts while the
 detector is still catching up is found. No peak qualifies before ``ready``.
 
+The block powers of the rise check are kept in registers that are not reset. Each rebuild counts
+the blocks it has written, and the early power counts as valid only when all 13 blocks have been
+written since the restart. A value left from before a reset or a restart therefore never enters
+the rise check. The first complete window coincides with the first valid early power, and the
+checker asserts that no complete window is seen without it.
+
 .. list-table:: Rebuild and report times measured by ``tb_det`` (``make test``)
    :header-rows: 1
 
@@ -170,7 +176,11 @@ control does, and then play a second STF 1,600 samples later. Both detections mu
 ``stf_end`` within -L to +L/4 of the true end.
 
 A signal that is periodic at every lag, such as a CW tone that switches on, does pass both checks
-at its onset and is reported once.
+at its onset and is reported once. A tone that is already present when the detector starts must
+not be reported. The ``tb_det`` case ``tone_reset_2mhz`` plays 600 samples of quiet input, which
+leave quiet blocks in the power history, then resets both detectors and plays a tone at -20 dBFS
+from the first sample after the reset. The rise margin is set to 1 dB for this case, because a
+quiet block in the early power would show a rise of 1.8 dB. No detection is allowed.
 
 Known limits
 ------------
@@ -179,9 +189,6 @@ Known limits
   of about 0 dB or more in the STF. The ``stf_2mhz_low_snr`` case (3 dB) is detected with it,
   and would be missed with a margin of 6 dB.
 * A reset of the detector alone leaves the ring's history untrusted until 13 blocks have passed.
-* The early power of the first block after a rebuild includes one block of the history register
-  that the rebuild has not yet refilled (a value from before the restart, or unknown after
-  reset). It affects the rise check for that one block only.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -74,7 +74,9 @@ MCS and stream count ends a symbol on a whole puncturing period.
 
 ``in.ready`` is low when both halves are full, in reset, during ``flush`` and
 while ``enable`` is low. ``out.valid`` is gated with ``unit.enable``, and a
-held beat is presented again unchanged.
+held beat is presented again unchanged until it is taken or a ``flush``
+drops it. The checker exempts a beat that is stalled in the flush cycle
+itself, because ``kd_vit`` is not ready during its own flush.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +99,10 @@ constellations and writes the tones in column order. The bench checks every
 demapper LLR, every depunctured step and the symbol ends against the
 generator, and the decoded bits against the transmitted bits, with random
 gaps and random enable drops on the deinterleaver and the decoder. Before the
-checked run, each chain gets a flush of all three units in mid-traffic (they
-must be idle three cycles later) and a reset with tones still offered (every
-port must stay quiet), and the checked run presents its first tone in the
-first cycle after that reset.
+checked run, each chain holds the decoder disabled until the demapper and the
+deinterleaver both present a stalled beat, and then flushes all three units.
+Both beats must be gone in the cycle after the flush, and the units must be
+idle three cycles later. A reset with tones still offered follows (every port
+must stay quiet), and the checked run presents its first tone in the first
+cycle after that reset. Run the bench in the four-state simulator as well,
+because the flush-cycle case of the stability assertions shows only there.

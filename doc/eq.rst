@@ -176,4 +176,4 @@ limits of each case to ``<case>.limits``.
 The bound checker ``kd_eq_check`` asserts the symbol spacing, that no symbol is dropped while a
 fit is in progress, that pass 1 never writes a bank that the fit, the queue or pass 2 holds, that
 the SIG context of the PPDU is known before a data symbol is fitted, that weights are read only
-against a complete estimate, and that output beats hold until taken.
+against a complete estimate, and that output beats hold until taken or flushed.

@@ -116,6 +116,7 @@ module kd_det
   logic                             lane_add;
   logic                             lane_subtract;
   logic         [     SAMPLE_W-1:0] lane_sample      [TAPS] [CHAINS];
+  logic                             lane_block_start;
   logic                             lane_block_end;
 
   // Sums
@@ -126,6 +127,8 @@ module kd_det
   logic signed  [       CORR_W-1:0] corr_im;
   logic         [  POWER_SUM_W-1:0] power;
   logic         [      EARLY_W-1:0] early_power;
+  logic                             early_valid;
+  logic                             qualify_complete;
   logic                             peak_busy;
   logic                             peak_detect;
 
@@ -330,7 +333,8 @@ module kd_det
     end
   end
 
-  assign lane_block_end = (lane == 2'd3) && ((lane_word & block_words_mask) == block_words_mask);
+  assign lane_block_start = (lane == 2'd0) && ((lane_word & block_words_mask) == '0);
+  assign lane_block_end   = (lane == 2'd3) && ((lane_word & block_words_mask) == block_words_mask);
 
   // Sum the correlation and the power
   kd_det_sums #(
@@ -347,6 +351,7 @@ module kd_det
       .lane_index({lane_word, lane}),
       .lane_add(lane_add),
       .lane_subtract(lane_subtract),
+      .lane_block_start(lane_block_start),
       .lane_block_end(lane_block_end),
       .lane_sample(lane_sample),
       .sum_valid(sum_valid),
@@ -355,8 +360,12 @@ module kd_det
       .corr_re(corr_re),
       .corr_im(corr_im),
       .power(power),
-      .early_power(early_power)
+      .early_power(early_power),
+      .early_valid(early_valid)
   );
+
+  // Qualify only against a complete power history
+  assign qualify_complete = sum_complete && early_valid;
 
   // Qualify peaks and report
   kd_det_peak #(
@@ -373,7 +382,7 @@ module kd_det
       .rise_db(cfg.det_rise_db),
       .sum_valid(sum_valid),
       .sum_index(sum_index),
-      .sum_complete(sum_complete),
+      .sum_complete(qualify_complete),
       .corr_re(corr_re),
       .corr_im(corr_im),
       .power(power),

@@ -10,6 +10,9 @@ module kd_det_check #(
     input logic                     restart,
     input logic                     detect,
     input logic                     ready,
+    input logic                     sum_valid,
+    input logic                     sum_complete,
+    input logic                     early_valid,
     input logic                     request,
     input logic [  WORD_ADDR_W-1:0] word_address,
     input logic                     grant,
@@ -37,6 +40,10 @@ module kd_det_check #(
 
   a_not_ready_on_entry :
   assert property (enable && !$past(enable) |-> !ready);
+
+  // A complete window always has a power history written since the restart
+  a_early_before_complete :
+  assert property (sum_valid && sum_complete |-> early_valid);
 
   // Ring port
   a_request_enabled :

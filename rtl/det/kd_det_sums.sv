@@ -18,15 +18,17 @@ module kd_det_sums
     input  logic        [    INDEX_W-1:0] lane_index,
     input  logic                          lane_add,
     input  logic                          lane_subtract,
+    input  logic                          lane_block_start,
     input  logic                          lane_block_end,
-    input  logic        [   SAMPLE_W-1:0] lane_sample   [TAPS][CHAINS],
+    input  logic        [   SAMPLE_W-1:0] lane_sample     [TAPS][CHAINS],
     output logic                          sum_valid,
     output logic        [    INDEX_W-1:0] sum_index,
     output logic                          sum_complete,
     output logic signed [     CORR_W-1:0] corr_re,
     output logic signed [     CORR_W-1:0] corr_im,
     output logic        [POWER_SUM_W-1:0] power,
-    output logic        [    EARLY_W-1:0] early_power
+    output logic        [    EARLY_W-1:0] early_power,
+    output logic                          early_valid
 );
 
   localparam int unsigned CHAIN_BITS = (CHAINS > 1) ? $clog2(CHAINS) : 0;
@@ -34,6 +36,7 @@ module kd_det_sums
   localparam int unsigned ENERGY_W = 2 * ADC_W + 1 + CHAIN_BITS;
   localparam int unsigned BLOCK_W = EARLY_W - 2;
   localparam int unsigned HISTORY = 13;
+  localparam int unsigned FILLED_W = $clog2(HISTORY + 1);
   localparam int unsigned TAP_NOW = 0;
   localparam int unsigned TAP_LAG = 1;
   localparam int unsigned TAP_OLD = 2;
@@ -50,6 +53,7 @@ module kd_det_sums
   logic        [  INDEX_W-1:0] product_index;
   logic                        product_add;
   logic                        product_subtract;
+  logic                        product_block_start;
   logic                        product_block_end;
   logic signed [PRODUCT_W-1:0] product_add_re;
   logic signed [PRODUCT_W-1:0] product_add_im;
@@ -60,6 +64,8 @@ module kd_det_sums
 
   logic        [  BLOCK_W-1:0] block_sum;
   logic        [  BLOCK_W-1:0] block_history       [HISTORY];
+  logic        [ FILLED_W-1:0] blocks_filled;
+  logic                        history_full;
 
   // Multiply the taps of one lane
   always_comb begin
@@ -92,6 +98,7 @@ module kd_det_sums
       product_index <= lane_index;
       product_add <= lane_add;
       product_subtract <= lane_subtract;
+      product_block_start <= lane_block_start;
       product_block_end <= lane_block_end;
       product_add_re <= add_re;
       product_add_im <= add_im;
@@ -163,11 +170,40 @@ module kd_det_sums
     end
   end
 
-  // Sum the three oldest blocks
+  // Count the blocks written since the restart
+  assign history_full = (blocks_filled == FILLED_W'(HISTORY));
+
   always_ff @(posedge clk) begin
-    if (enable && product_valid && product_block_end && !restart) begin
+    if (!rst_n) begin
+      blocks_filled <= '0;
+    end else if (enable) begin
+      if (restart) begin
+        blocks_filled <= '0;
+      end else if (product_valid && product_block_end && !history_full) begin
+        blocks_filled <= blocks_filled + 1'b1;
+      end
+    end
+  end
+
+  // Sum the three oldest blocks at the start of each block
+  always_ff @(posedge clk) begin
+    if (enable && product_valid && product_block_start && !restart) begin
       early_power <= EARLY_W'(block_history[HISTORY-1]) + EARLY_W'(block_history[HISTORY-2])
           + EARLY_W'(block_history[HISTORY-3]);
+    end
+  end
+
+  // Mark the sum valid once every history entry has been written since the restart. The history
+  // is not reset, and an entry left from before would fake a power rise.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_valid <= 1'b0;
+    end else if (enable) begin
+      if (restart) begin
+        early_valid <= 1'b0;
+      end else if (product_valid && product_block_start) begin
+        early_valid <= history_full;
+      end
     end
   end
 

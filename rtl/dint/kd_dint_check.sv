@@ -45,8 +45,10 @@ module kd_dint_check
   a_no_accept_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !in_ready);
 
+  // A flush may drop a stalled beat. The disable condition reads current values, and an attempt
+  // that starts at the end of the flush cycle no longer sees the pulse, so exclude it here.
   a_out_stable :
-  assert property (out_valid && !out_ready |=> !enable || (out_valid && $stable(
+  assert property (out_valid && !out_ready && !flush |=> !rst_n || !enable || (out_valid && $stable(
       out_payload
   ) && $stable(
       out_count
@@ -55,6 +57,10 @@ module kd_dint_check
   ) && $stable(
       out_symbol_last
   )));
+
+  // A flush drops the beat it finds
+  a_flush_clears_out :
+  assert property (disable iff (!rst_n) flush && enable |=> !out_valid);
 
   a_out_count :
   assert property (out_valid |-> out_count != '0 && int'(out_count) <= STEPS);

@@ -65,13 +65,15 @@ module kd_eq_check
   a_weights_ready :
   assert property (@(posedge clk) disable iff (!rst_n || flush) read_enable |-> estimate_ready);
 
-  // A beat holds until taken
+  // A beat holds until taken or flushed. The disable condition reads current values, and an
+  // attempt that starts at the end of the flush cycle no longer sees the pulse, so exclude it here.
   a_out_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   out_valid && !out_ready |=> out_valid);
+                   out_valid && !out_ready && !flush |=> !rst_n || out_valid);
 
   a_out_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) out_valid && !out_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   out_valid && !out_ready && !flush |=> !rst_n || $stable(
       out_payload
   ));
 

@@ -146,6 +146,25 @@ def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
     return samples, expect
 
 
+def tone_reset_case(rng, chains):
+    """Quiet input, then a reset with a constant tone from the first sample after it.
+
+    Every window and early block read after the reset holds the tone, so the power never rises
+    and nothing may be detected. A power history left from before the reset holds quiet blocks,
+    and any of them in the early power would show a rise of 1.8 dB, above the 1 dB margin.
+    """
+    quiet = 600
+    n = quiet + 1200
+    amplitude = FULL_SCALE * 10 ** (-20 / 20)
+    samples = FULL_SCALE * 10 ** (-60 / 20) * complex_noise(rng, n, chains)
+    samples[:, quiet:] *= 10 ** (10 / 20)
+    tone = amplitude * np.exp(2j * np.pi * (-12 / 64) * np.arange(n - quiet))
+    for chain in range(chains):
+        samples[chain, quiet:] += tone * np.exp(2j * np.pi * rng.random())
+    expect = {"detections": 0, "stf_end": 0, "cfo": 0, "enable_at": -1, "reset_at": quiet}
+    return samples, expect
+
+
 def main():
     build = Path(sys.argv[1])
     build.mkdir(parents=True, exist_ok=True)
@@ -181,6 +200,12 @@ def main():
         write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # A tone present from reset, after quiet blocks left in the power history
+    samples, expect = tone_reset_case(np.random.default_rng(20261221), chains)
+    write_case(build / "det_tone_reset_2mhz.txt", 0, chains, samples, expect, rise_db=1)
+    names.append("tone_reset_2mhz")
+    print(f"gen: det_tone_reset_2mhz.txt, {samples.shape[1]} samples")
 
     # Noise at -15 dBFS: 100 ms at 2 MHz
     amplitude = FULL_SCALE * 10 ** (-15 / 20)

@@ -233,6 +233,7 @@ module tb_dint_lane
     int count;
     int fields[10];
     logic skipping;
+    int stall_cycles;
     string line;
     file = $fopen({build, "/", NAME, "_tones.txt"}, "r");
     void'($fscanf(file, "%d", count));
@@ -266,17 +267,30 @@ module tb_dint_lane
       @(posedge clk);
       while (!tones.ready) @(posedge clk);
       if (index == 150) begin
+        // Stall the decoder until the demapper and the deinterleaver both hold a beat
+        settle = 1'b1;
+        vit_unit.enable   <= 1'b0;
+        dint_unit.enable  <= 1'b1;
+        tones.symbol_last <= 1'b0;
+        stall_cycles = 0;
+        while (!(llrs.valid && !llrs.ready && code.valid) && stall_cycles < 2000) begin
+          @(posedge clk);
+          stall_cycles++;
+        end
+        check(stall_cycles < 2000, "demapper and deinterleaver beats stalled before the flush");
+
+        // Flush with both beats stalled, as the receiver does after an early end
         tones.valid <= 1'b0;
         demap_unit.flush <= 1'b1;
         dint_unit.flush <= 1'b1;
         vit_unit.flush <= 1'b1;
-        settle = 1'b1;
-        vit_unit.enable  <= 1'b1;
-        dint_unit.enable <= 1'b1;
+        vit_unit.enable <= 1'b1;
         @(posedge clk);
         demap_unit.flush <= 1'b0;
         dint_unit.flush  <= 1'b0;
         vit_unit.flush   <= 1'b0;
+        #1;
+        check(!llrs.valid && !code.valid, "stalled beats dropped by the flush");
         repeat (3) @(posedge clk);
         check(demap_unit.idle && dint_unit.idle && vit_unit.idle,
               "chain idle three cycles after a flush in mid-traffic");
