@@ -16,7 +16,13 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SEED = 20261220
 UNITS = ["agc", "ring", "det", "sync", "fft", "chest", "eq", "demap", "dint", "vit", "sig",
          "mpdu", "ctl"]
+NOTE = ("# Deliberate test bugs. run_mutants.py applies each row alone to a copy of the tree and "
+        "runs its test; none is ever part of the design.")
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest"
+
+# The bench that exercises each unit; the estimator and the demapper run inside others' benches
+TESTS = {unit: f"unit/{unit}" for unit in UNITS}
+TESTS.update({"chest": "unit/eq", "demap": "unit/dint"})
 CONTROL_NAMES = re.compile(r"(state|valid|ready|enable|flush|idle|last|first|count|grant|"
                            r"request|busy|full|empty|pending|done|start|stall)")
 SKIP = re.compile(r"\s*(input|output|inout|logic|localparam|parameter|import|module|end|typedef|"
@@ -27,7 +33,7 @@ OPERATORS = [
     ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"), (">=", ">"), (" < ", " <= "),
     (" > ", " >= "), ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" + ", " - "), (" - ", " + "),
     ("~", ""), ("!", ""), (" & ", " | "), (" | ", " & "), (" ^ ", " | "), (">>>", ">>"),
-    (">>", "<<"), ("<<", ">>"),
+    ("<<<", ">>>"), (">>", "<<"), ("<<", ">>"),
 ]
 
 
@@ -82,17 +88,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     args = parser.parse_args()
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    text = TABLE.read_text().splitlines() if TABLE.exists() else []
+    comments = [line for line in text if line.startswith("#")] or [NOTE]
+    existing = [line for line in text if line.strip() and not line.startswith("#")][1:]
     taken = {(line.split("\t")[2], line.split("\t")[3]) for line in existing}
     pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
     control = [row for row in pool if row[3] == "control"]
     datapath = [row for row in pool if row[3] == "datapath"]
     salt = len(existing)
     picked = shuf(control, args.count // 2, salt) + shuf(datapath, args.count - args.count // 2, salt + 1)
-    lines = [HEADER] + existing
+    lines = comments + [HEADER] + existing
     for unit, path, number, kind, old, new in picked:
-        name = f"M{len(lines):02d}"
-        lines.append("\t".join([name, unit, path, str(number), kind, old, new, f"unit/{unit}"]))
+        name = f"M{len(lines) - len(comments):02d}"
+        lines.append("\t".join([name, unit, path, str(number), kind, old, new, TESTS[unit]]))
         print(f"{name} {path}:{number} {kind}: {old}  ->  {new}")
     TABLE.write_text("\n".join(lines) + "\n")
 

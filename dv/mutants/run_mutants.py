@@ -64,7 +64,8 @@ def main():
     if not TABLE.exists():
         print("mutants: no table")
         return 1
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    lines = [line for line in TABLE.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    rows = [line.split("\t") for line in lines[1:]]
     units = read_list(CI_UNITS)
     waivers = read_list(WAIVERS)
     if args.ci:
