@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 -include tools/tools.mk
 
-.PHONY: all lint test test-sim elab mutants mutants-ci model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint test test-sim coverage elab mutants mutants-ci model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -97,6 +97,10 @@ latency:
 targets-ci:
 	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets --builds sta --widths 2 $(TARGET_ARGS)
 	$(PYTHON) dv/targets/false_detect.py --build $(BUILD)/targets --builds sta --samples 20000 --reuse-bench $(TARGET_ARGS)
+
+# Line and branch coverage of the RTL
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 # Formal proofs
 formal:

@@ -13,6 +13,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 TEST_TIMEOUT_S = 900
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000"]
+coverage = False
 
 
 def verilator_build(top, sources, build_dir, defines=(), extra=()):
@@ -22,6 +24,8 @@ def verilator_build(top, sources, build_dir, defines=(), extra=()):
     command = [VERILATOR, "--binary", "--assert", "--timing", "-j", "4", "-Wno-fatal",
                "--top-module", top, "-Mdir", str(build_dir / "obj")]
     command += [f"+define+{name}" for name in defines]
+    if coverage:
+        command += COVERAGE_FLAGS
     command += list(extra) + list(sources)
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -38,6 +42,11 @@ def run(command, log, cwd=ROOT):
         except subprocess.TimeoutExpired:
             handle.write(f"\nwall-clock limit of {TEST_TIMEOUT_S} s reached\n")
             return False
+
+
+def coverage_file(work):
+    """Run argument that writes the coverage database into the test's own folder."""
+    return [f"+verilator+coverage+file+{work / 'coverage.dat'}"] if coverage else []
 
 
 def known_failures():
@@ -105,7 +114,7 @@ def run_unit(kind, name, unit_dir, work):
     if not ok:
         print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)
         return False
-    if not run([str(work / "obj" / f"Vtb_{unit}"), f"+build={work}"], work / "run.log"):
+    if not run([str(work / "obj" / f"Vtb_{unit}"), f"+build={work}"] + coverage_file(work), work / "run.log"):
         return False
     checker = unit_dir / "check.py"
     if checker.exists():
@@ -139,7 +148,7 @@ def run_top(build, name, variant, stem, plusargs):
     work.mkdir(parents=True, exist_ok=True)
     binary = build / f"top_{variant}" / "obj" / "Vtb_top"
     command = [str(binary), f"+test={name}", f"+case=dv/tests/cases/{stem}",
-               "+tables=dv/tables/kd_tables.txt", f"+out={work}"] + plusargs
+               "+tables=dv/tables/kd_tables.txt", f"+out={work}"] + plusargs + coverage_file(work)
     if not run(command, work / "run.log"):
         return False
     pcap = work / f"{name}.pcap"
@@ -154,7 +163,11 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and user coverage and run only the Verilator benches")
     args = parser.parse_args()
+    global coverage
+    coverage = args.coverage
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     pattern = re.compile(args.only) if args.only else None
@@ -163,6 +176,8 @@ def main():
     started = time.time()
 
     units = [test for test in unit_tests(build) if not pattern or pattern.search(test[1])]
+    if coverage:
+        units = [test for test in units if test[0] == "unit"]
     tops = [test for test in top_tests() if not pattern or pattern.search(f"top/{test[0]}")]
     variants = sorted({test[1] for test in tops})
 

@@ -1,0 +1,254 @@
+Coverage
+========
+
+Line and branch coverage is measured on the synthesizable RTL with Verilator. Every unit bench
+and both top-level builds (access point and station) are compiled with line and user coverage,
+every bench and every line of ``dv/tests/tests.txt`` runs once and writes its own coverage
+database, and ``verilator_coverage`` merges them. The target is the requirement's: 90 % of the
+lines and 90 % of the branches of the RTL, every exclusion with a reason, and the test plan's
+cover points.
+
+Running it
+----------
+
+Run the flow from the repository root::
+
+   make coverage
+
+The target runs ``dv/coverage/run_coverage.py --build build/coverage --jobs $(JOBS)``, which
+calls ``dv/run_tests.py --coverage``. With ``--coverage`` the runner adds
+``--coverage-line --coverage-user --output-split-cfuncs 2000`` to every Verilator build, passes
+``+verilator+coverage+file+<test folder>/coverage.dat`` to every run, and skips the Python
+checks, which measure no RTL. Toggle, expression and FSM coverage are not collected. To report
+again from the databases of an earlier run, without building or running, add
+``--report-only``.
+
+The script prints the runner's progress, then one line per unit and a total. It fails when the
+total line or branch figure is under 90 %, when a bench or test wrote no database, when the
+runner reports a failure, when the database holds no cover point, or when any step cannot run
+(a missing tool, an unparsed database line, a stale exclusion). A bench that the known-issues
+list names may fail without a database, and the script says so. It also prints the summary of
+``verilator_coverage``, which counts line points (blocks of statements) rather than source
+lines, and fails when that figure is under 90 % too.
+
+.. list-table:: Outputs in ``build/coverage``
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``run/``
+     - Build and test folders of the runner, one ``coverage.dat`` per bench and test
+   * - ``merged.dat``
+     - All databases merged by ``verilator_coverage``
+   * - ``rtl.dat``
+     - The measured RTL only, summed over benches, builds and instances, exclusions removed
+   * - ``annotated/``
+     - Sources annotated by ``verilator_coverage --annotate`` from ``rtl.dat``. A line whose count
+       starts with ``%`` has a point that was never reached.
+   * - ``holes.txt``
+     - Every line and branch never reached, per file, with its source text
+
+What is counted
+---------------
+
+The measured files are the ``.sv`` files under ``rtl/`` except the checkers (``*_check.sv``)
+and the binds (``*_bind.sv``). Testbenches and the memory models in ``dv/models`` are not
+measured. A point is reached when its count, summed over every bench, both builds and every
+instance, is above zero, so a line that only a unit bench reaches counts as reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - What Verilator counts
+   * - Lines
+     - Every source line inside a procedural block (``always_ff``, ``always_comb``, functions
+       and tasks) that carries a line point, including each ``case`` item and each
+       ``else if`` arm. A line is reached when any point spanning it was reached. Continuous
+       assignments carry no line point and are not counted.
+   * - Branches
+     - Both arms of every ``if`` (an ``if`` without ``else`` still has its implied ``else``
+       arm) and both arms of every ``?:``, in continuous assignments too. ``case`` items are
+       counted as lines, not branches.
+   * - Cover points
+     - ``cover property`` and covergroup bins (``--coverage-user``)
+
+Packages (``kd_pkg``, ``kd_sig_rate_pkg``, ``kd_mpdu_pkg``), interfaces, the purely structural
+modules (``kd_rx_ap``, ``kd_rx_sta``, ``kd_rx_core``, ``kd_mpdu``) and the generated twiddle ROM
+carry no point, so they are not in the figures. The functions of the packages are therefore not
+measured at all. The script lists every RTL file without a point in each run.
+
+Note that Verilator 5.052 never counts an ``if`` arm or a ``case`` item whose statement is a
+``return``, because the counter is placed after the jump. Such arms are reported as holes even
+when they run, and the script prints how many of the holes open on a ``return``. A function
+written with a result variable and one final ``return`` is counted correctly.
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` with ``JOBS=4``. The run took 675 s on
+four cores of a shared machine. The two top-level builds took 215 to 230 s each and are the
+longest steps, ahead of the ``overflow`` test (145 s).
+
+.. list-table:: Line and branch coverage, ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - agc
+     - 144/186 (77.4 %)
+     - 86/92 (93.5 %)
+   * - chest
+     - 283/289 (97.9 %)
+     - 174/178 (97.8 %)
+   * - common
+     - 69/71 (97.2 %)
+     - 70/72 (97.2 %)
+   * - ctl
+     - 309/316 (97.8 %)
+     - 145/148 (98.0 %)
+   * - demap
+     - 81/81 (100 %)
+     - 22/22 (100 %)
+   * - det
+     - 166/167 (99.4 %)
+     - 126/130 (96.9 %)
+   * - dint
+     - 115/127 (90.6 %)
+     - 90/94 (95.7 %)
+   * - eq
+     - 369/375 (98.4 %)
+     - 276/296 (93.2 %)
+   * - fft
+     - 72/72 (100 %)
+     - 63/68 (92.6 %)
+   * - mpdu
+     - 140/142 (98.6 %)
+     - 69/72 (95.8 %)
+   * - ring
+     - 24/24 (100 %)
+     - 20/20 (100 %)
+   * - sig
+     - 85/85 (100 %)
+     - 66/66 (100 %)
+   * - sync
+     - 224/224 (100 %)
+     - 142/144 (98.6 %)
+   * - vit
+     - 212/212 (100 %)
+     - 106/106 (100 %)
+   * - Total
+     - 2293/2371 (96.7 %)
+     - 1455/1508 (96.5 %)
+
+``verilator_coverage`` counted 941 of 998 line points (94.3 %) and the same 1,455 of 1,508
+branch points. Both totals meet the 90 % target. The run still failed, because the database
+holds no cover point. The testbench has none yet.
+
+Every top-level test and every unit bench passed except ``unit/agc``, a known issue. Its
+simulation stopped on the failure before it wrote a database, so the gain loop's own bench is
+missing from the figures. A Verilator simulation that ends in ``$fatal`` or a failed assertion
+writes no database.
+
+Of the 78 lines and 53 branches never reached, 44 lines and 18 branches open on a ``return``,
+so they may have run without being counted.
+
+Holes of the gain loop
+~~~~~~~~~~~~~~~~~~~~~~
+
+The gain loop (``kd_agc``) is the only unit under 90 %. Every top-level case writes ``CTRL`` = 1,
+which leaves the loop at the manual gain, and its unit bench wrote no database, so nothing in
+the run drove the loop. Running the bench to its end, even with its known failure, would reach
+most of these lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - What is not reached
+     - Stimulus that would reach it
+   * - ``kd_agc_chain.sv`` 149-155, 192-195, 303-306, 338-339
+     - The flush of the window, half-window, acquisition and settled state, and the settle
+       count restarted by a gain change
+     - The loop enabled, a gain step, and the unit flush asserted while the loop runs (from
+       the bench, or by clearing ``CTRL.RX_EN`` in mid-PPDU with the loop on)
+   * - ``kd_agc_chain.sv`` 289-290, 320-325, branches at 134, 307 and 340
+     - The acquisition step, every gain update of the loop (clamped at 0, clamped at its
+       maximum, and in range), and the saturation counter
+     - A level step with the loop on, to a level beyond the gain range in either direction,
+       with clipped samples
+   * - ``kd_power_db.sv`` 19-31
+     - The decibel fraction table
+     - None. Every item is a ``return``, so Verilator never counts it, although every power
+       report runs it.
+   * - ``kd_agc.sv`` 235-236, 246-247, branches at 115, 237 and 248
+     - RSSI and symbol power clamping, and a later chain stronger than the first in a symbol
+     - Levels above 127 dB or below 0 dB at the clamp, and a two-chain case with chain 1 the
+       stronger. The clamp arms are ``return`` arms and would not count even then.
+
+Other holes
+~~~~~~~~~~~
+
+These holes lie in units above 90 %, but each marks stimulus that no test gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - What is not reached
+   * - ``kd_det_peak.sv`` 190-191
+     - The blocked peak state (the ``default`` arm), which no run entered
+   * - ``kd_mpdu_deagg.sv`` 185-186
+     - A delimiter with a zero length
+   * - ``kd_chest.sv`` 460-461
+     - The timing offset clamped at its maximum
+   * - ``kd_recip.sv`` 101-102
+     - The arm for an input narrower than the normalized width, which the instance's
+       parameters select. Whether any instance can take it was not checked.
+   * - ``kd_eq.sv``, ``kd_eq_pilot.sv``, ``kd_eq_reorder.sv``
+     - Saturation of the equalized tones, the pilot error, the energy and the SFO estimate
+
+The other missed lines, in ``kd_ctl_ppdu.sv``, ``kd_dint.sv``, ``kd_chest_ltf.sv`` and
+``kd_eq.sv``, are ``return`` arms. The other missed branches are single arms spread over most
+units. ``build/coverage/holes.txt`` lists every hole of a run with its source text.
+
+Exclusions
+----------
+
+The exclusions are listed in ``dv/coverage/exclusions.txt``, one line per range with the text
+of its first line and the reason. The run stops when that text is no longer found, so an
+exclusion cannot drift onto other code. Only code that no simulation can reach is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - ``kd_ram_sp.sv`` 23-68, ``kd_ram_1r1w.sv`` 23-66
+     - The macro choice functions only set localparams, so elaboration evaluates them and
+       simulation never runs them.
+   * - ``kd_cordic_rotate.sv`` 74-78, ``kd_recip.sv`` 34-44, ``kd_vit_radix4.sv`` 22-35,
+       ``kd_det.sv`` 43-58
+     - Functions called only to set localparams.
+   * - ``kd_cordic_vector.sv`` 28-56
+     - The arctangent table is indexed only by the genvar stage, so every entry is a constant,
+       and the entries past ``STAGES`` and the default are never selected.
+   * - ``kd_ctl_front.sv`` 166, ``kd_sync_cfo.sv`` 157
+     - The ``default`` of a case that lists every value of the state.
+   * - ``kd_ctl_back.sv`` 185
+     - The back state is reset to ``BACK_IDLE`` and only assigned its three enum values, so
+       the fourth code never occurs.
+
+Not run
+-------
+
+* The test plan's cover points cannot be measured, because the testbench defines no
+  covergroup or ``cover property`` yet. The script fails on this until it does.
+* ``unit/agc`` contributed nothing, as described under Results.
+* The Python checks (``unit/regs``, ``model/self``) run no RTL and are skipped with
+  ``--coverage``.
+* Toggle, expression and FSM coverage were not collected.
+* The run was not repeated on eight cores, so the time on the CI machine was not measured.
+* Without ``--output-split-cfuncs 2000``, compiling the equalizer bench with coverage took more
+  than 17 minutes, against about 4 minutes with it and about 3 minutes without coverage.
