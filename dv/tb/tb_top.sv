@@ -814,6 +814,14 @@ module tb_top;
     void'(read_expected({case_stem, ".exp"}));
     channel_width = 0;
     foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 3;
+
+    // Run the gain loop in place of the manual gain when asked
+    if ($test$plusargs("gain_loop")) begin
+      foreach (cfg_addr[i]) begin
+        if (cfg_addr[i] == REG_CTRL) cfg_data[i] = cfg_data[i] | (32'd1 << CTRL_AGC_ENABLE);
+      end
+      note("gain loop on");
+    end
     cycles_per_sample = cycles_per_sample_of(channel_width);
     note($sformatf("%0d table writes, %0d configuration writes, %0d sample lines of %0d chains, %0d PPDUs, %0d MPDUs, %0d cycles per sample",
                    write_addr.size(), cfg_addr.size(), sample_re[0].size(), file_chains, case_ppdus.size(),
