@@ -59,6 +59,60 @@ Missed targets and checks not run
    * - Latency at every width and MCS
      - Not measured yet.
 
+Weaknesses found by reasoning or by probes
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Weakness
+   * - Boot tables
+     - The 4 and 8 MHz traveling-pilot patterns in ``dv/tables/kd_tables.txt``
+       are stand-ins built by a rule, not the standard's values. The position
+       of the traveling-pilot bit in SIG-A and the choice of c7 to c4 for the
+       CRC-4 are typed from memory and not checked against the standard. The
+       model and the RTL read the same file, so they agree with each other.
+   * - LTF sequences
+     - The 4 and 8 MHz LTF sequences in the channel estimator and the model
+       were typed in and not checked against the standard.
+   * - Equalizer
+     - The CSI format saturates at 30.1 dB, so the reported SNR reads low on
+       clean channels. A SIG context that arrives more than about one symbol
+       after the first data symbol drops a symbol; the checker flags it.
+   * - Synchronizer
+     - A SIG result that arrives after the second data window is planned is
+       not checked for, and that window keeps the normal guard interval.
+   * - Gain loop
+     - A signal less than 23 dB above the noise is left at its own level. The
+       headroom, decay limit and acquisition length are fixed in the RTL.
+   * - Detector
+     - After the receiver is switched off and on, the rebuild reads ring words
+       that were not written while it was off (stale, not unknown).
+   * - Output buffer
+     - An MPDU whose first word finds the buffer full is dropped whole, with
+       no truncated beat. An MPDU of four bytes or less whose close finds no
+       room is lost.
+   * - Demapper
+     - The per-axis max-log is simplified. Against the exact max-log, outer
+       bits of 64 and 256-QAM differ by up to 22 of 31 LSB on noise-free
+       points. Its effect on sensitivity is part of the measured figures only.
+   * - Receive vector
+     - The equalizer's quality report carries no PPDU tag. The controller
+       credits it to the PPDU the equalizer works on at that moment.
+   * - Mutants
+     - Ten mutants of the channel estimator and equalizer (M01, M04, M05,
+       M06, M11, M14, M15, M19, M26, M27) and both of the gain loop (M08,
+       M20) survive their unit benches. Those benches have listed failing
+       cases, so the units are not yet in the CI share of ``make mutants``
+       (see ``doc/mutants.rst``). M04 looks equivalent (a saturation bound
+       compared with ``<`` or ``<=`` gives the same value) but is not proven.
+   * - Coverage
+     - ``make coverage`` measures 96.7 % of lines and 96.5 % of branches, but
+       it fails because the testbench has no cover points yet, so it is not
+       in CI.
+
 Features not yet built or not shown
 -----------------------------------
 
@@ -69,4 +123,13 @@ Features not yet built or not shown
    * - Feature
      - State
    * - Layout of the whole design
-     - Only the sample ring has been placed and routed (``make pnr``).
+     - Only the sample ring has been placed and routed (``make pnr``). Both
+       builds are far above 40,000 cells, and no other unit has been laid out
+       on its own yet.
+   * - Equivalence of the whole design
+     - Not proven. The check refuses the station build's reference, and the
+       access-point build was not tried.
+   * - Timing of the whole design
+     - ``make synth`` reports the worst slack of port paths only. Internal
+       register-to-register paths are not reported, and the reset is not
+       timed.
