@@ -9,8 +9,48 @@ script prints its progress, ends with the measured figure and ``PASS`` or ``FAIL
 against the requirement, and exits with a nonzero status on ``FAIL``.
 
 The figures below were measured on the RTL as it stood when this page was last
-written. Several units were still unfinished, so most figures are failures. Run the
-make targets again to measure the current RTL.
+written, which has the reworked gain loop, the equalizer's SIG combining at 4 and
+8 MHz, the rebuilt 8 MHz detector, the carrier-loss margin reset value of 2 dB and
+the detector's rise margin of 3 dB. Every target was measured again on that RTL, so
+the figures of the earlier RTL are superseded and are no longer listed. Run the make
+targets again after any RTL change.
+
+The table below gives each target's figure. The sections after it give the
+stimuli, the detail of every run and what was not run.
+
+.. list-table:: Targets and measured figures
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Gain loop on
+     - Manual gain
+     - Make target
+   * - Sensitivity at 2 MHz MCS 0, 4 and 7 and 8 MHz MCS 9
+     - PER 0.10 or less at 1 dB above the floating-point 10 % point
+     - 0.020 to 0.095, PASS
+     - 0.030 to 0.090, PASS
+     - ``make sensitivity``
+   * - Listen power
+     - Post-FFT duty with filters on 25 % or less of filters off
+     - 22.3 %, PASS
+     - 22.3 %, PASS
+     - ``make listen-power``
+   * - False detection on 100 ms of noise
+     - At most 1
+     - 0 on both builds, PASS
+     - 0 on both builds, PASS
+     - ``make false-detect``
+   * - Latency, station build
+     - 768 cycles or less
+     - 526 cycles, PASS
+     - 526 cycles, PASS
+     - ``make latency``
+   * - Latency, access-point build
+     - 768 cycles or less
+     - 791 cycles at 8 MHz MCS 9, FAIL
+     - 791 cycles at 8 MHz MCS 9, FAIL
+     - ``make latency``
 
 Running the measurements
 ------------------------
@@ -28,16 +68,16 @@ the repository.
    * - ``make sensitivity``
      - ``dv/targets/sensitivity.py``
      - About 15 minutes for the floating-point search, then four simulations of 3.3
-       to 12.7 million cycles
+       to 12.7 million cycles (1.5 to 5 minutes each)
    * - ``make listen-power``
      - ``dv/targets/listen_power.py``
      - Two simulations of 12.9 million cycles
    * - ``make false-detect``
      - ``dv/targets/false_detect.py``
-     - Two simulations of 3.3 million cycles
+     - Two simulations of 3.3 million cycles (1 to 1.5 minutes each)
    * - ``make latency``
      - ``dv/targets/latency.py``
-     - Five simulations of about 0.3 million cycles
+     - Five simulations of about 0.3 million cycles (about 10 seconds each)
    * - ``make targets-ci``
      - The latency sweep of the station build at 2 MHz and 20,000 samples of noise
      - About 2 minutes 20 seconds, of which the bench build takes 2 minutes
@@ -72,7 +112,13 @@ A simulation counts as measured only when the bench prints its summary line and 
 drain, with no watchdog, time-out or assertion stop. A run that is not measured fails
 its target, and the script prints why. Check failures of the scoreboard do not stop a
 measurement. They are expected in the sensitivity runs, where PPDUs are lost by
-design, and the scripts list them per check.
+design, and the scripts list them per check. The bench ends a run that has failed
+checks with a fatal error after its summary line, and the scripts do not count that
+error as an assertion stop.
+
+The bench of each build takes about 2 minutes to compile. The runs below used one
+build of each bench for every target (``--reuse-bench``), so that all figures come
+from the same RTL.
 
 Sensitivity
 -----------
@@ -85,7 +131,8 @@ steps 1 dB at a time with 100 PPDUs until the PER crosses 10 %, then measures
 two points on either side of 10 %. The uncertainty given is the 95 % binomial
 interval of a 400-PPDU estimate at 10 % (7.1 % to 12.9 %) mapped through that
 interpolation. The receiver's settings are the model's defaults, including phase and
-slope gains of 1.
+slope gains of 1. The search does not depend on the RTL, and the points below were
+kept from the last search rather than searched again.
 
 The RTL is then given 200 PPDUs at that SNR plus 1 dB, each through the same channel
 with its own draw, in one sample file per point, separated by four symbols of noise.
@@ -107,46 +154,82 @@ the capture whole, with the FCS flag good and a CRC-32 that ``zlib`` confirms.
      - station, 1
      - 5.85 dB +/- 0.24 dB
      - 6.85 dB
-     - 1.000, FAIL
-     - 1.000, FAIL
+     - 0.095, PASS
+     - 0.090, PASS
      - 0.10 or less
    * - 2 MHz MCS 4
      - station, 1
      - 15.18 dB +/- 0.22 dB
      - 16.18 dB
-     - 1.000, FAIL
+     - 0.045, PASS
      - 0.045, PASS
      - 0.10 or less
    * - 2 MHz MCS 7
      - station, 1
      - 21.82 dB +/- 0.25 dB
      - 22.82 dB
-     - 0.950, FAIL
+     - 0.035, PASS
      - 0.035, PASS
      - 0.10 or less
    * - 8 MHz MCS 9
      - access point, 2
      - 23.22 dB +/- 0.22 dB
      - 24.22 dB
-     - 1.000, FAIL
-     - Not measured, FAIL
+     - 0.020, PASS
+     - 0.030, PASS
      - 0.10 or less
 
 The requirement does not say how the gain is set, so both modes were run, and only a
 point that passes with the gain loop on meets the requirement as the receiver is
 meant to be used. The manual-gain column was measured with
 ``make sensitivity TARGET_ARGS="--gain manual"``, and the same holds for the
-manual-gain columns of the other targets. With the gain loop on, the receiver
-detected none of the PPDUs at MCS 0 and 4, 11 of 200 at MCS 7, and 13 of 200 at
-8 MHz, and those 13 ended with reason SIG CRC.
+manual-gain columns of the other targets.
 
-With the manual gain, every PPDU at 2 MHz was detected. At MCS 0, 180 PPDUs ended
-with reason carrier lost early in their data and 20 with SIG CRC. The carrier-loss
-margin was left at its reset value of 6 dB (``CARRIER_CFG``), while the
-floating-point receiver uses 1.5 dB, and at 6.85 dB SNR a data symbol is only about
-7.6 dB above the noise floor. The 8 MHz run stopped on the assertion
-``a_return_on_time`` of the detector checker at cycle 1,273,039, so it was not
-measured.
+The losses are mostly PPDUs that ended good with the FCS flag bad. No MPDU was
+flagged good with a CRC-32 that ``zlib`` rejected. The table below gives the losses
+per point.
+
+.. list-table:: PPDUs lost per point, gain loop on and manual gain
+   :header-rows: 1
+
+   * - Point
+     - Not detected
+     - Ended SIG CRC
+     - Ended good, FCS bad
+   * - 2 MHz MCS 0
+     - 0 and 0
+     - 8 and 8
+     - 11 and 10
+   * - 2 MHz MCS 4
+     - 1 and 0
+     - 0 and 0
+     - 8 and 9
+   * - 2 MHz MCS 7
+     - 1 and 0
+     - 0 and 0
+     - 6 and 7
+   * - 8 MHz MCS 9
+     - 0 and 0
+     - 0 and 0
+     - 4 and 6
+
+Note that the MCS 0 figures lie close to the limit. A 200-PPDU estimate of 9.5 % has
+a 95 % binomial interval of about 5.4 % to 13.6 %, so a run with other draws can
+fail this point.
+
+The runs also showed these check failures, which do not change the PER:
+
+* At 2 MHz MCS 0, ``cca_busy`` was still high when the next PPDU started after 191
+  of the 200 PPDUs, with either gain setting. Where it did fall, it fell 502 to
+  20,278 cycles after the computed end. At the other three points it fell after every
+  PPDU. The cause was not looked into, and the energy-detect threshold was left at
+  its reset value.
+* With the gain loop on, one PPDU of 200 was not detected at MCS 4 (PPDU 106) and
+  one at MCS 7 (PPDU 33). The manual gain detected all of them.
+* At MCS 0 the scoreboard paired the MPDU of PPDU 27 (sequence 11, FCS bad) with
+  PPDU 26, which had ended with SIG CRC and delivered nothing. This gives one failure
+  each of ``mpdu_seq`` and ``latency_byte`` (63,561 cycles) that do not describe a
+  late byte. This reading comes from the log only.
 
 The 2 MHz points were not run on the access-point build, and no point was run with
 the stream stalled.
@@ -182,28 +265,29 @@ off), because a receiver that loses PPDUs also saves power.
      - Required
    * - 100 PPDUs, 20 addressed (the requirement's mix)
      - 20.2 %
-     - Not measured, FAIL
-     - Not measured, FAIL
-     - 25 % or less
-   * - 20 PPDUs, 4 addressed (reduced, ``TARGET_ARGS="--count 20"``)
-     - 18.7 %
-     - 100 % but not valid, FAIL
-     - 21.2 %, PASS
+     - 22.3 %, PASS
+     - 22.3 %, PASS
      - 25 % or less
 
-The full mix could not be measured with either gain setting. With the filters on,
-both runs stopped on the assertion ``a_symbol_in_data`` of the gain-loop checker at
-cycle 6,430,838, in the cycle after ``rx_end`` (filtered) of PPDU 55, an S1G_LONG
-MCS 0 PPDU of 403 bytes to a foreign receiver address. With the filters off, the run
-completed. With the manual gain all 100 PPDUs ended good, and the post-FFT duty was
-68,641,436 cycles. With the gain loop on, only 14 of 100 did.
+The mix holds 20 addressed PPDUs, 68 with a foreign ID and 12 with a foreign receiver
+address. In all four runs every PPDU ended with its expected reason and no check of
+the scoreboard failed. The post-FFT duty sums are given below.
 
-The reduced mix is drawn by the same rule with 20 PPDUs, and it runs in about a
-minute per simulation. With the manual gain every PPDU ended as expected in both
-runs, and the post-FFT duty was 2,364,888 cycles with the filters on and 11,140,543
-with them off. With the gain loop on, one PPDU of 20 was detected, an addressed one,
-so both runs show the same duty and the ratio says nothing about the filters. The
-mix was not run on the access-point build.
+.. list-table:: Post-FFT duty sums of the full mix, in cycles
+   :header-rows: 1
+
+   * - Filters
+     - Gain loop on
+     - Manual gain
+   * - On
+     - 15,303,304
+     - 15,303,114
+   * - Off
+     - 68,644,626
+     - 68,644,436
+
+The reduced mix of 20 PPDUs (``TARGET_ARGS="--count 20"``) was not run again,
+because the full mix completed. The mix was not run on the access-point build.
 
 False detection
 ---------------
@@ -223,17 +307,16 @@ run in which that PPDU is not detected is not measured.
      - Manual gain
      - Required
    * - Station
-     - Not measured, FAIL
+     - 0 ``rx_start``, 0 detections, PASS
      - 0 ``rx_start``, 0 detections, PASS
      - At most 1
    * - Access point
-     - Not measured, FAIL
+     - 0 ``rx_start``, 0 detections, PASS
      - 0 ``rx_start``, 0 detections, PASS
      - At most 1
 
-With the gain loop on, neither build detected anything, the marker PPDU included, so
-the run shows nothing about false detections. Only the one noise level and the
-2 MHz width were run.
+The marker PPDU was detected and received in all four runs, and no check of the
+scoreboard failed. Only the one noise level and the 2 MHz width were run.
 
 Latency
 -------
@@ -256,21 +339,39 @@ other than good, is not measured, and its build fails.
      - Manual gain
      - Required
    * - Station (2 and 4 MHz, MCS 0 to 7)
-     - 296 cycles at 2 MHz MCS 6, 4 of 16 PPDUs measured, FAIL
-     - 310 cycles at 2 MHz MCS 7, 8 of 16 PPDUs measured, FAIL
+     - 526 cycles at 4 MHz MCS 7, 16 of 16 PPDUs measured, PASS
+     - 526 cycles at 4 MHz MCS 7, 16 of 16 PPDUs measured, PASS
      - 768 cycles or less
    * - Access point (2, 4 and 8 MHz, MCS 0 to 9)
-     - 242 cycles at 2 MHz MCS 6, 4 of 29 PPDUs measured, FAIL
-     - 261 cycles at 2 MHz MCS 8, 9 of 29 PPDUs measured, FAIL
+     - 791 cycles at 8 MHz MCS 9, 29 of 29 PPDUs measured, FAIL
+     - 791 cycles at 8 MHz MCS 9, 29 of 29 PPDUs measured, FAIL
      - 768 cycles or less
 
-Every 2 MHz PPDU was measured with the manual gain, from 223 to 310 cycles. No 4 or
-8 MHz PPDU was measured in either build. With the manual gain every one of them ended
-with reason SIG CRC, and with the gain loop on 21 ended with SIG CRC and 7 were not
-detected. With the gain loop on, every second 2 MHz PPDU was not detected, the one
-after a PPDU that was received. The worst case of the budget, 8 MHz MCS 9 with short
-GI in the access-point build, has therefore not been measured. S1G_LONG and
-aggregated PPDUs are not part of the sweep.
+Every PPDU of the sweep ended good with its MPDU whole, and both gain settings gave
+the same cycle counts. The worst case per width is given below. The last byte and
+``rx_end`` differ by at most one cycle.
+
+.. list-table:: Worst latency per width, both gain settings
+   :header-rows: 1
+
+   * - Build
+     - 2 MHz
+     - 4 MHz
+     - 8 MHz
+   * - Station
+     - 315 cycles (MCS 7)
+     - 526 cycles (MCS 7)
+     - Not in the build
+   * - Access point
+     - 266 cycles (MCS 8)
+     - 441 cycles (MCS 9)
+     - 791 cycles (MCS 9)
+
+At 8 MHz the latency grows with the MCS, from 610 cycles at MCS 0 through 754 cycles
+at MCS 8 to 791 cycles at MCS 9. The failing PPDU carries a 388-byte PSDU in two data
+symbols with 2 pad bits, and both its last byte and its ``rx_end`` came 791 cycles
+after its last sample, 23 cycles over the limit. S1G_LONG and aggregated PPDUs are
+not part of the sweep.
 
 Checking the scripts
 --------------------
@@ -278,8 +379,11 @@ Checking the scripts
 With ``--echo`` the testbench's behavioural receiver answers in place of the RTL. It
 delivers every PPDU, so a script that parses the bench correctly reports a PER of 0,
 a latency of the behavioural receiver's fixed delays and no false detection. These
-runs were made with ``TARGET_ARGS="--echo"`` on the sensitivity points 2 MHz MCS 7 and
-8 MHz MCS 9 (PER 0.000 on 200 PPDUs each), on the whole latency sweep (all 45 PPDUs
-measured) and on 5,000 samples of noise. The behavioural receiver of that bench kept
-no counters, so the noise run failed because the detection counter missed the
-marker PPDU, as it must, and the listen-power figure cannot be checked this way.
+runs were made with ``TARGET_ARGS="--echo"`` on the benches of the figures above, and
+every one passed. The sensitivity points 2 MHz MCS 7 and 8 MHz MCS 9 gave PER 0.000
+on 200 PPDUs each (``--points 2mhz_mcs7 8mhz_mcs9``), the whole latency sweep measured
+all 45 PPDUs with a worst case of 315 cycles, and 20,000 samples of noise on the
+station build (``--builds sta --samples 20000``) gave no false detection. No check
+failed in these runs, so they do not exercise the bench's closing fatal error on
+failed checks. The real runs of the latency sweep and of the sensitivity points do.
+The listen-power figure was not checked this way.

@@ -302,8 +302,10 @@ def parse_log(run):
         elif match := PATTERNS["error"].search(body):
             run.errors.setdefault(match[1], 0)
 
-    # A run completes when the bench printed its summary with no watchdog, time-out or assertion
-    assertions = [line for line in text.splitlines() if "Assertion failed" in line]
+    # A run completes when the bench printed its summary with no watchdog, time-out or assertion.
+    # Skip the bench's closing fatal on failed checks, because those are counted per check above.
+    assertions = [line for line in text.splitlines()
+                  if "Assertion failed" in line and ".finish_run:" not in line]
     if "wall-clock limit" in text:
         run.why = "wall-clock limit"
     elif "watchdog" in run.errors:
