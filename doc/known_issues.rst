@@ -50,14 +50,33 @@ Missed targets and checks not run
 
    * - Item
      - Reason
-   * - Sensitivity
-     - Not measured yet.
-   * - Listen power
-     - Not measured yet.
-   * - False detection on 100 ms of noise
-     - Not measured yet.
-   * - Latency at every width and MCS
-     - Not measured yet.
+   * - Latency, access-point build
+     - ``make latency`` measures 791 cycles from the last data sample to the
+       last byte and ``rx_end`` at 8 MHz MCS 9 with short GI, against 768.
+       8 MHz MCS 8 takes 754. The station build's worst case is 526.
+   * - Sensitivity margin at MCS 0
+     - ``make sensitivity`` gives a PER of 0.095 at 2 MHz MCS 0 against 0.10,
+       within the 95 % interval of a 200-PPDU estimate (5.4 to 13.6 %), so
+       another draw could fail.
+   * - Targets in CI
+     - The four targets run outside CI (``make sensitivity``,
+       ``make listen-power``, ``make false-detect``, ``make latency``), because
+       together they take over an hour. Listen power was measured on the
+       station build only, and the sensitivity at 2 MHz on the station build
+       only.
+   * - ``cca_busy`` at low SNR
+     - In the MCS 0 sensitivity run ``cca_busy`` was still high when the next
+       PPDU started after 191 of 200 PPDUs, in both gain modes. Where it
+       fell, that was 502 to 20,278 cycles after the computed end. The cause
+       has not been analysed.
+   * - Detection with the gain loop
+     - In the 200-PPDU sensitivity runs at 2 MHz MCS 4 and MCS 7, one PPDU
+       each was not detected with the gain loop on, and none with the manual
+       gain.
+   * - Scoreboard pairing
+     - When a PPDU ends in SIG CRC with nothing delivered, the scoreboard can
+       pair the next PPDU's MPDU with it and report a false latency and
+       sequence failure. Seen only in the low-SNR sensitivity log.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
