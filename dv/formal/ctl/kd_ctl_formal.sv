@@ -34,6 +34,7 @@ module kd_ctl_formal
     input logic signed    [ RSSI_W-1:0] rssi,
     input logic signed    [  CFO_W-1:0] cfo,
     input logic                         quality_valid,
+    input logic           [  TAG_W-1:0] quality_tag,
     input logic           [  SNR_W-1:0] snr,
     input logic signed    [  SFO_W-1:0] sfo,
     input logic                         unit_idle         [NUM_UNITS]
@@ -175,6 +176,7 @@ module kd_ctl_formal
       .rssi(rssi),
       .cfo(cfo),
       .quality_valid(quality_valid),
+      .quality_tag(quality_tag),
       .snr(snr),
       .sfo(sfo),
       .query_tag(front_tag),
