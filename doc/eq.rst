@@ -49,7 +49,10 @@ and including it. Both sums restart at SIG1 and at the first data symbol.
 Pass 2
 ------
 
-Pass 2 starts as soon as the fit is done and the previous pass 2 has finished. It reads data tone
+Pass 2 starts as soon as the phase polynomial of the symbol is fitted and the previous pass 2 has
+finished, so it does not wait for the noise update or the drift. The noise update delivers the
+symbol's ``scale`` while the first tones are still in the rotation and normalization stages, and
+the checker asserts that no beat is queued before it. Pass 2 reads data tone
 rho * c + b for b = 0 to rho - 1 and c = 0 to N_COL - 1 (rho = 4, 6, 9 at 2, 4, 8 MHz, and rho = 3
 with 16 columns for the SIG). Data tones are mapped to bins by skipping the sorted pilot positions.
 Each tone is rotated by -q_(n+1)(k). SIG1 and the SIG2 of S1G_SHORT are also turned by -90
@@ -176,4 +179,5 @@ limits of each case to ``<case>.limits``.
 The bound checker ``kd_eq_check`` asserts the symbol spacing, that no symbol is dropped while a
 fit is in progress, that pass 1 never writes a bank that the fit, the queue or pass 2 holds, that
 the SIG context of the PPDU is known before a data symbol is fitted, that weights are read only
-against a complete estimate, and that output beats hold until taken or flushed.
+against a complete estimate, that the scale of a data symbol reaches pass 2 before its first beat
+is queued, and that output beats hold until taken or flushed.

@@ -143,6 +143,8 @@ module kd_eq
   logic        [    ENERGY_W-1:0] energy_im;
   logic                           pilot_start;
   logic                           pilot_busy;
+  logic                           pilot_fitted;
+  logic                           pilot_scaled;
   logic                           pilot_done;
   logic                           pilot_read;
   logic        [FFT_LOG2_MAX-1:0] pilot_address;
@@ -506,6 +508,8 @@ module kd_eq
       .start_negative(data_negative),
       .start_n_sym(sig_result.ctx.n_sym),
       .busy(pilot_busy),
+      .fitted(pilot_fitted),
+      .scaled(pilot_scaled),
       .done(pilot_done),
       .read(pilot_read),
       .read_address(pilot_address),
@@ -516,7 +520,7 @@ module kd_eq
       .sfo(fit_sfo)
   );
 
-  // Queue the symbol for pass 2
+  // Queue the symbol for pass 2 as soon as its phase is fitted
   logic                          reorder_start;
   logic                          reorder_busy;
   logic                          pending;
@@ -531,12 +535,18 @@ module kd_eq
   logic        [    SCALE_W-1:0] pending_scale;
   kd_sym_tag_t                   pending_tag;
   logic        [            3:0] pending_size_log2;
+  logic                          queue_fit;
+  logic                          scale_ready;
+  logic                          scale_load;
+
+  assign queue_fit   = unit.enable && state == ST_FIT && pilot_fitted;
+  assign scale_ready = unit.enable && state == ST_FIT && pilot_scaled;
 
   always_ff @(posedge clk) begin
     if (!rst_n || unit.flush) begin
       pending <= 1'b0;
     end else if (unit.enable) begin
-      if (state == ST_APPLY) begin
+      if (queue_fit) begin
         pending <= 1'b1;
       end else if (reorder_start) begin
         pending <= 1'b0;
@@ -545,14 +555,13 @@ module kd_eq
   end
 
   always_ff @(posedge clk) begin
-    if (unit.enable && state == ST_APPLY) begin
+    if (queue_fit) begin
       pending_bank <= fit_bank;
       pending_sig <= fit_sig;
       pending_quarter <= (fit_tag.sym == SYM_SIG1) || (fit_tag.sym == SYM_SIG2 && !fit_long);
       pending_phase <= fit_phase;
       pending_slope <= fit_slope;
       pending_modulation <= fit_sig ? MOD_BPSK : sig_result.ctx.modulation;
-      pending_scale <= fit_sig ? SCALE_ONE : fit_scale;
       pending_tag <= fit_tag;
       pending_size_log2 <= fit_size_log2;
       pending_pilot_count <= pilot_count;
@@ -561,6 +570,19 @@ module kd_eq
       end
     end
   end
+
+  // Follow with the noise scale of a data symbol
+  always_ff @(posedge clk) begin
+    if (queue_fit) begin
+      pending_scale <= SCALE_ONE;
+    end else if (scale_ready) begin
+      pending_scale <= fit_scale;
+    end
+  end
+
+  // Load the scale into pass 2 once pass 2 holds the symbol. Its rotation and normalization
+  // stages outlast the noise step, so the scale is in place before the first beat is queued.
+  assign scale_load = scale_ready && (!pending || reorder_start);
 
   assign reorder_start = pending && !reorder_busy;
 
@@ -584,6 +606,8 @@ module kd_eq
       .start_pilot_count(pending_pilot_count),
       .start_modulation(pending_modulation),
       .start_scale(pending_scale),
+      .scale_load(scale_load),
+      .scale_value(fit_scale),
       .start_tag(pending_tag),
       .busy(reorder_busy),
       .reading_bank(reorder_bank),

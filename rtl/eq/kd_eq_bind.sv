@@ -27,6 +27,12 @@ bind kd_eq kd_eq_check #(
     .rotate_valid(u_reorder.cordic_valid),
     .vector_expected(u_pilot.vector_track[u_pilot.VECTOR_LATENCY-1]),
     .vector_valid(u_pilot.cordic_valid),
+    .queue_fit(queue_fit),
+    .queue_sig(fit_sig),
+    .scale_ready(scale_ready),
+    .pass_start(reorder_start),
+    .scale_load(scale_load),
+    .beat_push(u_reorder.fifo_push),
     .out_valid(out.valid),
     .out_ready(out.ready),
     .out_payload({out.re, out.im, out.csi, out.scale, out.sig_mode, out.symbol_last})

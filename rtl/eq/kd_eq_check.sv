@@ -29,6 +29,12 @@ module kd_eq_check
     input logic             rotate_valid,
     input logic             vector_expected,
     input logic             vector_valid,
+    input logic             queue_fit,
+    input logic             queue_sig,
+    input logic             scale_ready,
+    input logic             pass_start,
+    input logic             scale_load,
+    input logic             beat_push,
     input logic             out_valid,
     input logic             out_ready,
     input logic [OUT_W-1:0] out_payload
@@ -91,6 +97,31 @@ module kd_eq_check
 
   a_vector_aligned :
   assert property (@(posedge clk) disable iff (!rst_n || flush) vector_expected |-> vector_valid);
+
+  // Pass 2 starts before the noise step ends, and the scale must still reach the first beat
+  logic queued_scale_known;
+  logic scale_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      queued_scale_known <= 1'b0;
+      scale_known <= 1'b0;
+    end else if (enable) begin
+      if (queue_fit) begin
+        queued_scale_known <= queue_sig;
+      end else if (scale_ready) begin
+        queued_scale_known <= 1'b1;
+      end
+      if (scale_load) begin
+        scale_known <= 1'b1;
+      end else if (pass_start) begin
+        scale_known <= queued_scale_known;
+      end
+    end
+  end
+
+  a_scale_before_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) beat_push |-> scale_known);
 
   // Nothing of a flushed symbol leaves after the flush
   logic quiet;

@@ -27,6 +27,8 @@ module kd_eq_pilot
     input  logic        [ DATA_PILOTS-1:0] start_negative,
     input  logic        [      NSYM_W-1:0] start_n_sym,
     output logic                           busy,
+    output logic                           fitted,
+    output logic                           scaled,
     output logic                           done,
 
     // Tone buffer read port
@@ -210,9 +212,13 @@ module kd_eq_pilot
       state <= ST_IDLE;
       read_slot <= '0;
       noise_slot <= '0;
+      fitted <= 1'b0;
+      scaled <= 1'b0;
       done <= 1'b0;
     end else if (enable) begin
-      done <= 1'b0;
+      fitted <= (state == ST_UPDATE);
+      scaled <= (state == ST_SCALE);
+      done   <= 1'b0;
       case (state)
         ST_IDLE: begin
           if (start) begin

@@ -26,6 +26,8 @@ module kd_eq_reorder
     input  kd_mod_e                       start_modulation,
     input  logic        [    SCALE_W-1:0] start_scale,
     input  kd_sym_tag_t                   start_tag,
+    input  logic                          scale_load,
+    input  logic        [    SCALE_W-1:0] scale_value,
     output logic                          busy,
     output logic                          reading_bank,
 
@@ -157,7 +159,6 @@ module kd_eq_reorder
       pilot_used <= start_pilot_used;
       pilot_count <= start_pilot_count;
       modulation <= start_modulation;
-      scale <= start_scale;
       tag <= start_tag;
       if (start_sig) begin
         rows <= 8'd3;
@@ -172,6 +173,15 @@ module kd_eq_reorder
             start_size_log2 == 4'd6 ? BW_2MHZ : start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
         ));
       end
+    end
+  end
+
+  // Take the scale at the start or when the noise step delivers it
+  always_ff @(posedge clk) begin
+    if (enable && scale_load) begin
+      scale <= scale_value;
+    end else if (enable && start && state == ST_IDLE) begin
+      scale <= start_scale;
     end
   end
 
