@@ -231,6 +231,9 @@ the specification, never from the receiver.
        refused table write while the receiver is enabled
    * - ``apb_wait``
      - No wait state below the traveling-pilot table
+   * - ``apb_read``
+     - A read made without a check name of its own (the reads of the reset values)
+       completes within 256 cycles without ``pslverr``
    * - ``event_count``
      - At the end of every scenario but ``overflow``, each event counter equals the
        number of PPDUs since the last reset with that outcome (detections in counter
@@ -247,8 +250,13 @@ the specification, never from the receiver.
      - At least one PPDU ends with reason overflow in the ``overflow`` scenario
    * - ``watchdog``
      - The test ends within its cycle budget
-   * - ``file``, ``pcap``, ``scenario``
-     - Case files parsed completely, capture written, scenario known
+   * - ``file``
+     - Case files parsed completely, with at least one sample line and one PPDU
+   * - ``pcap``
+     - Capture and plan written, and the size of the capture at the end equals the
+       bytes written to it
+   * - ``scenario``
+     - Scenario name known
 
 The ``STATUS`` probe is skipped for a PPDU when the next PPDU of the case is already
 in the air 64 cycles after its computed end. A PPDU counts as in the air from its
@@ -358,6 +366,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``
      - One more MPDU expected
      - ``mpdu_missing`` once
+   * - ``mpdu_unexpected``
+     - ``mcs0_clean``
+     - Last expected MPDU removed
+     - ``mpdu_unexpected`` once
    * - ``axis_keep``
      - ``mcs0_clean``
      - Keep rule inverted
@@ -374,6 +386,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``
      - Expected field changed
      - The named check once each
+   * - ``sig_known``
+     - ``mcs0_clean``
+     - Known values required to be unknown
+     - ``sig_known`` once
    * - ``seq``
      - ``back_to_back``
      - Expected increment changed
@@ -408,6 +424,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``
      - ``rx_start`` expected high in reset
      - ``reset_outputs`` on every reset cycle
+   * - ``axis_reset``
+     - ``mcs0_clean``
+     - ``tvalid`` expected high in reset
+     - ``axis_reset`` on every reset cycle but the first (15)
    * - ``gain_known``
      - ``mcs0_clean``
      - One unknown cycle expected
@@ -428,6 +448,19 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``, ``registers``
      - Expected ``pslverr`` inverted
      - ``reg_error`` on each of its 5 transfers
+   * - ``reg_write``
+     - ``mcs0_clean``, ``registers``
+     - Expected read-back values changed, and ``pslverr`` expected on its transfers
+     - ``reg_write`` 7 times (5 transfers and 2 values)
+   * - ``reg_table``
+     - ``mcs0_clean``, ``registers``
+     - Expected table word and idle bit changed, and ``pslverr`` inverted on its
+       transfers
+     - ``reg_table`` 8 times (6 transfers and 2 values)
+   * - ``apb_read``
+     - ``mcs0_clean``, ``registers``
+     - ``pslverr`` expected on the reads of the reset values
+     - ``apb_read`` on each of the 25 reads
    * - ``apb_wait``
      - ``mcs0_clean``
      - One wait state expected
@@ -449,14 +482,35 @@ failure. The table gives the failures that each corrupted run produced.
      - Budget cut to 5,000 cycles
      - ``watchdog``, then ``missed_detection`` and ``mpdu_missing`` because the run
        stops early
+   * - ``file``
+     - ``mcs0_clean``
+     - One more PPDU required than the case holds
+     - ``file`` once
+   * - ``pcap``
+     - ``mcs0_clean``
+     - One more byte expected in the capture
+     - ``pcap`` once
+   * - ``scenario``
+     - ``mcs0_clean``
+     - Scenario ``play`` expected to be unknown
+     - ``scenario`` once
 
 The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
 reported the frame count and the length as mismatches.
 
-These checks have no corrupted run: ``mpdu_unexpected``, ``sig_known``,
-``reg_write``, ``reg_table``, ``file``, ``pcap`` and ``scenario``. Of them, only
-``file`` and ``pcap`` have been seen to fail, on an unparsed sample file and on a
-missing output folder.
+The corrupted runs of ``mpdu_unexpected``, ``sig_known``, ``reg_write``,
+``reg_table``, ``pcap``, ``axis_reset`` and ``apb_read`` were also run against the
+access-point design, and each failed the same number of times as against the
+behavioural receiver. A run with an unknown scenario name (``+scenario=bogus``)
+failed on ``scenario`` once.
+
+The corrupted runs of ``sig_known`` and ``gain_known`` show that a failure is
+reported, but no run has shown an unknown value being detected. In Verilator the design's outputs are never unknown, so these checks and
+the known-value part of ``quality`` can only catch a fault in the four-state
+simulator.
+
+No check name of ``tb_apb`` other than ``apb_read`` is reached. Its default write
+name, ``apb_write``, is unused, because every write of the testbench passes a name.
 
 Limits
 ------
@@ -464,8 +518,10 @@ Limits
 * A case with one chain plays the same samples into both chains of the
   access-point build. Only ``mrc_equal``, ``mrc_unequal`` and ``w8_mcs9_sgi`` have
   two chains of their own.
-* The cases write ``CTRL`` without ``AGC_EN``, which turns the gain loop off, so the
-  gain model only ever applies the manual gain index 64.
+* The cases write ``CTRL`` without ``AGC_EN``, which turns the gain loop off and
+  leaves the manual gain index 64. Only the tests with ``+gain_loop`` (the ``agc_``
+  lines of ``dv/tests/tests.txt``) set ``AGC_EN`` and run the gain loop through the
+  RF gain model.
 * The ``overflow`` test needs 22 held plays of ``back_to_back`` to fill the 4 KiB
   buffer, about 2.8 million cycles and more than a minute of simulation.
 * RSSI, CFO, SNR and SFO are checked for being known, not for their values.

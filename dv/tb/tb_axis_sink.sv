@@ -34,6 +34,7 @@ module tb_axis_sink
   int unsigned                   stalled_cycles;
   int unsigned                   dropped_partial;
   int                            pcap_fd;
+  longint                        pcap_bytes;
 
   initial begin
     tready = 1'b0;
@@ -58,7 +59,8 @@ module tb_axis_sink
     if (rst_n !== 1'b1) begin
       // Skip the first reset cycle, which may still show the old beat
       if (last_reset) begin
-        check(tvalid === 1'b0, "axis_reset", $sformatf("tvalid is %b during reset", tvalid));
+        check(tvalid === corrupt("axis_reset"), "axis_reset", $sformatf(
+              "tvalid is %b during reset", tvalid));
       end
       if (assembling != null) begin
         dropped_partial++;
@@ -155,6 +157,7 @@ module tb_axis_sink
     put_word(0);
     put_word(65535);
     put_word(127);
+    pcap_bytes = 24;
   endfunction
 
   // Append one MPDU with a radiotap header carrying the FCS flags
@@ -173,10 +176,17 @@ module tb_axis_sink
     put_word(32'h0000_0002);
     $fwrite(pcap_fd, "%c", flags);
     foreach (mpdu.data[i]) $fwrite(pcap_fd, "%c", mpdu.data[i]);
+    pcap_bytes += longint'(16 + 9 + mpdu.data.size());
   endfunction
 
+  // Compare the file size with the bytes written, then close
   function automatic void close_pcap();
-    if (pcap_fd != 0) $fclose(pcap_fd);
+    longint size;
+    if (pcap_fd == 0) return;
+    size = longint'($ftell(pcap_fd));
+    check(size == pcap_bytes + longint'(corrupt("pcap")), "pcap", $sformatf(
+          "capture holds %0d bytes, %0d written", size, pcap_bytes));
+    $fclose(pcap_fd);
     pcap_fd = 0;
   endfunction
 

@@ -81,6 +81,9 @@ module tb_scoreboard
       mpdu.ppdu = ppdu_base + case_mpdus[i].ppdu;
       mpdus.push_back(mpdu);
     end
+    if (play == 0 && corrupt("mpdu_unexpected") && mpdus.size() >= 1) begin
+      void'(mpdus.pop_back());
+    end
     if (play == 0 && corrupt("mpdu_order") && mpdus.size() >= 2) begin
       mpdu = mpdus[0];
       mpdus[0] = mpdus[1];
@@ -240,7 +243,8 @@ module tb_scoreboard
           "%s: rxv_id %0d, expected %0d", where, rxv_id, ppdu.id));
     check(rxv_uplink === (ppdu.uplink ^ corrupt("sig_uplink")), "sig_uplink", $sformatf(
           "%s: rxv_uplink %b, expected %b", where, rxv_uplink, ppdu.uplink));
-    check(!$isunknown(rxv_seq) && !$isunknown(rxv_rssi) && !$isunknown(rxv_cfo), "sig_known",
+    check((!$isunknown(rxv_seq) && !$isunknown(rxv_rssi) && !$isunknown(rxv_cfo)) ^ corrupt(
+          "sig_known"), "sig_known",
           $sformatf("%s: seq %h rssi %h cfo %h not all known", where, rxv_seq, rxv_rssi, rxv_cfo));
     note($sformatf(
          "%s SIG: fmt %0d bw %0d mcs %0d length %0d agg %0d sgi %0d id %0d uplink %0d seq %0d rssi %0d cfo %0d",

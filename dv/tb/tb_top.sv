@@ -751,28 +751,32 @@ module tb_top;
     // Write and read back, unused bits read as 0
     u_apb.write(REG_ID_MATCH1, 32'hFFFF_FFFF, "reg_write");
     u_apb.read(REG_ID_MATCH1, data, "reg_write");
-    check(data === 32'h0000_07FF, "reg_write", $sformatf("ID_MATCH1 reads 0x%08x after writing all ones", data));
+    check(data === (32'h0000_07FF ^ 32'(corrupt("reg_write"))), "reg_write",
+          $sformatf("ID_MATCH1 reads 0x%08x after writing all ones", data));
     u_apb.write(REG_ID_MATCH1, 32'h0, "reg_write");
     u_apb.write(REG_COUNT_CLEAR, 32'h1, "reg_write");
     u_apb.read(REG_COUNT_CLEAR, data, "reg_write");
-    check(data === 32'h0, "reg_write", $sformatf("COUNT_CLEAR reads 0x%08x", data));
+    check(data === 32'(corrupt("reg_write")), "reg_write", $sformatf("COUNT_CLEAR reads 0x%08x", data));
 
     // Refuse a table write while the receiver is enabled
     u_apb.read(TBL_SIG_CRC, table_word, "reg_table");
     u_apb.write(REG_CTRL, 32'h0000_0011, "reg_table");
     u_apb.write(TBL_SIG_CRC, ~table_word, "reg_table", 1'b1);
     u_apb.read(TBL_SIG_CRC, data, "reg_table");
-    check(data === table_word, "reg_table",
+    check(data === (table_word ^ 32'(corrupt("reg_table"))), "reg_table",
           $sformatf("SIG CRC table reads 0x%08x after a refused write, 0x%08x before", data, table_word));
     u_apb.write(REG_CTRL, 32'h0000_0010, "reg_table");
     repeat (64) @(posedge clk);
     u_apb.read(REG_STATUS, data, "reg_table");
-    check(data[4] === 1'b1, "reg_table", $sformatf("STATUS 0x%08x not idle after clearing RX_EN", data));
+    check(data[4] === !corrupt("reg_table"), "reg_table",
+          $sformatf("STATUS 0x%08x not idle after clearing RX_EN", data));
   endtask
 
   // Main sequence
   initial begin
     string path;
+    int minimum_ppdus;
+    bit scenario_known;
     rst_n = 1'b0;
     strobe = 1'b0;
     foreach (antenna_re[chain]) begin
@@ -826,9 +830,16 @@ module tb_top;
     note($sformatf("%0d table writes, %0d configuration writes, %0d sample lines of %0d chains, %0d PPDUs, %0d MPDUs, %0d cycles per sample",
                    write_addr.size(), cfg_addr.size(), sample_re[0].size(), file_chains, case_ppdus.size(),
                    case_mpdus.size(), cycles_per_sample));
-    check(sample_re[0].size() > 0 && case_ppdus.size() > 0, "file", "case has no samples or no PPDU");
+    minimum_ppdus = corrupt("file") ? case_ppdus.size() + 1 : 1;
+    check(sample_re[0].size() > 0 && case_ppdus.size() >= minimum_ppdus, "file",
+          $sformatf("case has %0d sample lines and %0d PPDUs", sample_re[0].size(), case_ppdus.size()));
     if (file_chains < CHAINS) note("the sample file has one chain, so chain 1 plays the same samples");
     u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
+
+    // Check the scenario name
+    scenario_known = scenario inside {"play", "overflow", "reset", "registers"};
+    check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
+          "scenario %s, known %0b", scenario, scenario_known));
 
     // Reset and boot
     repeat (RESET_CYCLES) @(posedge clk);
@@ -842,7 +853,7 @@ module tb_top;
         "play": scenario_play();
         "overflow": scenario_overflow();
         "reset": scenario_reset();
-        default: check(0, "scenario", {"unknown scenario ", scenario});
+        default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
     end
