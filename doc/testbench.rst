@@ -93,6 +93,10 @@ line. The test then fails on its exit status.
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
+   * - ``+gain_loop``
+     - off
+     - Sets ``CTRL.AGC_EN`` in the case's configuration writes, so the gain loop
+       runs in place of the manual gain
    * - ``+max_cycles=<n>``
      - 3,000,000
      - Cycle budget. The watchdog fails the test when it is used up.
