@@ -211,8 +211,8 @@ utilization and 55% placement density.
 Results
 -------
 
-The figures below were measured on the design as it stood when this page was written, while
-several units were still incomplete. They describe the flow, not the finished receiver.
+The synthesis figures were measured on the finished design. The layout figures come from
+the sample ring alone.
 
 .. list-table:: Synthesis of the full builds (``make synth``)
    :header-rows: 1
@@ -221,20 +221,20 @@ several units were still incomplete. They describe the flow, not the finished re
      - Access point
      - Station
    * - Cells
-     - 255,534
-     - 292,166
+     - 265,091
+     - 298,634
    * - Registers
-     - 36,145
-     - 59,718
+     - 37,078
+     - 60,401
    * - Macros
      - 53
      - 15
    * - Area (um2), macros included
-     - 46,581 (10,857 in macros)
-     - 46,650 (4,705 in macros)
+     - 47,851 (10,857 in macros)
+     - 47,525 (4,705 in macros)
    * - Worst setup slack (ps), ideal clock
-     - 4,569
-     - 4,694
+     - 4,594
+     - 4,836
 
 .. list-table:: Layout of ``kd_ring_pnr`` (``make pnr``)
    :header-rows: 1

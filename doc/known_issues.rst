@@ -50,10 +50,12 @@ Missed targets and checks not run
 
    * - Item
      - Reason
-   * - Latency, access-point build
-     - ``make latency`` measures 791 cycles from the last data sample to the
-       last byte and ``rx_end`` at 8 MHz MCS 9 with short GI, against 768.
-       8 MHz MCS 8 takes 754. The station build's worst case is 526.
+   * - Latency margin, access-point build
+     - ``make latency`` measures 765 cycles at 8 MHz MCS 9 with short GI
+       against 768, a margin of 3 cycles. The FFT drain and the hand-over
+       from the equalizer's second pass to the decoder are over the plan's
+       budgets. The manual-gain sweep was not run again after the last
+       equalizer change.
    * - Sensitivity margin at MCS 0
      - ``make sensitivity`` gives a PER of 0.095 at 2 MHz MCS 0 against 0.10,
        within the 95 % interval of a 200-PPDU estimate (5.4 to 13.6 %), so

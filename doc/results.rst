@@ -43,13 +43,13 @@ stimuli, the detail of every run and what was not run.
      - ``make false-detect``
    * - Latency, station build
      - 768 cycles or less
-     - 526 cycles, PASS
-     - 526 cycles, PASS
+     - 502 cycles, PASS
+     - 526 cycles, PASS (before the last equalizer change)
      - ``make latency``
    * - Latency, access-point build
      - 768 cycles or less
-     - 791 cycles at 8 MHz MCS 9, FAIL
-     - 791 cycles at 8 MHz MCS 9, FAIL
+     - 765 cycles at 8 MHz MCS 9, PASS
+     - 791 cycles at 8 MHz MCS 9, FAIL (before the last equalizer change)
      - ``make latency``
 
 Running the measurements
@@ -339,19 +339,24 @@ other than good, is not measured, and its build fails.
      - Manual gain
      - Required
    * - Station (2 and 4 MHz, MCS 0 to 7)
-     - 526 cycles at 4 MHz MCS 7, 16 of 16 PPDUs measured, PASS
-     - 526 cycles at 4 MHz MCS 7, 16 of 16 PPDUs measured, PASS
+     - 502 cycles at 4 MHz MCS 7, 16 of 16 PPDUs measured, PASS
+     - 526 cycles, PASS, measured before the equalizer started its second pass
+       early
      - 768 cycles or less
    * - Access point (2, 4 and 8 MHz, MCS 0 to 9)
-     - 791 cycles at 8 MHz MCS 9, 29 of 29 PPDUs measured, FAIL
-     - 791 cycles at 8 MHz MCS 9, 29 of 29 PPDUs measured, FAIL
+     - 765 cycles at 8 MHz MCS 9, 29 of 29 PPDUs measured, PASS
+     - 791 cycles, FAIL, measured before the equalizer started its second pass
+       early
      - 768 cycles or less
 
-Every PPDU of the sweep ended good with its MPDU whole, and both gain settings gave
-the same cycle counts. The worst case per width is given below. The last byte and
-``rx_end`` differ by at most one cycle.
+The gain-loop column was measured on the final RTL. The manual-gain column was
+measured before the equalizer's second pass was made to start as soon as the pilot
+phase is fitted, which took 26 cycles off the end of every PPDU, and has not been
+run again. Both gain settings gave the same cycle counts when both were run. Every
+PPDU of the sweep ended good with its MPDU whole. The last byte and ``rx_end``
+differ by at most one cycle.
 
-.. list-table:: Worst latency per width, both gain settings
+.. list-table:: Worst latency per width, gain loop on
    :header-rows: 1
 
    * - Build
@@ -359,19 +364,17 @@ the same cycle counts. The worst case per width is given below. The last byte an
      - 4 MHz
      - 8 MHz
    * - Station
-     - 315 cycles (MCS 7)
-     - 526 cycles (MCS 7)
+     - 293 cycles (MCS 7)
+     - 502 cycles (MCS 7)
      - Not in the build
    * - Access point
-     - 266 cycles (MCS 8)
-     - 441 cycles (MCS 9)
-     - 791 cycles (MCS 9)
+     - 244 cycles (MCS 8)
+     - 417 cycles (MCS 9)
+     - 765 cycles (MCS 9)
 
-At 8 MHz the latency grows with the MCS, from 610 cycles at MCS 0 through 754 cycles
-at MCS 8 to 791 cycles at MCS 9. The failing PPDU carries a 388-byte PSDU in two data
-symbols with 2 pad bits, and both its last byte and its ``rx_end`` came 791 cycles
-after its last sample, 23 cycles over the limit. S1G_LONG and aggregated PPDUs are
-not part of the sweep.
+At 8 MHz the latency grows with the MCS, from 584 cycles at MCS 0 to 765 cycles at
+MCS 9, which leaves 3 cycles of margin. The worst PPDU carries a 388-byte PSDU in two
+data symbols with 2 pad bits. S1G_LONG and aggregated PPDUs are not part of the sweep.
 
 Checking the scripts
 --------------------
