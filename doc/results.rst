@@ -12,7 +12,10 @@ The figures below were measured on the RTL as it stood when this page was last
 written, which has the reworked gain loop, the equalizer's SIG combining at 4 and
 8 MHz, the rebuilt 8 MHz detector, the carrier-loss margin reset value of 2 dB and
 the detector's rise margin of 3 dB. Every target was measured again on that RTL, so
-the figures of the earlier RTL are superseded and are no longer listed. Run the make
+the figures of the earlier RTL are superseded and are no longer listed. After those
+runs the equalizer's second pass was made to start as soon as the pilot phase is
+fitted. Its output beats are bit for bit the same in the equalizer bench, and only the
+latency sweep with the gain loop on was measured again after it. Run the make
 targets again after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
