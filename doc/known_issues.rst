@@ -93,7 +93,7 @@ Weaknesses found by reasoning or by probes
      - The 4 and 8 MHz traveling-pilot patterns in ``dv/tables/kd_tables.txt``
        are stand-ins built by a rule, not the standard's values. The position
        of the traveling-pilot bit in SIG-A and the choice of c7 to c4 for the
-       CRC-4 are typed from memory and not checked against the standard. The
+       CRC-4 are typed in without the standard's text and not checked against it. The
        model and the RTL read the same file, so they agree with each other.
    * - LTF sequences
      - The 4 and 8 MHz LTF sequences in the channel estimator and the model

@@ -361,7 +361,7 @@ These values in ``dv/tables/kd_tables.txt`` could not be confirmed against the
 text of IEEE Std 802.11ah-2016:
 
 * The SIG-A layout places Traveling Pilots at SIG-A2 B13 with B12 reserved. It
-  was typed from memory of the SIG-A table.
+  was typed in without the standard's SIG-A table at hand.
 * The CRC-4 uses bits c7 to c4 of the HT-SIG CRC computed over B0 to B37. The
   polynomial, preset and complement agree with the HT-SIG CRC of IEEE Std
   802.11-2016, but the choice of the four upper bits was not checked.
@@ -375,8 +375,9 @@ text of IEEE Std 802.11ah-2016:
 
 The model has these further limits:
 
-* The VHT40 and VHT80 LTF sequences used at 4 and 8 MHz were typed from memory
-  of IEEE Std 802.11-2016, clause 21, and were not checked against the text.
+* The VHT40 and VHT80 LTF sequences used at 4 and 8 MHz were typed in for
+  IEEE Std 802.11-2016, clause 21, without its text at hand, and were not
+  checked against it.
 * The tail placement for aggregation 0 follows the receiver architecture and was
   not confirmed against the standard.
 * With ``phase_gain`` and ``slope_gain`` at 1, the affine fit on four pilots
