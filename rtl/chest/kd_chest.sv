@@ -570,6 +570,7 @@ module kd_chest
     if (unit.enable && weights_done) begin
       weights.estimate_tag <= symbol_tag;
       weights.estimate_exponent <= estimate_exponent;
+      weights.estimate_smoothed <= smooth_pass;
     end
   end
 

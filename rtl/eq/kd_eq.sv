@@ -609,7 +609,7 @@ module kd_eq
       .start_last_data(fit_last_data),
       .start_sgi(sig_result.ctx.sgi),
       .start_traveling(fit_traveling),
-      .start_smoothing(sig_result.ctx.smoothing),
+      .start_smoothing(weights.estimate_smoothed),
       .start_size_log2(fit_size_log2),
       .start_pilot_count(pilot_count),
       .start_pilot(data_pilot),

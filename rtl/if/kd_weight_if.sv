@@ -17,6 +17,7 @@ interface kd_weight_if #(
   logic                       estimate_ready;
   logic        [TAG_W-1:0]    estimate_tag;
   logic        [EXP_W-1:0]    estimate_exponent;
+  logic                       estimate_smoothed;
   logic        [NOISE_W-1:0]  noise;
 
   modport eq(
@@ -30,6 +31,7 @@ interface kd_weight_if #(
       input estimate_ready,
       input estimate_tag,
       input estimate_exponent,
+      input estimate_smoothed,
       input noise
   );
   modport chest(
@@ -43,6 +45,7 @@ interface kd_weight_if #(
       output estimate_ready,
       output estimate_tag,
       output estimate_exponent,
+      output estimate_smoothed,
       output noise
   );
 endinterface

@@ -42,6 +42,7 @@ module kd_chest_sta_pnr
     output logic                       weights_estimate_ready,
     output logic [TAG_W-1:0]           weights_estimate_tag,
     output logic [EXP_W-1:0]           weights_estimate_exponent,
+    output logic                       weights_estimate_smoothed,
     output logic [NOISE_W-1:0]         weights_noise,
     output logic                       timing_offset_valid,
     output logic signed [STO_W-1:0]    timing_offset_offset,
@@ -90,6 +91,7 @@ module kd_chest_sta_pnr
   assign weights_estimate_ready = weights.estimate_ready;
   assign weights_estimate_tag = weights.estimate_tag;
   assign weights_estimate_exponent = weights.estimate_exponent;
+  assign weights_estimate_smoothed = weights.estimate_smoothed;
   assign weights_noise = weights.noise;
 
   assign timing_offset_valid = timing_offset.valid;

@@ -33,6 +33,7 @@ module kd_eq_sta_pnr
     input  logic                           weights_estimate_ready,
     input  logic [TAG_W-1:0]               weights_estimate_tag,
     input  logic [EXP_W-1:0]               weights_estimate_exponent,
+    input  logic                           weights_estimate_smoothed,
     input  logic [NOISE_W-1:0]             weights_noise,
     input  logic [TP_PATTERN_W:0]          tables_tp_count[TP_WIDTHS],
     output logic                           tables_tp_read,
@@ -100,6 +101,7 @@ module kd_eq_sta_pnr
   assign weights.estimate_ready = weights_estimate_ready;
   assign weights.estimate_tag = weights_estimate_tag;
   assign weights.estimate_exponent = weights_estimate_exponent;
+  assign weights.estimate_smoothed = weights_estimate_smoothed;
   assign weights.noise = weights_noise;
 
   assign tables.tp_count = tables_tp_count;
