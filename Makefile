@@ -81,6 +81,12 @@ PNR_DIR = $(abspath $(BUILD)/pnr)
 PNR_OVERSIZE ?=
 PNR_FLOW_ARGS ?=
 
+# pnr-status says which blocks were last laid out on other sources than the current ones
+.PHONY: pnr-status
+
+pnr-status:
+	@$(PYTHON) syn/pnr_summary.py --status $(PNR_DIR) $(PNR_SELECTED)
+
 pnr:
 	@$(if $(filter-out $(PNR_BLOCKS),$(PNR_SELECTED)),echo "pnr: unknown block $(filter-out $(PNR_BLOCKS),$(PNR_SELECTED))"; exit 1,true)
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_SELECTED))
@@ -89,7 +95,7 @@ pnr:
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@$(if $(and $(SYNTH),$(ROUTER_EXE),$(EQUIV)),true,echo "pnr: tools/tools.mk defines no SYNTH, ROUTER_EXE or EQUIV"; exit 1)
 	@rm -rf $(PNR_DIR)/$*
-	@mkdir -p $(PNR_DIR)/$*
+	@$(PYTHON) syn/pnr_summary.py --stamp $(PNR_DIR)/$* $*
 	@echo "pnr: synthesizing $*, log in $(PNR_DIR)/$*/synth.log"
 	@$(SYNTH) $* syn/blocks/$*.f syn/kd_rx.sdc $(PNR_DIR)/$*/synth > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$*/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(PNR_DIR)/$*/synth

@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
 """Check and print the sign-off figures of layout runs."""
 
+import hashlib
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parent.parent
+SETTINGS = ("syn/config.mk", "syn/kd_rx.sdc")
 CORNERS = ("WC", "BC")
 CORNER_FIGURES = ("setup", "hold", "reset_max", "reset_min")
 CELL_LIMIT = 40000
@@ -167,25 +171,131 @@ def equivalence_of(run):
     return "not proven"
 
 
+def expand_file_list(path):
+    """Read a file list with its nested lists, as paths relative to the repository."""
+    files = []
+    for line in (ROOT / path).read_text().splitlines():
+        line = re.sub(r"//.*", "", line).strip()
+        if line.startswith("-f "):
+            files += expand_file_list(line[3:].strip())
+        elif line:
+            files.append(line)
+    return files
+
+
+def block_sources(block):
+    """List the files that a block elaborates, and the layout settings.
+
+    A file is taken when a module, interface or package that it defines is named in a file
+    already taken, starting from the block's own module. The settings are the config, the
+    SDC and every file of syn/ that the config names.
+    """
+    defines = {}
+    texts = {}
+    for path in expand_file_list(f"syn/blocks/{block}.f"):
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", (ROOT / path).read_text(), flags=re.S)
+        texts[path] = text
+        for name in re.findall(r"^\s*(?:module|interface|package)\s+(\w+)", text, re.M):
+            defines[name] = path
+    if block not in defines:
+        raise Missed(f"syn/blocks/{block}.f defines no module {block}")
+    taken = {defines[block]}
+    pending = [defines[block]]
+    while pending:
+        for word in set(re.findall(r"\b[A-Za-z_]\w*\b", texts[pending.pop()])):
+            path = defines.get(word)
+            if path and path not in taken:
+                taken.add(path)
+                pending.append(path)
+    settings = set(SETTINGS)
+    config = (ROOT / "syn" / "config.mk").read_text()
+    settings.update(f"syn/{name}" for name in re.findall(r"\$\(KD_SYN_DIR\)/([\w./-]+)", config))
+    return sorted(taken) + sorted(settings)
+
+
+def source_stamp(block):
+    """Hash the block's sources and name the commit, marked + where they differ from it."""
+    files = block_sources(block)
+    digest = hashlib.sha256()
+    for path in files:
+        digest.update(path.encode() + b"\0" + (ROOT / path).read_bytes() + b"\0")
+    commit = subprocess.run(["git", "rev-parse", "--short=9", "HEAD"], cwd=ROOT,
+                            capture_output=True, text=True).stdout.strip() or "unknown"
+    changed = subprocess.run(["git", "status", "--porcelain", "--"] + files, cwd=ROOT,
+                             capture_output=True, text=True).stdout.strip()
+    return {"commit": commit + ("+" if changed else ""), "sources": digest.hexdigest()[:12],
+            "files": files}
+
+
+def write_stamp(run, block):
+    stamp = source_stamp(block)
+    run.mkdir(parents=True, exist_ok=True)
+    lines = [f"commit {stamp['commit']}", f"sources {stamp['sources']}"]
+    lines += [f"file {path}" for path in stamp["files"]]
+    (run / "sources.txt").write_text("\n".join(lines) + "\n")
+    print(f"pnr: {block} on commit {stamp['commit']}, sources {stamp['sources']} "
+          f"({len(stamp['files'])} files)")
+    return 0
+
+
+def read_stamp(run):
+    path = run / "sources.txt"
+    if not path.exists():
+        return {"commit": "-", "sources": "-"}
+    stamp = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        if key in ("commit", "sources"):
+            stamp[key] = value
+    return {"commit": stamp.get("commit", "-"), "sources": stamp.get("sources", "-")}
+
+
+def current_sources(block):
+    try:
+        return source_stamp(block)["sources"]
+    except (Missed, OSError):
+        return "unknown"
+
+
+def status(folder, blocks):
+    """Say for each block whether its last layout was run on the current sources."""
+    stale = 0
+    for block in blocks:
+        stamp = read_stamp(folder / block)
+        if stamp["sources"] == "-":
+            state = "not laid out"
+        elif stamp["sources"] == current_sources(block):
+            state = "current"
+        else:
+            state = "stale"
+        stale += state != "current"
+        print(f"{block:28} {stamp['commit']:11} {stamp['sources']:12} {state}")
+    print(f"pnr: {len(blocks) - stale} of {len(blocks)} blocks laid out on the current sources")
+    return 1 if stale else 0
+
+
 def table(runs):
     """Print one row a block, and fail if any block missed."""
     header = ("block", "cells", "layout", "macros", "area um2", "WC setup", "WC hold",
-              "BC setup", "BC hold", "reset", "DRC", "unrouted", "equivalence", "status")
+              "BC setup", "BC hold", "reset", "DRC", "unrouted", "equivalence", "status",
+              "commit", "sources")
     rows = []
     failed = 0
     for run in runs:
         name = run.name
+        stamp = read_stamp(run)
+        origin = (stamp["commit"], stamp["sources"])
         try:
             cells = read_synthesis(run)
         except Missed as error:
-            rows.append((name,) + ("-",) * 12 + ("missed",))
+            rows.append((name,) + ("-",) * 12 + ("missed",) + origin)
             print(f"pnr: {name}: {error}")
             failed += 1
             continue
         try:
             layout = read_layout(run)
         except Missed as error:
-            rows.append((name, str(cells)) + ("-",) * 11 + ("missed",))
+            rows.append((name, str(cells)) + ("-",) * 11 + ("missed",) + origin)
             print(f"pnr: {name}: {error}")
             failed += 1
             continue
@@ -198,6 +308,8 @@ def table(runs):
             problems.append(f"{cells} cells, over {CELL_LIMIT}")
         if equivalence != "proven":
             problems.append(f"equivalence {equivalence}")
+        if stamp["sources"] != current_sources(name):
+            problems.append("laid out on other sources than the current ones")
         for problem in problems:
             print(f"pnr: {name}: {problem}")
         failed += bool(problems)
@@ -206,7 +318,7 @@ def table(runs):
                      f"{corners['WC', 'hold']:.0f}", f"{corners['BC', 'setup']:.0f}",
                      f"{corners['BC', 'hold']:.0f}", f"{reset:.0f}", str(layout["drc"]),
                      str(len(layout["unrouted"])), equivalence,
-                     "missed" if problems else "met"))
+                     "missed" if problems else "met") + origin)
     widths = [max(len(row[index]) for row in rows + [header]) for index in range(len(header))]
     for row in [header] + rows:
         print("  ".join(value.rjust(width) if index else value.ljust(width)
@@ -232,10 +344,15 @@ def check_size(run):
 def main():
     if len(sys.argv) == 3 and sys.argv[1] == "--size":
         sys.exit(check_size(Path(sys.argv[2])))
+    if len(sys.argv) == 4 and sys.argv[1] == "--stamp":
+        sys.exit(write_stamp(Path(sys.argv[2]), sys.argv[3]))
+    if len(sys.argv) >= 3 and sys.argv[1] == "--status":
+        sys.exit(status(Path(sys.argv[2]), sys.argv[3:]))
     if len(sys.argv) >= 3 and sys.argv[1] == "--table":
         sys.exit(table([Path(path) for path in sys.argv[2:]]))
     if len(sys.argv) != 2:
-        print("pnr: usage: pnr_summary.py [--size] RUN_DIR, or pnr_summary.py --table RUN_DIR..")
+        print("pnr: usage: pnr_summary.py [--size] RUN_DIR, --table RUN_DIR.., "
+              "--stamp RUN_DIR BLOCK or --status PNR_DIR BLOCK..")
         sys.exit(1)
     sys.exit(check_block(Path(sys.argv[1])))
 
