@@ -26,6 +26,12 @@ UNIT_TITLES = {
     "mpdu": "MPDU output",
 }
 
+# Units laid out as the modules they instantiate, one block for each instance. Such a unit must
+# hold no logic of its own, and its whole-unit block is not written.
+SUB_BLOCKS = {
+    "fft": ("kd_fft_frame", "kd_fft_stages"),
+}
+
 
 def strip_comments(text):
     return re.sub(r"//[^\n]*", "", text)
@@ -93,16 +99,26 @@ class Interface:
             self.modports[match.group(1)] = directions
 
 
-class Unit:
-    def __init__(self, name):
+class Module:
+    """Header, local parameters and instances of one module of the RTL."""
+
+    def __init__(self, path, name):
         self.name = name
-        text = strip_comments((ROOT / "rtl" / name / f"kd_{name}.sv").read_text())
-        header = re.search(r"module\s+kd_" + name + r"\b(.*?)\);", text, re.S).group(1)
-        ports_text = header[header.rindex("(") + 1:] if "#(" not in header else \
-            header[header.index(") (") + 3:]
+        self.path = path
+        text = strip_comments(path.read_text())
+        self.text = text
+        header = re.search(r"module\s+" + name + r"\b(.*?)\);", text, re.S).group(1)
+        if "#(" in header:
+            parameters_text, ports_text = header.split(") (", 1)
+        else:
+            parameters_text, ports_text = "", header[header.index("(") + 1:]
+        self.parameters = {name: " ".join(value.split()) for name, value in re.findall(
+            r"parameter\s+(?:int\s+unsigned|bit|int)\s+(\w+)\s*=\s*([^,]+)", parameters_text)}
+        self.localparams = {name: " ".join(value.split()) for name, value in re.findall(
+            r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text)}
         self.ports = []
         for line in ports_text.split(","):
-            line = " ".join(line.split())
+            line = re.sub(r"\[\s+", "[", " ".join(line.split()))
             if not line:
                 continue
             match = re.match(r"(\w+)\.(\w+)\s+(\w+)$", line)
@@ -112,6 +128,19 @@ class Unit:
             match = re.match(r"(input|output)\s+(.*?)\s*(\w+)\s*((?:\[[^\]]+\])*)$", line)
             self.ports.append(("plain", match.group(3), match.group(1),
                                (match.group(2), match.group(4))))
+        self.interfaces = {}
+        for match in re.finditer(r"^\s*(kd_\w+_if)\s*(?:#\((.*?)\))?\s*(\w+)\s*\(\s*\)\s*;",
+                                 text, re.M | re.S):
+            self.interfaces[match.group(3)] = (match.group(1), parse_assignments(match.group(2) or ""))
+        self.instances = {}
+        for match in re.finditer(r"^\s*(kd_\w+)\s*(?:#\((.*?)\))?\s*(u_\w+)\s*\((.*?)\);", text,
+                                 re.M | re.S):
+            self.instances[match.group(3)] = (match.group(1), parse_assignments(match.group(2) or ""),
+                                              parse_assignments(match.group(4)))
+
+
+def Unit(name):
+    return Module(ROOT / "rtl" / name / f"kd_{name}.sv", f"kd_{name}")
 
 
 class Core:
@@ -169,15 +198,12 @@ def differs(core, unit):
     return any(values[0][name] != values[1][name] for name in names)
 
 
-def write_block(core, interfaces, unit_name, build, block):
-    unit = Unit(unit_name)
-    parameters, connections = core.instances[unit_name]
-    build_values = build_parameters(build or "sta")
-
+def wrapper_ports(module, parameters, interfaces, resolve_interface):
+    """Flatten a module's ports: plain ports, interface declarations and their assigns."""
     ports = []
     assigns = []
     declarations = []
-    for kind, name, first, second in unit.ports:
+    for kind, name, first, second in module.ports:
         if kind == "plain" and name in ("clk", "rst_n"):
             continue
         if kind == "plain":
@@ -187,9 +213,10 @@ def write_block(core, interfaces, unit_name, build, block):
             ports.append((direction, data_type, name, unpacked))
             continue
         interface_name, modport = first, second
-        signal = connections[name]
-        core_interface, interface_parameters = core.interfaces.get(signal, (interface_name, {}))
-        assert core_interface == interface_name, (unit_name, name)
+        found_interface, interface_parameters = resolve_interface(name)
+        # An interface that comes in through the core's ports has no parameters
+        found_interface = found_interface or interface_name
+        assert found_interface == interface_name, (module.name, name)
         interface = interfaces[interface_name]
         names = dict(interface.localparams)
         names.update({key: interface_parameters.get(key, interface.parameters.get(key))
@@ -215,8 +242,63 @@ def write_block(core, interfaces, unit_name, build, block):
             else:
                 group.append(f"  assign {port} = {name}.{member};")
         assigns.append(group)
+    return ports, assigns, declarations
 
-    used = needed_names([" ".join(p[1:]) for p in ports] + list(parameters.values()),
+
+def write_wrapper(block, title, source, build, header_parameters, flat, module, instance,
+                  parameters):
+    """Write a block module around one instance, and its file list."""
+    ports, assigns, declarations = flat
+    direction_width = max(len(p[0]) for p in ports + [("input",)])
+    type_width = max(len(p[1]) for p in ports + [("", "logic")])
+    port_lines = [f"    {'input':{direction_width}} {'logic':{type_width}} clk",
+                  f"    {'input':{direction_width}} {'logic':{type_width}} rst_n"]
+    for direction, data_type, name, unpacked in ports:
+        port_lines.append(f"    {direction:{direction_width}} {data_type:{type_width}} {name}"
+                          + (f"{unpacked}" if unpacked else ""))
+
+    lines = [f"// {title}", f"// Written by syn/gen_blocks.py from {source}, not by hand", "",
+             f"module {block}", "  import kd_pkg::*;"]
+    if header_parameters:
+        lines += ["#(", ",\n".join(header_parameters), ") ("]
+    else:
+        lines += ["("]
+    lines += [",\n".join(port_lines), ");", ""]
+    if declarations:
+        lines += declarations + [""]
+    if assigns:
+        lines.append("  // Flatten the interfaces onto the block pins")
+        for group in assigns:
+            lines += group + [""]
+
+    if parameters:
+        items = ",\n".join(f"      .{key}({value})" for key, value in parameters.items())
+        lines.append(f"  {module.name} #(\n{items}\n  ) {instance} (")
+    else:
+        lines.append(f"  {module.name} {instance} (")
+    port_names = [port[1] for port in module.ports]
+    lines.append(",\n".join(f"      .{name}({name})" for name in port_names))
+    lines += ["  );", "", "endmodule", ""]
+    (BLOCK_DIR / f"{block}.sv").write_text("\n".join(lines))
+    file_list = f"-f rtl/kd_rx_{build or 'sta'}.f\nsyn/blocks/{block}.sv\n"
+    (BLOCK_DIR / f"{block}.f").write_text(file_list)
+
+
+def build_title(text, build):
+    return text + (f", {BUILD_NAMES[build]}" if build else "")
+
+
+def write_block(core, interfaces, unit_name, build, block):
+    """Write the block of a whole unit, with the core's parameters as the build sets them."""
+    unit = Unit(unit_name)
+    parameters, connections = core.instances[unit_name]
+    build_values = build_parameters(build or "sta")
+
+    def resolve_interface(name):
+        return core.interfaces.get(connections[name], (None, {}))
+
+    flat = wrapper_ports(unit, parameters, interfaces, resolve_interface)
+    used = needed_names([" ".join(p[1:]) for p in flat[0]] + list(parameters.values()),
                         {**{key: key for key in build_values}, **core.localparams})
     header_parameters = []
     for name in core.parameter_types:
@@ -227,41 +309,82 @@ def write_block(core, interfaces, unit_name, build, block):
         if name in used:
             header_parameters.append(f"    localparam int unsigned {name} = {value}")
 
-    direction_width = max(len(p[0]) for p in ports + [("input",)])
-    type_width = max(len(p[1]) for p in ports + [("", "logic")])
-    port_lines = [f"    {'input':{direction_width}} {'logic':{type_width}} clk",
-                  f"    {'input':{direction_width}} {'logic':{type_width}} rst_n"]
-    for direction, data_type, name, unpacked in ports:
-        port_lines.append(f"    {direction:{direction_width}} {data_type:{type_width}} {name}"
-                          + (f"{unpacked}" if unpacked else ""))
+    title = build_title(f"{UNIT_TITLES[unit_name]} layout block", build)
+    write_wrapper(block, title, "rtl/top/kd_rx_core.sv", build, header_parameters, flat, unit,
+                  f"u_{unit_name}", parameters)
 
-    title = f"{UNIT_TITLES[unit_name]} layout block"
-    if build:
-        title += f", {BUILD_NAMES[build]}"
-    lines = [f"// {title}",
-             "// Written by syn/gen_blocks.py from rtl/top/kd_rx_core.sv, not by hand", "",
-             f"module {block}", "  import kd_pkg::*;"]
-    if header_parameters:
-        lines += ["#(", ",\n".join(header_parameters), ") ("]
-    else:
-        lines += ["("]
-    lines += [",\n".join(port_lines), ");", ""]
-    lines += declarations + [""]
-    lines.append("  // Flatten the interfaces onto the block pins")
-    for group in assigns:
-        lines += group + [""]
 
-    if parameters:
-        items = ",\n".join(f"      .{key}({value})" for key, value in parameters.items())
-        lines.append(f"  kd_{unit_name} #(\n{items}\n  ) u_{unit_name} (")
-    else:
-        lines.append(f"  kd_{unit_name} u_{unit_name} (")
-    port_names = [port[1] for port in unit.ports]
-    lines.append(",\n".join(f"      .{name}({name})" for name in port_names))
-    lines += ["  );", "", "endmodule", ""]
-    (BLOCK_DIR / f"{block}.sv").write_text("\n".join(lines))
-    file_list = f"-f rtl/kd_rx_{build or 'sta'}.f\nsyn/blocks/{block}.sv\n"
-    (BLOCK_DIR / f"{block}.f").write_text(file_list)
+def unit_values(core, unit, unit_name, build):
+    """Give the unit's parameters as numbers and expressions of kd_pkg, for one build."""
+    core_parameters, _ = core.instances[unit_name]
+    values = dict(build_parameters(build or "sta"))
+    for name, value in core.localparams.items():
+        values[name] = simplify(substitute(value, values))
+    result = {}
+    for name, default in unit.parameters.items():
+        expression = core_parameters.get(name)
+        if expression is None:
+            result[name] = simplify(substitute(default, result))
+        else:
+            result[name] = simplify(substitute(expression, values))
+    return result
+
+
+def write_part(core, interfaces, unit_name, instance, build, block):
+    """Write the block of one module inside a unit, with its parameters as the unit has them."""
+    unit = Unit(unit_name)
+    module_name, parameters, connections = unit.instances[instance]
+    module = Module(ROOT / "rtl" / unit_name / f"{module_name}.sv", module_name)
+    _, unit_connections = core.instances[unit_name]
+    values = unit_values(core, unit, unit_name, build)
+
+    def resolve_interface(name):
+        signal = connections[name]
+        if signal in unit.interfaces:
+            return unit.interfaces[signal]
+        return core.interfaces.get(unit_connections.get(signal), (None, {}))
+
+    # Give the module's own parameters, defaults included, in the names of the unit
+    module_parameters = dict(parameters)
+    for name, default in module.parameters.items():
+        if name not in module_parameters:
+            module_parameters[name] = simplify(substitute(default, module_parameters))
+    flat = wrapper_ports(module, module_parameters, interfaces, resolve_interface)
+    texts = [" ".join(p[1:]) for p in flat[0]] + list(parameters.values())
+    for declaration in flat[2]:
+        texts.append(declaration)
+    known = {**{key: value for key, value in values.items()}, **unit.localparams}
+    used = needed_names(texts, known)
+    header_parameters = []
+    for name, value in values.items():
+        if name in used:
+            header_parameters.append(f"    localparam int unsigned {name} = {value}")
+    for name, value in unit.localparams.items():
+        if name in used:
+            header_parameters.append(f"    localparam int unsigned {name} = {value}")
+
+    words = instance[2:].replace("_", " ")
+    title = build_title(f"{UNIT_TITLES[unit_name]} {words} layout block", build)
+    write_wrapper(block, title, f"rtl/{unit_name}/kd_{unit_name}.sv", build, header_parameters,
+                  flat, module, instance, parameters)
+
+
+def unit_parts(unit_name):
+    """Name the instances of a unit that has sub-blocks, and check that they cover it."""
+    unit = Unit(unit_name)
+    modules = SUB_BLOCKS[unit_name]
+    if re.search(r"\balways(_ff|_comb|_latch)?\b", unit.text):
+        sys.exit(f"gen_blocks: kd_{unit_name} has sub-blocks but holds logic of its own")
+    parts = []
+    for instance, (module_name, _, _) in unit.instances.items():
+        if module_name not in modules:
+            sys.exit(f"gen_blocks: {instance} of kd_{unit_name} is a {module_name}, which is "
+                     "not among its sub-blocks")
+        parts.append(instance)
+    for module_name in modules:
+        if not any(unit.instances[instance][0] == module_name for instance in parts):
+            sys.exit(f"gen_blocks: kd_{unit_name} has no instance of {module_name}")
+    return parts
 
 
 def main():
@@ -271,21 +394,27 @@ def main():
         interfaces[interface.name] = interface
     core = Core()
     BLOCK_DIR.mkdir(exist_ok=True)
+    for path in BLOCK_DIR.glob("kd_*_pnr.*"):
+        path.unlink()
     blocks = []
     for unit in UNIT_TITLES:
         if unit not in core.instances:
             sys.exit(f"gen_blocks: kd_rx_core has no instance of kd_{unit}")
-        if differs(core, unit):
-            for build in BUILDS:
-                blocks.append((unit, build, f"kd_{unit}_{build}_pnr"))
-        else:
-            blocks.append((unit, None, f"kd_{unit}_pnr"))
-    for unit, build, block in blocks:
+        builds = BUILDS if differs(core, unit) else (None,)
+        parts = unit_parts(unit) if unit in SUB_BLOCKS else [None]
+        for part in parts:
+            for build in builds:
+                name = f"kd_{unit}" + (f"_{part[2:]}" if part else "")
+                blocks.append((unit, part, build, name + (f"_{build}" if build else "") + "_pnr"))
+    for unit, part, build, block in blocks:
         print(f"gen_blocks: {block}")
-        write_block(core, interfaces, unit, build, block)
+        if part:
+            write_part(core, interfaces, unit, part, build, block)
+        else:
+            write_block(core, interfaces, unit, build, block)
     (BLOCK_DIR / "blocks.mk").write_text(
         "# Layout blocks, written by syn/gen_blocks.py\n"
-        "PNR_BLOCKS := " + " \\\n\t".join(block for _, _, block in blocks) + "\n")
+        "PNR_BLOCKS := " + " \\\n\t".join(block for _, _, _, block in blocks) + "\n")
 
 
 if __name__ == "__main__":

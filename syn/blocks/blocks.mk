@@ -9,8 +9,14 @@ PNR_BLOCKS := kd_ctl_ap_pnr \
 	kd_det_sta_pnr \
 	kd_sync_ap_pnr \
 	kd_sync_sta_pnr \
-	kd_fft_ap_pnr \
-	kd_fft_sta_pnr \
+	kd_fft_frame_ap_pnr \
+	kd_fft_frame_sta_pnr \
+	kd_fft_first_stages_ap_pnr \
+	kd_fft_first_stages_sta_pnr \
+	kd_fft_middle_stages_ap_pnr \
+	kd_fft_middle_stages_sta_pnr \
+	kd_fft_last_stages_ap_pnr \
+	kd_fft_last_stages_sta_pnr \
 	kd_chest_ap_pnr \
 	kd_chest_sta_pnr \
 	kd_eq_ap_pnr \
