@@ -16,6 +16,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(KD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Macros on the core edges with their pins toward the core, where they fit
+export MACRO_PLACEMENT_TCL = $(KD_SYN_DIR)/macro_place.tcl
+
 # Slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
