@@ -209,10 +209,32 @@ out on its own, from the one ``syn/config.mk`` and ``syn/kd_rx.sdc``. A layout b
 module in ``syn/blocks`` that puts one unit behind flat ports, because the units connect through
 SystemVerilog interfaces and a layout top needs plain ports. A unit whose parameters differ
 between the builds has one block for each build (``kd_<unit>_ap_pnr`` and ``kd_<unit>_sta_pnr``),
-and the demapper and the MPDU output have one (``kd_<unit>_pnr``). That gives 24 blocks. The
-blocks, their file lists and ``syn/blocks/blocks.mk`` are written by ``syn/gen_blocks.py`` from
-the unit instances of ``rtl/top/kd_rx_core.sv`` and the two top modules. Run it again after a
-change of a unit's ports or parameters::
+and the demapper and the MPDU output have one (``kd_<unit>_pnr``).
+
+A unit that is too large for one run is laid out as its sub-blocks instead. The table
+``SUB_BLOCKS`` of ``syn/gen_blocks.py`` lists, for each such unit, the modules that it
+instantiates, and every instance of these modules becomes a block named after the instance
+(``u_first_stages`` of ``kd_fft`` gives ``kd_fft_first_stages_ap_pnr``). The block sets the
+module's parameters as the unit's instance in that build has them. A unit with sub-blocks must
+hold no logic of its own, only the instances and their connections, and every instance in it
+must be of a listed module, so its sub-blocks cover the unit exactly once. The script stops
+otherwise. Its whole-unit block is not written, and the figures of earlier whole-unit runs stay
+in the tables below only as the record of their size.
+
+.. list-table:: Units laid out as sub-blocks
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Blocks of each build
+   * - ``kd_fft``
+     - ``kd_fft_frame``, ``kd_fft_stages``
+     - ``frame``, ``first_stages``, ``middle_stages``, ``last_stages``
+
+The blocks, their file lists and ``syn/blocks/blocks.mk`` are written by ``syn/gen_blocks.py``
+from the unit instances of ``rtl/top/kd_rx_core.sv``, the two top modules and the modules of
+the units in ``SUB_BLOCKS``. Run it again after a change of a unit's ports or parameters, or of
+the instances of a unit with sub-blocks::
 
    python3 syn/gen_blocks.py
 
@@ -240,9 +262,37 @@ placement settings through ``PNR_FLOW_ARGS``, for example::
 The settings are written to ``flow_args.txt`` in the block's folder. The clock and the
 constraints are never among them.
 
+Sources of a layout
+~~~~~~~~~~~~~~~~~~~
+
+When a block's run starts, the target writes ``sources.txt`` to the block's folder. It holds the
+commit that the work tree is on, marked with ``+`` where a source of the block differs from that
+commit, and a hash of the block's sources. These are the files that define the modules,
+interfaces and packages that the block elaborates, found by following their names from the
+block's module through the file list, and the layout settings: ``syn/config.mk``,
+``syn/kd_rx.sdc`` and every file of ``syn/`` that the config names. A change to an interface or
+package that a block does not use leaves its hash alone. The summary of ``make pnr`` gives the
+commit and the hash of every row, and a row whose hash is not that of the current sources
+counts as a miss.
+
+To see which layouts in ``build/pnr`` were made on the current sources, run::
+
+   make pnr-status
+
+It prints one line per block, with the commit and hash of its last run and ``current``,
+``stale`` or ``not laid out``, and fails unless every block is current.
+
 ``syn/config.mk`` takes the two corners ``WC`` (slow) and ``BC`` (fast). The macros have one
 Liberty view, which is used at both. Macros get a 2 um halo. The core is placed at 30%
-utilization and 55% placement density. After the final report ``syn/corner_report.tcl`` writes
+utilization and 55% placement density.
+
+Every memory macro of the PDK has all its signal pins on one long edge, on M4, at a pitch of
+three M4 tracks. ``syn/macro_place.tcl`` (``MACRO_PLACEMENT_TCL``) places the macros before the
+macro placer runs: it stacks them, tallest first, in two columns on the left and right edges
+of the core, 4 um apart, with the pin edge turned toward the core (the left column mirrored).
+The pins then escape on M4 straight over the standard cells, and no macro faces the pins of
+another. A block whose macros do not fit in the two columns (the Viterbi decoder's 24 and the
+access point ring's 6 tall macros) is left to the macro placer, as before. After the final report ``syn/corner_report.tcl`` writes
 the worst setup and hold slack of each corner, and those of the paths from ``rst_n``, to
 ``reports/asap7/<block>/base/6_corners.txt``.
 
