@@ -112,8 +112,13 @@ class Module:
             parameters_text, ports_text = header.split(") (", 1)
         else:
             parameters_text, ports_text = "", header[header.index("(") + 1:]
-        self.parameters = {name: " ".join(value.split()) for name, value in re.findall(
-            r"parameter\s+(?:int\s+unsigned|bit|int)\s+(\w+)\s*=\s*([^,]+)", parameters_text)}
+        self.parameters = {}
+        self.parameter_types = {}
+        for kind, name, value in re.findall(
+                r"parameter\s+(int\s+unsigned|int|bit|kd_\w+)\s+(\w+)\s*=\s*([^,]+)",
+                parameters_text):
+            self.parameters[name] = " ".join(value.split())
+            self.parameter_types[name] = " ".join(kind.split())
         self.localparams = {name: " ".join(value.split()) for name, value in re.findall(
             r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text)}
         self.ports = []
@@ -350,15 +355,13 @@ def write_part(core, interfaces, unit_name, instance, build, block):
         if name not in module_parameters:
             module_parameters[name] = simplify(substitute(default, module_parameters))
     flat = wrapper_ports(module, module_parameters, interfaces, resolve_interface)
-    texts = [" ".join(p[1:]) for p in flat[0]] + list(parameters.values())
-    for declaration in flat[2]:
-        texts.append(declaration)
-    known = {**{key: value for key, value in values.items()}, **unit.localparams}
-    used = needed_names(texts, known)
+    texts = [" ".join(p[1:]) for p in flat[0]] + list(parameters.values()) + flat[2]
+    used = needed_names(texts, {**values, **unit.localparams})
     header_parameters = []
     for name, value in values.items():
         if name in used:
-            header_parameters.append(f"    localparam int unsigned {name} = {value}")
+            header_parameters.append(
+                f"    localparam {unit.parameter_types[name]} {name} = {value}")
     for name, value in unit.localparams.items():
         if name in used:
             header_parameters.append(f"    localparam int unsigned {name} = {value}")
