@@ -16,6 +16,16 @@ set core_top [$core yMax]
 set gap [expr {round(4.0 * $dbu)}]
 set track [expr {round(0.048 * $dbu)}]
 
+# Set the pin edge at a fixed offset to the M5 and M3 tracks, which repeat every 0.144 um.
+# With an M5 track on the pins of an unmirrored macro the router left corner spacing faults
+# against the macro's own M4 supply pins, while these two offsets routed clean.
+set period [expr {round(0.144 * $dbu)}]
+set edge_offset [dict create left [expr {round(0.044 * $dbu)}] right [expr {round(0.082 * $dbu)}]]
+
+proc align_down {value period offset} {
+  return [expr {$value - (($value - $offset) % $period + $period) % $period}]
+}
+
 # Collect the macros, tallest first
 set macros {}
 foreach inst [$block getInsts] {
@@ -50,11 +60,15 @@ if {[llength $macros] == 0} {
       set y [expr {($y + $track - 1) / $track * $track}]
       # Mirror the left column so that its pin edge faces right
       if {$side eq "left"} {
+        set edge [align_down [expr {$core_left + $width + $period - 1}] $period \
+          [dict get $edge_offset left]]
         $inst setOrient MY
-        $inst setLocation $core_left $y
+        $inst setLocation [expr {$edge - $width}] $y
       } else {
+        set edge [align_down [expr {$core_right - $width}] $period \
+          [dict get $edge_offset right]]
         $inst setOrient R0
-        $inst setLocation [expr {$core_right - $width}] $y
+        $inst setLocation $edge $y
       }
       $inst setPlacementStatus FIRM
       puts "macro_place: [$inst getName] at $side, [expr {double($y) / $dbu}] um"
