@@ -437,13 +437,17 @@ than the access point's, because its hold memories of 2,048 bits stay in flip-fl
 Layout
 ~~~~~~
 
-Each block was run by ``make pnr-<block>``, two blocks at a time, with ``PNR_CORES=2``, or 3
-for ``kd_vit_sta_pnr``, ``kd_chest_ap_pnr`` and ``kd_eq_ap_pnr``. The table is the summary that
-``make pnr`` prints at its end. The blocks of the synchronizer, the detector and the gain loop
-were laid out before the last changes to their RTL (the window burst timing, the peak search and
-the noise floor), and the equalizer blocks before the reset of its fitted symbol size. Those
-blocks were not laid out again. The slack columns are the worst over all paths at that corner. The reset column is the least of the setup and hold slacks of the paths from
-``rst_n`` at both corners.
+Each block was run by ``make pnr-<block> PNR_CORES=2``, two blocks at a time. The table is the
+summary that ``make pnr`` prints at its end, with the commit and source hash of each run
+(Sources of a layout above). The slack columns are the worst over all paths at that corner,
+and the reset column is the least of the setup and hold slacks of the paths from ``rst_n`` at
+both corners. Runs on two commits share a hash where only documents changed between them.
+
+The blocks of the gain loop, the detector, the synchronizer, the SIG parser and the station
+channel estimation were not laid out again, because their RTL is still being changed. Their
+rows are from earlier runs, made before the last changes to their RTL and before the macro
+placement of ``syn/macro_place.tcl``, and carry no stamp. ``make pnr-status`` lists them as
+not laid out.
 
 .. list-table:: Layout blocks (``make pnr``)
    :header-rows: 1
@@ -461,58 +465,38 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - DRC errors
      - Unrouted nets
      - Equivalence
+     - Commit
+     - Sources
    * - ``kd_ctl_ap_pnr``
      - 8,788
-     - 14,460
+     - 14,896
      - 6
      - 5,946
-     - 4,918
-     - 62
-     - 5,456
-     - 16
+     - 4,685
+     - 64
+     - 5,346
+     - 10
+     - 37
+     - 0
+     - 0
+     - proven
+     - ``c0405b746``
+     - ``2a021231b906``
+   * - ``kd_ctl_sta_pnr``
+     - 8,716
+     - 13,911
+     - 6
+     - 5,909
+     - 4,922
+     - 60
+     - 5,449
+     - 12
      - 52
      - 0
      - 0
      - proven
-   * - ``kd_ctl_sta_pnr``
-     - 8,716
-     - 14,784
-     - 6
-     - 5,909
-     - 4,920
-     - 55
-     - 5,450
-     - 15
-     - 53
-     - 0
-     - 0
-     - proven
-   * - ``kd_agc_ap_pnr``
-     - 5,662
-     - 6,621
-     - 0
-     - 2,792
-     - 5,874
-     - 47
-     - 5,915
-     - 11
-     - 35
-     - 0
-     - 0
-     - proven
-   * - ``kd_agc_sta_pnr``
-     - 3,048
-     - 3,638
-     - 0
-     - 1,582
-     - 5,874
-     - 60
-     - 5,915
-     - 17
-     - 30
-     - 0
-     - 0
-     - proven
+     - ``c0405b746``
+     - ``b7859ad3b757``
    * - ``kd_ring_ap_pnr``
      - 1,703
      - 4,868
@@ -526,149 +510,143 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
+     - ``c0405b746``
+     - ``cf35b4bfc5ad``
    * - ``kd_ring_sta_pnr``
      - 918
-     - 1,959
+     - 1,982
      - 2
      - 3,262
-     - 5,616
-     - 76
-     - 5,786
+     - 5,609
+     - 69
+     - 5,784
+     - 16
+     - 37
+     - 0
+     - 0
+     - proven
+     - ``c0405b746``
+     - ``c72eee16096f``
+   * - ``kd_fft_frame_ap_pnr``
+     - 1,429
+     - 2,367
+     - 0
+     - 823
+     - 5,743
+     - 28
+     - 5,848
+     - 14
+     - 16
+     - 0
+     - 0
+     - proven
+     - ``c0405b746``
+     - ``03652031b020``
+   * - ``kd_fft_frame_sta_pnr``
+     - 1,008
+     - 1,650
+     - 0
+     - 622
+     - 5,644
+     - 42
+     - 5,803
+     - 14
+     - 24
+     - 0
+     - 0
+     - proven
+     - ``c0405b746``
+     - ``8e3132ae9cc8``
+   * - ``kd_fft_first_stages_ap_pnr``
+     - 7,792
+     - 10,867
+     - 4
+     - 7,624
+     - 14,496
+     - 74
+     - 16,571
+     - 23
+     - 47
+     - 0
+     - 0
+     - proven
+     - ``e090a08cd``
+     - ``0f2cb66cfa73``
+   * - ``kd_fft_first_stages_sta_pnr``
+     - 15,141
+     - 17,726
+     - 0
+     - 7,994
+     - 14,653
+     - 41
+     - 16,639
+     - 12
+     - 33
+     - 0
+     - 0
+     - proven
+     - ``c0405b746``
+     - ``451b0c32d42b``
+   * - ``kd_fft_middle_stages_ap_pnr``
+     - 24,509
+     - 32,083
+     - 0
+     - 12,790
+     - 14,486
+     - 54
+     - 16,570
      - 14
      - 39
      - 0
      - 0
      - proven
-   * - ``kd_det_ap_pnr``
-     - 18,877
-     - 23,384
+     - ``e090a08cd``
+     - ``fee4a73fa41a``
+   * - ``kd_fft_middle_stages_sta_pnr``
+     - 12,329
+     - 14,993
      - 0
-     - 9,662
-     - 5,373
-     - 50
-     - 5,683
-     - 11
-     - 48
-     - 0
-     - 0
-     - proven
-   * - ``kd_det_sta_pnr``
-     - 14,467
-     - 17,993
-     - 0
-     - 7,552
-     - 5,707
-     - 50
-     - 5,837
-     - 10
+     - 6,544
+     - 14,546
+     - 63
+     - 16,573
+     - 18
      - 35
      - 0
      - 0
      - proven
-   * - ``kd_sync_ap_pnr``
-     - 24,035
-     - 30,895
+     - ``c0405b746``
+     - ``25d5c8610544``
+   * - ``kd_fft_last_stages_ap_pnr``
+     - 13,610
+     - 17,582
      - 0
-     - 12,339
-     - 5,451
-     - 58
-     - 5,707
-     - 15
-     - 39
-     - 0
-     - 0
-     - proven
-   * - ``kd_sync_sta_pnr``
-     - 16,553
-     - 21,037
-     - 0
-     - 8,583
-     - 5,551
-     - 56
-     - 5,764
-     - 13
-     - 35
-     - 0
-     - 0
-     - proven
-   * - ``kd_fft_ap_pnr``
-     - 48,609
-     - 56,988
-     - 4
-     - 27,870
-     - 5,865
-     - 54
-     - 5,907
-     - 8
-     - 54
-     - 0
-     - 0
-     - proven
-   * - ``kd_fft_sta_pnr``
-     - 34,838
-     - 40,341
-     - 0
-     - 18,034
-     - 5,363
-     - 53
-     - 5,678
-     - 13
-     - 85
-     - 0
-     - 0
-     - proven
-   * - ``kd_chest_ap_pnr``
-     - 45,115
-     - 63,810
-     - 5
-     - 28,262
-     - 17,222
-     - 57
-     - 17,878
+     - 6,906
+     - 3,909
+     - 55
+     - 4,954
      - 14
-     - 78
-     - 365
-     - 0
-     - not
-   * - ``kd_chest_sta_pnr``
-     - 39,442
-     - 50,033
-     - 1
-     - 21,253
-     - 17,233
-     - 57
-     - 17,887
-     - 15
-     - 103
+     - 34
      - 0
      - 0
      - proven
-   * - ``kd_eq_ap_pnr``
-     - 59,928
-     - 72,217
-     - 4
-     - 33,607
-     - 5,520
-     - 48
-     - 5,753
-     - 10
-     - 82
-     - 438
+     - ``e090a08cd``
+     - ``3caaecb10415``
+   * - ``kd_fft_last_stages_sta_pnr``
+     - 6,761
+     - 8,196
      - 0
-     - proven
-   * - ``kd_eq_sta_pnr``
-     - 51,782
-     - 61,748
-     - 2
-     - 27,887
-     - 5,761
-     - 48
-     - 5,852
-     - 11
-     - 53
+     - 3,510
+     - 4,003
+     - 54
+     - 5,008
+     - 14
+     - 34
      - 0
      - 0
      - proven
+     - ``c0405b746``
+     - ``394999f06efb``
    * - ``kd_demap_pnr``
      - 6,614
      - 7,955
@@ -682,6 +660,8 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
+     - ``c0405b746``
+     - ``c100bb869f7f``
    * - ``kd_dint_ap_pnr``
      - 11,859
      - 14,787
@@ -695,6 +675,8 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
+     - ``e090a08cd``
+     - ``3cd66debff96``
    * - ``kd_dint_sta_pnr``
      - 7,767
      - 9,979
@@ -708,19 +690,23 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
+     - ``e090a08cd``
+     - ``0614e1362328``
    * - ``kd_vit_ap_pnr``
      - 32,436
-     - 41,434
+     - 40,849
      - 24
      - 22,485
-     - 5,331
-     - 71
-     - 5,658
-     - 21
-     - 56
+     - 5,372
+     - 58
+     - 5,677
+     - 15
+     - 51
      - 0
      - 0
      - proven
+     - ``e090a08cd``
+     - ``b882aceab836``
    * - ``kd_vit_sta_pnr``
      - 20,579
      - 27,827
@@ -734,6 +720,113 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
+     - ``e090a08cd``
+     - ``def9e3f8d442``
+   * - ``kd_mpdu_pnr``
+     - 2,777
+     - 5,159
+     - 4
+     - 11,439
+     - 16,818
+     - 57
+     - 17,674
+     - 15
+     - 55
+     - 0
+     - 0
+     - proven
+     - ``c0405b746``
+     - ``4076546fcba8``
+   * - ``kd_agc_ap_pnr``
+     - 5,662
+     - 6,621
+     - 0
+     - 2,792
+     - 5,874
+     - 47
+     - 5,915
+     - 11
+     - 35
+     - 0
+     - 0
+     - proven
+     - earlier RTL
+     - none
+   * - ``kd_agc_sta_pnr``
+     - 3,048
+     - 3,638
+     - 0
+     - 1,582
+     - 5,874
+     - 60
+     - 5,915
+     - 17
+     - 30
+     - 0
+     - 0
+     - proven
+     - earlier RTL
+     - none
+   * - ``kd_det_ap_pnr``
+     - 18,877
+     - 23,384
+     - 0
+     - 9,662
+     - 5,373
+     - 50
+     - 5,683
+     - 11
+     - 48
+     - 0
+     - 0
+     - proven
+     - earlier RTL
+     - none
+   * - ``kd_det_sta_pnr``
+     - 14,467
+     - 17,993
+     - 0
+     - 7,552
+     - 5,707
+     - 50
+     - 5,837
+     - 10
+     - 35
+     - 0
+     - 0
+     - proven
+     - earlier RTL
+     - none
+   * - ``kd_sync_ap_pnr``
+     - 24,035
+     - 30,895
+     - 0
+     - 12,339
+     - 5,451
+     - 58
+     - 5,707
+     - 15
+     - 39
+     - 0
+     - 0
+     - proven
+     - earlier RTL
+     - none
+   * - ``kd_sync_sta_pnr``
+     - 16,553
+     - 21,037
+     - 0
+     - 8,583
+     - 5,551
+     - 56
+     - 5,764
+     - 13
+     - 35
+     - 0
+     - 0
+     - proven
+     - earlier RTL
+     - none
    * - ``kd_sig_ap_pnr``
      - 5,700
      - 7,219
@@ -747,6 +840,8 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
+     - earlier RTL
+     - none
    * - ``kd_sig_sta_pnr``
      - 5,729
      - 7,263
@@ -760,107 +855,192 @@ blocks were not laid out again. The slack columns are the worst over all paths a
      - 0
      - 0
      - proven
-   * - ``kd_mpdu_pnr``
-     - 2,836
-     - 5,735
-     - 4
-     - 11,457
-     - 16,237
-     - 56
-     - 17,400
-     - 14
-     - 43
+     - earlier RTL
+     - none
+   * - ``kd_chest_sta_pnr``
+     - 39,442
+     - 50,033
+     - 1
+     - 21,253
+     - 17,233
+     - 57
+     - 17,887
+     - 15
+     - 103
      - 0
      - 0
      - proven
+     - earlier RTL
+     - none
 
-Twenty of the 24 blocks met every check. The other four are past the 40,000 cells of one layout
-run after synthesis, and none of them has a reduced form. Each was laid out whole, with
-``PNR_OVERSIZE=1`` where the target stops at the size, and each stays a miss on size:
+The 18 blocks with a stamp meet every check. The equalizer of both builds and the access-point
+channel estimation are past the 40,000 cells of one layout run after synthesis, and they will
+be laid out as sub-blocks once their RTL is split into modules. Until then they stay a miss on
+size. Each was laid out whole with ``PNR_OVERSIZE=1``, for its figures:
 
-.. list-table:: Blocks past 40,000 cells (``make pnr-<block>``)
+.. list-table:: Whole units past 40,000 cells (``make pnr-<block> PNR_OVERSIZE=1``)
    :header-rows: 1
 
    * - Block
      - Cells after synthesis
-     - Registers
-     - Layout
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Reset paths, worst (ps)
+     - DRC errors
+     - Equivalence
+     - Sources
+   * - ``kd_chest_ap_pnr``
+     - 45,288
+     - 62,243
+     - 5
+     - 28,324
+     - 17,205
+     - 56
+     - 17,865
+     - 11
+     - 104
+     - 0
+     - proven
+     - ``0b0eabf29d9c``
    * - ``kd_eq_ap_pnr``
-     - 59,928
-     - 6,652
-     - laid out whole twice, router DRC errors both times, see below
+     - 59,893
+     - 73,398
+     - 4
+     - 33,586
+     - 5,393
+     - 51
+     - 5,692
+     - 9
+     - 85
+     - 0
+     - proven
+     - ``0072f8453981``
    * - ``kd_eq_sta_pnr``
      - 51,782
-     - 7,751
-     - laid out whole, once, every other check met; the whole-size result is kept
+     - 61,748
+     - 2
+     - 27,887
+     - 5,761
+     - 48
+     - 5,852
+     - 11
+     - 53
+     - 0
+     - proven
+     - earlier RTL, no macro placement
+
+The FFT was laid out whole before it was cut into its frame and three ranges of stages. These
+figures are kept only as a record of the whole unit's size. Its blocks are no longer written:
+
+.. list-table:: Whole FFT before the cut (``make pnr-<block>``, earlier RTL)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - BC hold (ps)
+     - DRC errors
    * - ``kd_fft_ap_pnr``
      - 48,609
-     - 7,838
-     - laid out whole, once, every other check met; the whole-size result is kept
-   * - ``kd_chest_ap_pnr``
-     - 45,277
-     - 5,584
-     - laid out whole twice, router DRC errors both times, see below
+     - 56,988
+     - 4
+     - 27,870
+     - 5,865
+     - 8
+     - 0
+   * - ``kd_fft_sta_pnr``
+     - 34,838
+     - 40,341
+     - 0
+     - 18,034
+     - 5,363
+     - 13
+     - 0
 
-The figures of ``kd_eq_sta_pnr`` and ``kd_fft_ap_pnr`` are those of the earlier runs in the
-table above, made before the target stopped at the size.
+Two reduced forms of the channel estimation were synthesized as layout blocks earlier and came
+out larger than the whole unit: one receive chain of two gave 54,072 cells, and FFTs of up to
+128 points gave 74,711. Both halve the hold and weight memories, which then fall under the
+4,096 bits of a macro and go to flip-flops. A unit is therefore split into modules, not reduced.
 
-Two reduced forms of the channel estimation were synthesized as layout blocks and came out
-larger than the whole unit: one receive chain of two gave 54,072 cells, and FFTs of up to 128
-points gave 74,711. Both halve the hold and weight memories, which then fall under the 4,096
-bits of a macro and go to flip-flops. A reduced form therefore has to split a unit into parts
-(for the channel estimation, the weights pass ``kd_chest_weights`` apart from the rest), which
-the blocks do not do yet.
+Router faults at the register-file pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Blocks that missed on routing (``make pnr-<block> PNR_OVERSIZE=1``)
+With the macro placer's own placement, ``kd_chest_ap_pnr`` and ``kd_eq_ap_pnr`` ended with router
+DRC errors on M4 at the pin edge of a ``fakeregfile_128x64``, where the macro placer had set
+that edge 2 to 3 um from the next macro. Two attempts each with placement settings failed. The
+macro placement of ``syn/macro_place.tcl`` then removed the faults, and it is now part of
+``syn/config.mk`` for every block.
+
+.. list-table:: Attempts at the pin-edge faults (``make pnr-<block>``)
    :header-rows: 1
 
    * - Block, attempt
      - Settings
      - Die area (um2)
      - Router DRC errors
-     - Unrouted nets
-     - Setup, hold after global routing (ps)
-     - Final report
+     - Final report and equivalence
    * - ``kd_chest_ap_pnr``, first
-     - 30% utilization, 0.55 density
+     - 30% utilization, 0.55 density, macro placer
      - 28,262
      - 365
-     - 0
-     - see the table above
      - written; no equivalence check
    * - ``kd_chest_ap_pnr``, second
-     - 22% utilization, 0.45 density
+     - 22% utilization, 0.45 density, macro placer
      - 38,365
      - 480
-     - 0
-     - 17,439, 10
      - stopped: parasitic extraction refused the shorts left on 86 nets; routed netlist proven
-       equivalent
+       equivalent by hand
    * - ``kd_eq_ap_pnr``, first
-     - as ``syn/config.mk``
+     - as ``syn/config.mk`` of that time, macro placer
      - 33,607
      - 143
-     - 0
-     - 5,787, 8
      - stopped: parasitic extraction refused the shorts left on 36 nets
    * - ``kd_eq_ap_pnr``, second
-     - 6 um macro halo
+     - 6 um macro halo, macro placer
      - 33,607
      - 438
+     - written; routed netlist proven equivalent by hand
+   * - ``kd_chest_ap_pnr``, third
+     - macros in two edge columns, pins toward the core, no pin edge offset
+     - 28,324
      - 0
-     - see the table above
-     - written; routed netlist proven equivalent
+     - written; proven equivalent
+   * - ``kd_fft_first_stages_ap_pnr``, first
+     - as the third attempt above
+     - 7,624
+     - 265
+     - stopped: parasitic extraction refused the shorts left on 67 nets
+   * - ``kd_fft_first_stages_ap_pnr``, second
+     - edge columns with the pin edge offsets of ``syn/macro_place.tcl``
+     - 7,624
+     - 0
+     - written; proven equivalent
+   * - ``kd_chest_ap_pnr``, fourth
+     - as ``syn/config.mk``
+     - 28,324
+     - 0
+     - written; proven equivalent
+   * - ``kd_eq_ap_pnr``, third
+     - as ``syn/config.mk``
+     - 33,586
+     - 0
+     - written; proven equivalent
 
-In every attempt the remaining violations sit on M4 at the pin edge of a ``fakeregfile_128x64``,
-where the router cannot reach the pins between the macro obstructions and the supply straps. In
-the first attempts the macro placer had set that edge 2 to 3 um from the next macro. A lower
-utilization did not help, and neither did a 6 um halo on the pin side, which left the violations
-at the same pin edges. The ``kd_eq_ap_pnr`` row of the table above is its second attempt, the one
-with a final report. The target stops before the equivalence check of a block that misses, so
-the check of both second attempts was run by hand, with the same call as the target. The
-first attempt of ``kd_chest_ap_pnr`` is the earlier run of the table above, with the 45,115 cells
-of the RTL of that time, and stays its row there, as the attempt with fewer violations.
+The first four attempts were made on earlier RTL. The remaining 265 faults of the first FFT
+attempt were ``Corner Spacing`` on M4 between the wires at the pins and the macro's own supply
+pins, all at the pin edges of the right-hand column, whose pin edge lay on an M5 track. The
+script now sets the pin edge of each column at a fixed offset to the M3 and M5 tracks, at the
+offsets of the columns that routed clean. The third and fourth attempts on
+``kd_chest_ap_pnr`` placed the macros at the same spots and gave the same figures. The last two
+rows are the whole-unit rows of the table above.
 
 Equivalence of the full builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -45,9 +45,30 @@ Missed targets and checks not run
        coverage 22 min. The whole of ``.ci/run`` was not run in one piece,
        and its time on a 2-core machine has not been measured.
    * - Layout
-     - See ``doc/implementation.rst`` for the blocks that miss. Every block
-       past 40,000 cells that has no reduced form is listed there with its
-       best figures.
+     - ``make pnr`` does not pass for every block on one RTL yet. The blocks
+       of the gain loop, detector, synchronizer, SIG parser and station
+       channel estimation were laid out on earlier RTL and before the macro
+       placement, and ``make pnr-status`` lists them as not laid out. The
+       equalizer of both builds and the access-point channel estimation are
+       past 40,000 cells and wait for their split into modules. The other 18
+       blocks, the FFT's eight sub-blocks among them, meet every check on the
+       current sources (``doc/implementation.rst``).
+   * - Layout between blocks
+     - Each block is timed alone, with 40% of the period at its ports. The
+       last range of FFT stages feeds the frame's rounding without a register
+       between them, and no run times such a path across the two blocks.
+   * - Macro placement
+     - ``syn/macro_place.tcl`` places macros only where they fit in two
+       columns on the core edges. The Viterbi decoder and the access point
+       ring are left to the macro placer, which routed them clean. The pin
+       edge offsets of the script were found in two runs, not derived from
+       the PDK's rules, so a block with another macro or core size can still
+       meet the corner spacing faults of the first FFT attempt.
+   * - Source hash of a layout
+     - The hash follows module, interface and package names through the
+       file list. It does not cover the synthesis script, the flow or the
+       tool versions, and it would miss a file that the RTL reads by
+       ``include`` or ``$readmemh`` (the RTL has none today).
    * - Equivalence of the full builds
      - Each layout block's routed netlist is checked against its RTL. Neither
        full build is checked as a whole.
@@ -139,13 +160,12 @@ Features not yet built or not shown
    * - Feature
      - State
    * - Layout of every block
-     - Twenty of the 24 layout blocks meet every check of ``make pnr``. The
-       equalizer of both builds, the access-point FFT and the access-point
-       channel estimation are past 40,000 cells after synthesis and have no
-       reduced form. ``kd_eq_sta_pnr`` and ``kd_fft_ap_pnr`` were laid out
-       whole and met every other check. ``kd_chest_ap_pnr`` (two attempts)
-       and ``kd_eq_ap_pnr`` (one attempt) were laid out whole and end with
-       router DRC errors. ``doc/implementation.rst`` gives the best figures.
+     - Eighteen layout blocks meet every check of ``make pnr`` on the current
+       sources. The equalizer of both builds and the access-point channel
+       estimation are past 40,000 cells and are laid out as sub-blocks once
+       their RTL is split into modules. The blocks of the gain loop, detector,
+       synchronizer, SIG parser and station channel estimation wait for their
+       final RTL. ``doc/implementation.rst`` gives every figure.
    * - Traveling pilots at 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).
