@@ -378,6 +378,9 @@ def unit_parts(unit_name):
     modules = SUB_BLOCKS[unit_name]
     if re.search(r"\balways(_ff|_comb|_latch)?\b", unit.text):
         sys.exit(f"gen_blocks: kd_{unit_name} has sub-blocks but holds logic of its own")
+    for target, source in re.findall(r"\bassign\s+([^=;]+?)\s*=\s*([^;]+);", unit.text):
+        if not re.fullmatch(r"[\w.]+(\[[\w:+-]+\])*|\d*'[bdh]?[\w]+", source.strip()):
+            sys.exit(f"gen_blocks: kd_{unit_name} has sub-blocks but computes {target.strip()}")
     parts = []
     for instance, (module_name, _, _) in unit.instances.items():
         if module_name not in modules:
