@@ -156,9 +156,11 @@ block of its own (``doc/implementation.rst``):
      - Stages with the delays of 8 to 1 and their multiplier
      - 8, 4, 2, 1
 
-The cuts sit at the registers of the multipliers that follow the delays of 64 and of 16, so
-no path of the pipeline crosses more than one module boundary in a cycle, apart from the last
-pair of stages, whose butterflies feed the rounding in ``u_frame`` directly. ``kd_fft_stages``
+The data path is cut at the registers of the multipliers that follow the delays of 64 and of
+16. Two kinds of path still cross a cut within a cycle, as they did inside the one module: the
+butterflies of the last pair of stages feed the rounding in ``u_frame``, and ``advance`` and
+``clear``, which ``u_frame`` decodes from ``enable`` and ``flush``, reach the registers of every
+range. ``kd_fft_stages``
 takes its range as ``FIRST_STAGE`` and ``LAST_STAGE``, counted from the stage with the longest
 delay. The cut changes no cycle and no bit of the result.
 

@@ -56,7 +56,9 @@ Missed targets and checks not run
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
-       between them, and no run times such a path across the two blocks.
+       between them, and the frame's ``advance`` and ``clear`` reach the
+       registers of every range within the cycle. No run times such a path
+       across the blocks.
    * - Macro placement
      - ``syn/macro_place.tcl`` places macros only where they fit in two
        columns on the core edges. The Viterbi decoder and the access point
