@@ -146,6 +146,11 @@ line. The test then fails on its exit status.
      - off
      - The ``registers`` scenario also writes ones and zeros to every writable register and
        reads them back
+   * - ``+cca_end``
+     - off
+     - Times the first fall of ``cca_busy`` after each ``rx_start`` against the PPDU's true
+       end and checks it for every PPDU that ends good (``cca_end``). Run it only with energy
+       detect idle, that is with its threshold above the signal.
    * - ``+irq``
      - off
      - Enables every interrupt after the boot and checks ``irq`` and ``IRQ_STATUS``
@@ -233,6 +238,9 @@ the specification, never from the receiver.
      - ``rxv_quality_valid`` with ``rx_end`` of every good or carrier-lost PPDU, never
        for a SIG CRC failure or an unsupported PPDU, SNR and SFO known, and the SIG
        fields unchanged since ``rxv_sig_valid``
+   * - ``quality_snr``, ``quality_sfo``
+     - ``rxv_snr`` and ``rxv_sfo`` at ``rxv_quality_valid`` within the tolerance of the case's
+       ``quality`` line, for the PPDUs that carry one
    * - ``listen_status``
      - ``STATUS`` front state LISTEN, read so that it is sampled 64 cycles after the
        computed end
@@ -248,6 +256,13 @@ the specification, never from the receiver.
      - ``cca_busy`` low at some cycle within 192 cycles after the computed end (the air end of
        a SIG CRC PPDU) of every detected PPDU that no other PPDU follows within that time.
        The bound is the specification's for the energy-detect window.
+   * - ``cca_end``
+     - With ``+cca_end``, ``cca_busy`` falls for every PPDU that ends good between 2 samples
+       before and 2 samples after its true end, taken as the strobe of the first sample after
+       it, plus 1 to 4 cycles. That is -31 to +36 cycles at 2 MHz, -15 to +20 at 4 MHz and
+       -7 to +12 at 8 MHz. A strobe is counted in the cycle that the receiver samples it, and
+       a fall in the first cycle that shows ``cca_busy`` low. Each fall is printed with its
+       offset.
    * - ``latency_end``
      - ``rx_end`` at most 768 cycles after the PPDU's last sample
    * - ``latency_byte``
@@ -636,6 +651,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``
      - ``cca_busy`` required low before the computed end
      - ``cca_bound`` once
+   * - ``cca_end``
+     - ``mcs0_clean``, ``+cca_end``
+     - Every fall moved 1,000 cycles later
+     - ``cca_end`` once
    * - ``reg_read_back``
      - ``mcs0_clean``, ``registers``, ``+read_back_all``
      - Expected values of all ones changed, and ``pslverr`` inverted on its transfers
@@ -703,7 +722,10 @@ Limits
   its bins are missing from ``make coverage``.
 * The ``overflow`` test needs 22 held plays of ``back_to_back`` to fill the 4 KiB
   buffer, about 2.8 million cycles and more than a minute of simulation.
-* RSSI, CFO, SNR and SFO are checked for being known, not for their values.
+* RSSI and CFO are checked for being known, not for their values. SNR and SFO are checked
+  against the case's ``quality`` lines where a case gives them.
+* The ``cca_end`` check sees the computed end only while energy detect is idle, because
+  ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
 * The duty counters and ``SAMPLE_COUNT`` are never read, and the collisions of
   ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware updates are not
   provoked.

@@ -5,6 +5,9 @@ package kd_tb_pkg;
   localparam int LISTEN_LIMIT_CYCLES = 64;
   localparam int LATENCY_LIMIT_CYCLES = 768;
   localparam int CCA_LIMIT_CYCLES = 192;
+  localparam int END_SAMPLES = 2;
+  localparam int END_FALL_MIN_CYCLES = 1;
+  localparam int END_FALL_MAX_CYCLES = 4;
   localparam int GAIN_DELAY_CYCLES = 32;
   localparam int TB_CHAINS = 2;
   localparam int REPORT_LIMIT = 10;
@@ -70,6 +73,7 @@ package kd_tb_pkg;
     int      flagged_bytes;
     int      flagged_wanted;
     int      unflagged_after;
+    longint  cca_fall_cycle = -1;
   endclass
 
   // One MPDU of the expected-result file

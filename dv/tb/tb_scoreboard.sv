@@ -51,6 +51,11 @@ module tb_scoreboard
   bit overflow_scenario;
   bit overflow_rule;
   bit optional_first;
+  bit end_check;
+
+  // Track the sample period and the PPDU awaiting its cca_busy fall
+  int sample_cycles = 16;
+  int fall_ppdu = -1;
 
   // Set at an overflow end, cleared by the next beat the sink takes
   bit buffer_full;
@@ -70,6 +75,7 @@ module tb_scoreboard
     int ppdu_base = ppdus.size();
     exp_ppdu ppdu;
     exp_mpdu mpdu;
+    sample_cycles = cycles_per_sample;
     foreach (case_ppdus[i]) begin
       ppdu = new case_ppdus[i];
       ppdu.play = play;
@@ -176,6 +182,7 @@ module tb_scoreboard
       ppdus[found].rx_start_cycle = cycle;
       ppdus[found].started_on_full = buffer_full;
       ppdus[found].seq = $isunknown(rxv_seq) ? -1 : int'(rxv_seq);
+      fall_ppdu = found;
       if (ppdus[found].reason != REASON_SIG_CRC) hold_ppdu = found;
       note($sformatf(
            "rx_start for PPDU %0d of play %0d, %0d cycles after its first sample",
@@ -376,6 +383,51 @@ module tb_scoreboard
       end
     end
   end
+
+  // Time the fall of cca_busy after each detection against the PPDU's true end. With energy
+  // detect idle, that fall is the receiver's computed end. The window is two samples either side
+  // of the true end, plus the 1 to 4 cycles from the strobe of the end sample to the fall.
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      fall_ppdu = -1;
+    end else if (end_check && fall_ppdu >= 0 && cycle > ppdus[fall_ppdu].rx_start_cycle
+                 && cca_busy === 1'b0) begin
+      ppdus[fall_ppdu].cca_fall_cycle = cycle;
+      note($sformatf("cca_busy fell for PPDU %0d of play %0d, %0d cycles from the strobe of its true end",
+                     ppdus[fall_ppdu].index, ppdus[fall_ppdu].play, fall_offset(ppdus[fall_ppdu])));
+      fall_ppdu = -1;
+    end
+  end
+
+  function automatic longint fall_offset(exp_ppdu ppdu);
+    return ppdu.cca_fall_cycle - ppdu.end_cycle + (corrupt("cca_end") ? 1000 : 0);
+  endfunction
+
+  function automatic int end_window_low();
+    return -END_SAMPLES * sample_cycles + END_FALL_MIN_CYCLES;
+  endfunction
+
+  function automatic int end_window_high();
+    return END_SAMPLES * sample_cycles + END_FALL_MAX_CYCLES;
+  endfunction
+
+  // Check the computed end of every good PPDU
+  function automatic void check_end_falls();
+    longint offset;
+    string where;
+    foreach (ppdus[i]) begin
+      if (ppdus[i].aborted || !ppdus[i].ended || ppdus[i].seen_reason != REASON_GOOD) continue;
+      where = $sformatf("PPDU %0d of play %0d", ppdus[i].index, ppdus[i].play);
+      if (ppdus[i].cca_fall_cycle < 0) begin
+        check(0, "cca_end", {where, ": no fall of cca_busy after its rx_start"});
+        continue;
+      end
+      offset = fall_offset(ppdus[i]);
+      check(offset >= end_window_low() && offset <= end_window_high(), "cca_end", $sformatf(
+            "%s: cca_busy fell %0d cycles from the strobe of its true end, window %0d to %0d",
+            where, offset, end_window_low(), end_window_high()));
+    end
+  endfunction
 
   // Release cca_busy after the computed end, before the next PPDU or the end of the run
   int next_release;
@@ -744,6 +796,7 @@ module tb_scoreboard
       for (int k = 0; k < ppdus[0].mpdu_count; k++) mpdus[ppdus[0].mpdu_first+k].aborted = 1'b1;
     end
     if (overflow_rule) check_overflow_rule();
+    if (end_check) check_end_falls();
     foreach (ppdus[i]) begin
       if (ppdus[i].aborted) continue;
       check(ppdus[i].started, "missed_detection", $sformatf(

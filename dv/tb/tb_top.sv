@@ -935,6 +935,7 @@ module tb_top;
     irq_checks = $test$plusargs("irq");
     read_back_all = $test$plusargs("read_back_all");
     u_scoreboard.overflow_rule = $test$plusargs("overflow_rule");
+    u_scoreboard.end_check = $test$plusargs("cca_end");
     if (!$value$plusargs("enable_line=%d", enable_line)) enable_line = -1;
     if (!$value$plusargs("disable_line=%d", disable_line)) disable_line = -1;
     if (!$value$plusargs("reset_state=%s", reset_state)) reset_state = "";
