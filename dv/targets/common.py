@@ -245,6 +245,7 @@ class Run:
     events: dict = field(default_factory=dict)
     rx_start_count: int = -1
     frames: list = field(default_factory=list)
+    falls: dict = field(default_factory=dict)
 
 
 def simulate(binary, stem, name, out, plusargs=(), timeout=3600):
@@ -291,6 +292,7 @@ PATTERNS = {
     "event": re.compile(r"counter event (\d+) (\d+)"),
     "rx_start": re.compile(r"counter rx_start (\d+)"),
     "drain": re.compile(r"drain finished at cycle \d+,\s+(settled|not settled)"),
+    "fall": re.compile(r"cca_busy fell for PPDU (\d+) of play \d+, (-?\d+) cycles from the strobe"),
 }
 
 
@@ -317,6 +319,8 @@ def parse_log(run):
             run.rx_start_count = int(match[1])
         elif match := PATTERNS["drain"].search(body):
             drained = match[1]
+        elif match := PATTERNS["fall"].search(body):
+            run.falls[int(match[1])] = int(match[2])
         elif match := PATTERNS["error"].search(body):
             run.errors.setdefault(match[1], 0)
 

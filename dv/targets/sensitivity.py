@@ -32,6 +32,13 @@ FINE_SEED = 202
 STIMULUS_SEED = 303
 PSDU_BYTES = 100
 
+# Energy detect above every PPDU, so that cca_busy falls at the computed end
+ED_IDLE_DB = 127
+
+# Computed end within two samples of the true end, and cca_busy down 1 to 4 cycles after its strobe
+END_SAMPLES = 2
+FALL_CYCLES = (1, 4)
+
 # Every PPDU of the run is supported and addressed to the receiver, so these ends mean a lost SIG
 SIG_LOST = ("not_detected", "sig_crc", "unsupported", "filtered")
 
@@ -155,6 +162,28 @@ def extract(name, width, chains, snr, samples, placed, stem, header, writes):
     say(f"{name}: wrote {stem}.smp, {lines} sample lines")
 
 
+def check_end(cycles_per_sample, decoded, falls):
+    """Fall of cca_busy of every decoded PPDU against its true end, in cycles."""
+    low = -END_SAMPLES * cycles_per_sample + FALL_CYCLES[0]
+    high = END_SAMPLES * cycles_per_sample + FALL_CYCLES[1]
+    unseen = [index for index in decoded if index not in falls]
+    offsets = {index: falls[index] for index in decoded if index in falls}
+    outside = sorted(index for index, offset in offsets.items() if not low <= offset <= high)
+    ok = bool(offsets) and not unseen and not outside
+    if offsets:
+        worst = max(offsets, key=lambda index: abs(offsets[index]))
+        say(f"  computed end: cca_busy fell {min(offsets.values())} to {max(offsets.values())} "
+            f"cycles from the true end of {len(offsets)} decoded PPDUs, worst {offsets[worst]} "
+            f"(PPDU {worst}), window {low} to {high}, {common.verdict(ok)}")
+    else:
+        say("  computed end: no fall of cca_busy seen for any decoded PPDU, FAIL")
+    for index in outside:
+        say(f"    PPDU {index}: cca_busy fell {offsets[index]} cycles from its true end")
+    if unseen:
+        say(f"    no fall of cca_busy seen for PPDUs {unseen}")
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser(description="RTL PER 1 dB above the floating-point 10 % point")
     parser.add_argument("--build", default=common.DEFAULT_BUILD)
@@ -171,6 +200,9 @@ def main():
     parser.add_argument("--builds", nargs="+", choices=list(WIDTHS),
                         help="run every point on each of these builds that has its width and MCS "
                              "(default: the build named by the point)")
+    parser.add_argument("--ed-floor", action="store_true",
+                        help="set energy detect 8 dB over the noise as a user does, which hides "
+                             "the computed end, so it is not checked")
     common.add_options(parser)
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="wall-clock limit per run, s")
     args = parser.parse_args()
@@ -219,9 +251,10 @@ def main():
         header = [f"sensitivity {name}: {args.count} PPDUs of {PSDU_BYTES} bytes, SNR {snr:.2f} dB, "
                   f"+/-50 kHz CFO, 25 ppm SFO, two taps, {chains} chains"]
 
-        # Set energy detect from the noise floor, which lies near the signal at low SNR
+        # Hold energy detect idle so that cca_busy shows the computed end, or set it from the
+        # noise floor, which lies near the signal at low SNR
         noise_power = 10 ** (-snr / 10)
-        threshold = common.ed_threshold(noise_power)
+        threshold = common.ed_threshold(noise_power) if args.ed_floor else ED_IDLE_DB
         say(f"{name}: noise {common.antenna_db(noise_power):.1f} dB at the antenna, "
             f"energy-detect threshold {threshold} dB")
         writes = common.config_writes(width, common.CTRL_RX_ENABLE, gain=args.gain,
@@ -248,6 +281,8 @@ def main():
             if binaries[variant] is None:
                 continue
             plusargs = common.bench_plusargs(args, width, cycles)
+            if not args.ed_floor:
+                plusargs.append("+cca_end")
             jobs.append((binaries[variant], stem, f"{name}_{variant}", stem.parent / "runs", plusargs,
                          args.timeout))
 
@@ -284,6 +319,12 @@ def main():
             f"rx_end reasons {dict(reasons)}, failed checks {run.errors or 'none'}")
         if name in outcomes:
             compare_sig(name, outcomes[name], run)
+        if args.ed_floor:
+            say("  computed end: not checked, because energy detect was set from the noise floor")
+        else:
+            decoded = [index for index, item in enumerate(stim.placed)
+                       if item.mpdus[0].data in good]
+            all_pass &= check_end(common.CYCLES_PER_SAMPLE[POINTS[name][0]], decoded, run.falls)
     full = args.count == 200 and sorted(args.points) == sorted(POINTS)
     say(f"sensitivity: {common.verdict(all_pass)}{'' if full else ' on a reduced set of runs'}")
     return 0 if all_pass else 1
