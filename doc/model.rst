@@ -391,6 +391,23 @@ The self-test decodes each case with the MCS limit of every build it holds for.
        noise around them
      - RX_EN
      - good two and three times
+   * - ``noise_rise_carrier_lost``, ``noise_rise_carrier_lost_w4``,
+       ``noise_rise_carrier_lost_w8``
+     - MCS 0 at 2, 4 and 8 MHz (100, 100 and 300 bytes) cut after 16, 8 and 10 of its 32, 16
+       and 21 data symbols. Noise 30 dB under the PPDU for 1 ms, then 20 dB under it from
+       12.5 ms before the PPDU to the end. Energy detect at 43 dB, 8 dB over the risen noise.
+     - RX_EN
+     - carrier_lost, one MPDU with trunc 1 and fcs 0
+   * - ``cca_end_sens_mcs0_ppdu149``
+     - PPDU 149 of the 2 MHz MCS 0 stimulus of ``make sensitivity``, cut out as above, with
+       energy detect at 127 dB, above the PPDU
+     - RX_EN
+     - good
+   * - ``snr_steps_sig_smoothing``
+     - MCS 0, 100 bytes, traveling pilots and the SIG smoothing bit set, at 10, 20, 30 and
+       40 dB SNR, each PPDU in 300 samples of its own noise, +20 kHz CFO
+     - RX_EN (SMOOTHING clear)
+     - good four times, with the SNR of each PPDU
 
 In the ``.exp`` files, ``start`` and ``end`` count sample lines from 0 and skip
 comment lines. ``end`` is the first line after the PPDU as its SIG defines it.
@@ -403,7 +420,7 @@ cannot know.
 
 A ``quality`` line after the MPDUs of a PPDU gives the ``rxv_snr`` in dB and
 ``rxv_sfo`` in ppm that the receiver must report, each with its tolerance. Only
-``snr_steps`` and ``quality_tag`` carry it. The expected SNR is the mean over the
+``snr_steps``, ``snr_steps_sig_smoothing`` and ``quality_tag`` carry it. The expected SNR is the mean over the
 data tones of the per-tone SNR of the channel after equalization. It is the SNR of
 the file scaled by N_fft / N_used (the noise fills every bin, the PPDU only the
 used tones), times the power gain of the channel on the tone, divided by 1.5
@@ -424,6 +441,26 @@ last data symbol, from the pilot phase noise at the expected SNR (traveling pilo
 The self-test compares the expected SNR of every measured PPDU with the
 floating-point receiver's estimate on the samples of the case, within the same
 tolerance.
+
+``snr_steps_sig_smoothing`` takes its SNR tolerance from the rule of the interface
+specification instead (``quality.interface_expected``). The estimate is smoothed only when
+both ``CTRL.SMOOTHING`` and the SIG bit are set, so the estimate error s is 1/2 in this case
+and would be 3/16 with both set. D is the data symbol count times one less than the pilot count, T the
+distinct traveling-pilot tones of the PPDU's symbols and U the used tones. For the 32 data
+symbols of a 100-byte MPDU at 2 MHz MCS 0 with traveling pilots, that gives 4.2 dB. The
+expected value is the same as under the model's rule. The SFO keeps the model's rule.
+
+The ``noise_rise_`` cases raise the noise at the end of their first millisecond by adding
+independent noise of the difference in power from that sample on. The floating-point
+receiver takes its floor from the quiet before each detection, so it expects the carrier
+loss whatever the noise did before.
+
+``cca_end_sens_mcs0_ppdu149`` is cut from the same stimulus as the ``agc_sens_`` cases. Its
+energy-detect threshold of 127 dB keeps energy detect idle, so that ``cca_busy`` shows the
+receiver's computed end. PPDU 149 was chosen because its ``cca_busy`` fell earliest, 77 cycles
+before its true end on both builds, in a ``make sensitivity`` run of the 2 MHz MCS 0 point
+(``TARGET_ARGS="--points 2mhz_mcs0"``) on an RTL that counted the end from the detector's
+STF end.
 
 The cases of ``make sensitivity`` are cut out of the stimulus that
 ``dv/targets/sensitivity.py`` draws, with its seed, its channel and the SNR of its

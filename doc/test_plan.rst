@@ -94,6 +94,10 @@ Reception
    * - ``rxv_snr`` and ``rxv_sfo`` within the model's tolerance at 10, 20, 30 and
        40 dB SNR, fixed and traveling pilots
      - ``snr_steps``, ``sta_snr_steps``
+   * - ``rxv_snr`` with traveling pilots and the SIG smoothing bit set while
+       ``CTRL.SMOOTHING`` is clear, so the estimate is not smoothed, within the tolerance rule
+       of the interface specification with s = 1/2
+     - ``snr_steps_sig_smoothing``, ``sta_snr_steps_sig_smoothing``
 
 Filters and early ends
 ----------------------
@@ -141,6 +145,15 @@ Filters and early ends
      - ``noise_after``
    * - ``cca_busy`` low within 192 cycles of the computed end at 6 dB SNR
      - ``cca_low_snr``, ``sta_cca_low_snr``
+   * - Noise floor that follows a 10 dB rise of the noise within 12 ms, and carrier loss
+       judged against it, with the gain loop on
+     - ``noise_rise_carrier_lost`` (2 MHz), ``noise_rise_carrier_lost_w8``,
+       ``sta_noise_rise_carrier_lost`` (2 MHz), ``sta_noise_rise_carrier_lost_w4``
+   * - Computed end within two samples of the true end at 2 MHz MCS 0 near sensitivity,
+       shown by ``cca_busy`` falling 1 to 4 cycles after the end sample's strobe with energy
+       detect idle
+     - ``cca_end_sens_mcs0``, ``sta_cca_end_sens_mcs0``. ``make sensitivity`` checks every
+       decoded PPDU of its runs the same way.
    * - ``CTRL.RX_EN`` set two samples before the STF, the PPDU received or cleanly not detected
      - ``enable_before_stf``, ``sta_enable_before_stf``. In both simulators the PPDU was not
        detected, with no other detection, the event counters at 0 and the receiver back in

@@ -30,6 +30,7 @@ SENSITIVITY_LEAD = 300
 CTRL_RX_ENABLE = 1
 CTRL_ID_FILTER = 2
 CTRL_RA_FILTER = 4
+CTRL_SMOOTHING = 8
 AGC_CFG_RESET = 0x00402833
 
 
@@ -71,6 +72,8 @@ class Case:
     chains: int = 1
     channel_note: str = None
     energy_threshold_db: int = None
+    noise_rise: tuple = None
+    quality_rule: str = "model"
 
 
 @dataclass
@@ -256,6 +259,8 @@ def case_list():
     out.extend(sweep_cases())
     out.extend(directed_cases())
     out.extend(testbench_cases())
+    out.extend(noise_rise_cases())
+    out.extend(end_and_smoothing_cases())
     return out
 
 
@@ -629,6 +634,10 @@ def expected_quality(case, item, result, link):
     if item.reason != "good":
         return None
     ppdu = item.ppdu
+    if case.quality_rule == "interface":
+        smoothed = ppdu.smoothing and bool(case.ctrl & CTRL_SMOOTHING)
+        return quality.interface_expected(ppdu.width, link, result.n_sym, ppdu.sgi,
+                                          ppdu.traveling, smoothed)
     return quality.expected(ppdu.width, link, result.n_sym, ppdu.sgi, ppdu.traveling)
 
 
@@ -775,6 +784,82 @@ def testbench_cases():
     return out
 
 
+# Quiet noise before the rise, and the wait from the rise to the PPDU
+RISE_SETTLE_US = 1000
+RISE_WAIT_US = 12500
+RISE_DB = 10.0
+
+
+def noise_rise_cases():
+    out = []
+
+    # A PPDU that stops midway, 12.5 ms after the noise rose by 10 dB. Energy detect sits 8 dB
+    # over the risen noise, which lies 20 dB under the PPDU.
+    for name, seed, width, length, cut_after, builds in (
+            ("noise_rise_carrier_lost", 151, 2, 100, 16, ("ap", "sta")),
+            ("noise_rise_carrier_lost_w4", 152, 4, 100, 8, ("ap", "sta")),
+            ("noise_rise_carrier_lost_w8", 153, 8, 300, 10, ("ap",))):
+        frame = own_frame(length, 94, 0x5A)
+        ppdu = tx.Ppdu(width=width, mcs=0, id=OWN_ID, psdu=frame, seed=0x2B)
+        n_sym = tx.transmit(ppdu).n_sym
+        settle = RISE_SETTLE_US * width
+        wait = RISE_WAIT_US * width
+        symbol = phy.PLANS[width].n_fft + phy.PLANS[width].guard
+        snr = 30.0
+        risen = 10 ** (-(snr - RISE_DB) / 10) * (cases.SCALE / cases.FILE_UNITS_PER_LSB) ** 2
+        threshold = int(np.ceil(10 * np.log10(risen) + 8))
+        out.append(Case(
+            name, seed,
+            f"{width} MHz MCS 0, {length} bytes, stopping after {cut_after} of its {n_sym} data "
+            f"symbols, 12.5 ms after the noise rose by 10 dB, energy detect at {threshold} dB",
+            width=width, builds=builds, snr_db=snr, noise_rise=(settle, RISE_DB),
+            energy_threshold_db=threshold,
+            segments=[("noise", settle + wait),
+                      Item(ppdu, reason="carrier_lost", cut_after=cut_after),
+                      ("noise", (n_sym - cut_after + 8) * symbol)],
+            channel_note=f"AWGN 30 dB under the PPDU for the first {settle} samples (1 ms), then "
+                         f"20 dB under it to the end of the file"))
+    return out
+
+
+# PPDU of the make sensitivity stimulus at 2 MHz MCS 0 whose STF end the receiver took early
+CCA_END_PPDU = 149
+
+
+def end_and_smoothing_cases():
+    out = []
+
+    # The computed end of a low-SNR PPDU, seen as the fall of cca_busy with energy detect idle
+    out.append(Case(
+        f"cca_end_sens_mcs0_ppdu{CCA_END_PPDU}", 154,
+        f"PPDU {CCA_END_PPDU} of the make sensitivity stimulus at 2 MHz MCS 0, as it draws it, "
+        "with the noise around it, and energy detect idle",
+        builds=("sta", "ap"), segments=[Recorded(0, CCA_END_PPDU, 0)], drawn=True,
+        snr_db=sensitivity_snr(0), energy_threshold_db=127,
+        channel_note=f"SNR {sensitivity_snr(0):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
+                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
+                     "dv/targets/sensitivity.py draws them"))
+
+    # rxv_snr with traveling pilots and the SIG smoothing bit set while CTRL.SMOOTHING is clear,
+    # so the estimate is not smoothed and its error is half the LTF noise
+    frame100 = own_frame(100, 95)
+    segments = []
+    for step, snr in enumerate((10.0, 20.0, 30.0, 40.0)):
+        ppdu = tx.Ppdu(mcs=0, traveling=True, smoothing=True, id=OWN_ID, psdu=frame100,
+                       seed=0x31 + step)
+        segments.append(Drawn(Item(ppdu, mpdus=[plain(frame100)]), quality.Link(snr),
+                              cfo_hz=20e3))
+    out.append(Case(
+        "snr_steps_sig_smoothing", 155,
+        "2 MHz MCS 0, 100 bytes, traveling pilots and the SIG smoothing bit, CTRL.SMOOTHING "
+        "clear, at 10, 20, 30 and 40 dB SNR; rxv_snr within the interface rule with s = 1/2",
+        segments=segments, quality=True, drawn=True, energy_threshold_db=50,
+        quality_rule="interface",
+        channel_note="CFO +20 kHz, AWGN at each PPDU's own SNR from 300 samples before it to 300 "
+                     "samples after it"))
+    return out
+
+
 def config_writes(case):
     own = mac.mac_bytes(OWN_ADDRESS)
     low = int.from_bytes(own[:4], "little")
@@ -852,6 +937,12 @@ def build(case, table):
                                                phy.PLANS[case.width].n_fft)
         if path.snr_db is not None:
             received = channel.awgn(rng, received, path.snr_db)
+
+            # Raise the noise from the given line on with independent noise of the difference
+            if case.noise_rise is not None:
+                line, rise_db = case.noise_rise
+                extra = 10 ** (-path.snr_db / 10) * (10 ** (rise_db / 10) - 1)
+                received[line:] += channel.noise(rng, len(received) - line, extra)
         columns.append(channel.quantize(received, cases.SCALE))
     if len(columns) == 1:
         i_values, q_values = columns[0]

@@ -165,7 +165,7 @@ def test_cases_need_their_feature():
 
 def test_expected_quality():
     # Check the expected SNR of each measured PPDU against the floating-point receiver's estimate
-    for name in ("snr_steps", "quality_tag"):
+    for name in ("snr_steps", "snr_steps_sig_smoothing", "quality_tag"):
         found = receive_case(name, gen_cases.CASES_DIR)
         expected = cases.read_expected(os.path.join(gen_cases.CASES_DIR, name + ".exp"))
         for got, want in zip(found, expected):

@@ -10,6 +10,7 @@ from .tables import load as load_tables
 
 # An equalized tone carries the data noise plus half of it again from the two averaged LTF symbols
 ESTIMATE_NOISE = 0.5
+SMOOTHED_ESTIMATE_NOISE = 3.0 / 16.0
 TRAVELING_GAIN = 1.5
 
 
@@ -64,6 +65,38 @@ def expected(width, link, n_sym, sgi=False, traveling=False, tables=None):
     sfo = link.ppm if n_sym > 1 else 0.0
     return ExpectedQuality(10 * np.log10(snr), snr_tolerance, sfo,
                            4 * slope_sigma * ppm_per_radian + 2.0)
+
+
+def pilot_tones(width, n_sym, traveling, tables=None):
+    """Distinct pilot tones that the data symbols of a PPDU visit."""
+    if not traveling:
+        return set(phy.PLANS[width].pilots)
+    tables = tables or load_tables()
+    patterns = tables.tp_patterns[phy.WIDTH_CODE[width]]
+    return {tone for n in range(min(n_sym, len(patterns))) for tone in patterns[n]}
+
+
+def interface_expected(width, link, n_sym, sgi=False, traveling=False, smoothed=False,
+                       tables=None):
+    """rxv_snr with the tolerance rule of the interface specification, and rxv_sfo as above."""
+    plan = phy.PLANS[width]
+    share = SMOOTHED_ESTIMATE_NOISE if smoothed else ESTIMATE_NOISE
+    snr = 10 ** (link.snr_db / 10) * plan.n_fft / plan.n_used
+    snr = float(np.mean(tone_gains(plan, link) * snr / (1 + share)))
+
+    # Sum the variance terms of the pilot noise, the estimate error and the tone spread
+    amplitude = TRAVELING_GAIN if traveling else 1.0
+    excess = (amplitude ** 2 - 1) * share
+    pilots = len(plan.pilots)
+    symbols = n_sym * (pilots - 1)
+    tones = len(pilot_tones(width, n_sym, traveling, tables))
+    variance = ((1 + excess) ** 2 / symbols + (amplitude ** 2 * share) ** 2 / tones
+                + excess ** 2 / plan.n_used)
+    snr_tolerance = 0.5 + 4 * 10 * np.log10(1 + np.sqrt(variance))
+
+    sfo = expected(width, link, n_sym, sgi, traveling, tables)
+    return ExpectedQuality(10 * np.log10(snr), float(snr_tolerance), sfo.sfo_ppm,
+                           sfo.sfo_tolerance_ppm)
 
 
 def unmeasured():
