@@ -617,6 +617,17 @@ def directed_cases():
         channel_note=f"SNR {sensitivity_snr(0):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
                      "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
                      "dv/targets/sensitivity.py draws them"))
+
+    # PPDU 122 at MCS 0, whose SIG the receiver lost in make sensitivity
+    out.append(Case(
+        "sig_sens_mcs0_ppdu122", 147,
+        "PPDU 122 of the make sensitivity stimulus at 2 MHz MCS 0, as it draws it, with the noise "
+        "around it",
+        builds=("sta", "ap"), segments=[Recorded(0, 122, 0)], drawn=True,
+        snr_db=sensitivity_snr(0), energy_threshold_db=56,
+        channel_note=f"SNR {sensitivity_snr(0):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
+                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
+                     "dv/targets/sensitivity.py draws them"))
     return out
 
 
