@@ -399,7 +399,7 @@ module kd_eq_pilot
     if (fit_weight == '0) fit_weight = FIT_WEIGHT_W'(1);
   end
 
-  // Accumulate the least-squares sums
+  // Accumulate the sums. SIG symbols fit no slope, as one faded pilot of four can tilt it.
   always_ff @(posedge clk) begin
     logic signed [SUBCARRIER_W-1:0] k;
     logic signed [  FIT_WEIGHT_W:0] weight;
@@ -426,8 +426,8 @@ module kd_eq_pilot
         sum_weight <= sum_weight + WEIGHT_SUM_W'(fit_weight);
         sum_phi <= sum_phi + PHI_SUM_W'(PHI_SUM_W'(residual) * PHI_SUM_W'(weight));
         sum_kphi <= sum_kphi + KPHI_SUM_W'(KPHI_SUM_W'(residual) * KPHI_SUM_W'(k) *
-                                           KPHI_SUM_W'(weight));
-        sum_k <= sum_k + K_SUM_W'(K_SUM_W'(k) * K_SUM_W'(weight));
+                                           KPHI_SUM_W'(sig ? '0 : weight));
+        sum_k <= sum_k + K_SUM_W'(K_SUM_W'(k) * K_SUM_W'(sig ? '0 : weight));
         sum_kk <= sum_kk + KK_SUM_W'(KK_SUM_W'(k) * KK_SUM_W'(k) * KK_SUM_W'(fit_weight));
         sum_count <= sum_count + 1'b1;
         measured <= measured + 1'b1;
