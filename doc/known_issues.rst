@@ -96,12 +96,24 @@ Weaknesses found by reasoning or by probes
        was looked at), because the STF end was estimated a few samples early
        at that SNR. Not analysed further.
    * - SIG at MCS 0
-     - PPDU 122 of ``make sensitivity`` at 2 MHz MCS 0 ends SIG CRC on the
-       access-point build, where the floating-point receiver decodes its SIG.
-       The station build lost it too in an earlier run and decoded it in the
-       final one. A probe found the receiver's SIG2 tone phase and its fitted
-       pilot phase far apart on this PPDU, which points at the synchronizer's
-       CFO or the pilot fit. The cause was not found.
+     - PPDU 122 of ``make sensitivity`` at 2 MHz MCS 0 ended SIG CRC on the
+       access-point build. Its SIG1 pilot at subcarrier +21 had faded to 0.13
+       of its estimate, and the affine pilot fit took that pilot's angle at
+       full CSI weight, so SIG1 was turned by a slope of 3.7 degrees per
+       subcarrier and 11 of its 48 coded bits flipped. The equalizer now fits
+       only the common phase of the SIG pilots, as the model does, and
+       ``top/sig_sens_mcs0_ppdu122`` and ``top/sta_sig_sens_mcs0_ppdu122``
+       pass. The station build decoded this PPDU before the change as well.
+       Two differences to the model remain. The SIG phase is the CSI-weighted
+       mean of the pilot angles, while the model takes the angle of the
+       CSI-weighted sum of the pilots, so a faded pilot still counts in full
+       (9.8 against -20.3 degrees on this SIG1). The fine CFO comes from 12
+       STF pairs where the model uses 64, and it was 991 Hz from the model's
+       on this PPDU (-48,742 Hz against -49,734 Hz, with -50 kHz sent). The
+       access-point runs of ``make sensitivity`` play the same samples on both
+       chains, so that build's CSI and LLRs are twice those of the station
+       build on the same tones and saturate more often. The 2 MHz MCS 0
+       sensitivity figures were measured before the change.
    * - CORDIC flush
      - The detector, the synchronizer and the estimator's LTF path leave the
        CORDIC's flush input low. Whether a flush there can let a stale result
