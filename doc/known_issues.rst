@@ -112,8 +112,11 @@ Weaknesses found by reasoning or by probes
        on this PPDU (-48,742 Hz against -49,734 Hz, with -50 kHz sent). The
        access-point runs of ``make sensitivity`` play the same samples on both
        chains, so that build's CSI and LLRs are twice those of the station
-       build on the same tones and saturate more often. The 2 MHz MCS 0
-       sensitivity figures were measured before the change.
+       build on the same tones and saturate more often. After the change,
+       ``make sensitivity TARGET_ARGS="--points 2mhz_mcs0 --float-sig"``, run
+       at the kept 10 % point of 5.85 dB without a new search, lost no SIG on
+       either build and measured a PER of 0.050 on both. The figures of
+       ``doc/results.rst`` are those of the earlier RTL.
    * - CORDIC flush
      - The detector, the synchronizer and the estimator's LTF path leave the
        CORDIC's flush input low. Whether a flush there can let a stale result
