@@ -152,12 +152,12 @@ Reports
        when ``freeze`` rises, saturated to -128..127.
    * - ``noise_floor_db``
      - Average of the stronger chain's antenna-referred window power while ``freeze`` is low, in
-       dB, clamped to 0..255. The n-th window after reset has a weight between 1/(2n) and 1/n, down
-       to 1/64 from the 64th window on. From then on a window more than 3 dB above the average is
-       taken as signal and left out. The average is sampled every 32 windows taken, and the report
-       is the sample before the latest one, 32 to 64 windows taken before, so the STF that leads to
-       a detection does not raise it. Until the second sample, the live average is reported. It
-       holds while ``freeze`` is high.
+       dB, clamped to 0..255. It is updated once per window of chain 0. The n-th window after
+       reset has a weight between 1/(2n) and 1/n, down to 1/64 from the 64th window on. From then
+       on a window more than 3 dB above the average does not enter it and raises it by 1/256 dB
+       instead. The average is sampled every 32 windows, and the report is the sample before the
+       latest one, 32 to 64 windows old, so the STF that leads to a detection does not raise it.
+       Until the second sample, the live average is reported. It holds while ``freeze`` is high.
    * - ``symbol_power_valid``, ``symbol_power_db``
      - While ``data_phase`` is high, one report per symbol length of samples counted from the
        rise of ``data_phase``: the antenna-referred mean power of that symbol in dB, the stronger
@@ -180,17 +180,56 @@ measurement. ``tb_agc`` holds a steady level of 45 dB at the manual gain and req
 The unsigned reports clamp antenna-referred power below 0 dB to 0, so a noise floor below 1 LSB
 squared at gain index 64 reads as 0 dB.
 
+Noise floor
+-----------
+
 The 3 dB gate keeps the floor on the noise when the receiver listens while a PPDU is still on the
 air. After a SIG failure ``freeze`` falls at once, and the data symbols that follow would
-otherwise enter the average as noise. With a 32-symbol PPDU 30 dB above the noise and 200 samples
-of noise before the next STF, the ungated floor rose toward the level of that PPDU, and the next
-PPDU's symbols read as lost carrier. ``tb_agc`` plays this case (``run_early_listen``) and
-requires the floor within 2 dB of the noise at the next ``freeze``. The gate has a cost: once 64
-windows have been taken, a rise of the noise by more than 3 dB is not followed, and the floor
-stays at the quieter level until reset. Carrier loss is then judged against a floor that is too
-low, so a PPDU runs to its computed end rather than being cut short. On white noise, with the
-stronger of two chains, about 0.5 % of the windows at 2 MHz and 0.02 % at 4 MHz lie more than
-3 dB above the average, so the gate lowers the average by less than 0.02 dB.
+otherwise enter the average as noise and make the next PPDU's symbols read as lost carrier. A
+window above the gate still raises the average by 1/256 dB, so a real rise of the noise is
+followed at 1/256 dB per window until the noise lies within 3 dB of the average, and from there
+at the full weight of 1/64. Windows are 4 us at every width, so a rise of 10 dB takes at most
+2,560 windows plus the report delay of 32 to 64 windows. A fall is followed at the weight of 1/64
+from the first window.
+
+.. list-table:: Noise floor requirements
+   :header-rows: 1
+
+   * - Case
+     - Requirement
+   * - Noise rises by 10 dB in listen
+     - ``noise_floor_db`` within 1 dB of its reading before the rise plus 10 dB within 12 ms, at
+       every width
+   * - Noise falls by 10 dB in listen
+     - ``noise_floor_db`` within 1 dB of its reading before the fall minus 10 dB within 1 ms, at
+       every width
+   * - After a SIG failure, a 32-symbol PPDU 30 dB above the noise, then 200 samples of noise
+       (2 MHz)
+     - ``noise_floor_db`` within 2 dB of the noise at the next ``freeze``
+
+A PPDU heard in listen raises the floor by 1/256 dB per window, which is about 1 dB per
+millisecond, and the floor returns at the weight of 1/64 once the PPDU has ended. In the
+early-listen case the PPDU's 340 unfrozen windows raise it by 1.3 dB, and ``tb_agc`` reads 22 dB
+against the limit of 22 dB, so the case has less than 1 dB to spare. A fall of more than about
+18 dB takes longer than 1 ms, because the weight of 1/64 closes the gap by a factor of e every 64
+windows.
+
+.. list-table:: Noise floor measured by ``tb_agc`` (``make test``), noise 20 and 30 dB at the
+   antenna, floor readings in whole dB
+   :header-rows: 1
+
+   * - Width
+     - 10 dB rise, floor within 1 dB after
+     - 10 dB fall, floor within 1 dB after
+   * - 2 MHz
+     - 6.19 ms
+     - 0.68 ms
+   * - 4 MHz
+     - 6.82 ms
+     - 0.55 ms
+   * - 8 MHz
+     - 6.95 ms
+     - 0.80 ms
 
 Flush and idle
 --------------
@@ -205,7 +244,9 @@ Checks
 ``kd_agc_check`` (bound with ``kd_agc_bind``) asserts that the index is never unknown, follows
 ``cfg.manual_gain`` when the loop is off, holds while frozen or disabled, and that two loop steps
 are at least one skip and one window apart. It also asserts that ``symbol_power_valid`` is high
-only in cycles where ``data_phase`` is high.
+only in cycles where ``data_phase`` is high, that ``noise_floor_db`` holds while ``freeze`` is
+high or the unit is disabled, and that once 64 windows are averaged no window raises the live
+average by more than 3/64 dB.
 
 Burst test
 ----------

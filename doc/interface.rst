@@ -329,6 +329,12 @@ receiver is back in listen within 64 cycles (2 us) of it. Decoding of the last
 symbols continues after that, and the last byte and ``rx_end`` arrive within
 768 cycles of the PPDU's last data sample.
 
+Carrier loss is judged against the noise floor that the receiver averages
+while it listens. The floor follows a rise of the noise by 10 dB to within 1
+dB within 12 ms and a fall of 10 dB to within 1 dB within 1 ms. A PPDU heard
+in listen, for example after a SIG failure, raises it by about 1 dB per
+millisecond.
+
 A detection while the previous PPDU is still being decoded is accepted. Its
 ``rx_start`` is held until the previous PPDU's ``rx_end`` and follows it
 directly, so ``rx_start`` and ``rx_end`` always alternate.

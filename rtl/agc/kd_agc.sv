@@ -23,6 +23,7 @@ module kd_agc
   localparam int unsigned SNAPSHOT_W = 5;
   localparam logic signed [QDB_W-1:0] QDB_FLOOR = {1'b1, {(QDB_W - 1) {1'b0}}};
   localparam int signed FLOOR_GATE_QDB = 12;
+  localparam int signed FLOOR_RAISE = 1;
 
   logic                          chain_settled    [CHAINS];
   logic                          block_valid      [CHAINS];
@@ -36,7 +37,9 @@ module kd_agc
   logic signed [      QDB_W-1:0] strongest_detect;
   logic                          floor_update;
   logic                          floor_quiet;
+  logic                          floor_listen;
   logic                          floor_accept;
+  logic                          floor_raise;
   logic signed [      QDB_W-1:0] floor_live;
   logic signed [        QDB_W:0] floor_gate;
   logic signed [    FLOOR_W-1:0] floor_step;
@@ -48,7 +51,6 @@ module kd_agc
   logic                          detect_valid     [CHAINS];
   logic signed [      QDB_W-1:0] detect_power     [CHAINS];
   logic signed [      QDB_W-1:0] latest_detect    [CHAINS];
-  logic                          any_block;
   logic                          all_settled;
   logic                          freeze_q;
   logic        [FLOOR_SHIFT-1:0] floor_blocks;
@@ -108,7 +110,6 @@ module kd_agc
     strongest_power = latest_power[0];
     strongest_detect = latest_detect[0];
     strongest_symbol = symbol_power[0];
-    any_block = 1'b0;
     all_settled = 1'b1;
     for (int chain = 0; chain < CHAINS; chain++) begin
       if (latest_power[chain] > strongest_power) begin
@@ -120,7 +121,6 @@ module kd_agc
       if (symbol_power[chain] > strongest_symbol) begin
         strongest_symbol = symbol_power[chain];
       end
-      any_block   = any_block || block_valid[chain];
       all_settled = all_settled && chain_settled[chain];
     end
   end
@@ -151,12 +151,14 @@ module kd_agc
 
   // Average the noise floor while listening. The weight of a new window starts at one and
   // halves at every power of two down to 1/64, so the first windows set the level quickly.
-  // The update waits one cycle for the latest window registers.
+  // The update waits one cycle for the latest window registers. It follows the windows of
+  // chain 0 only, because the chains' windows drift apart after unequal gain steps and would
+  // otherwise update the floor twice per window time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       floor_update <= 1'b0;
     end else if (unit.enable) begin
-      floor_update <= any_block && !status.freeze;
+      floor_update <= block_valid[0] && !status.freeze;
     end
   end
 
@@ -176,14 +178,16 @@ module kd_agc
     end
   end
 
-  // Take only quiet windows once the average has settled. After a SIG failure the receiver
-  // listens while the rest of that PPDU is still on the air, and its windows would raise the
-  // floor that the next PPDU's carrier-loss test compares with. A window more than 3 dB above
-  // the average is taken as signal and left out.
+  // Gate loud windows once the average has settled. After a SIG failure the receiver listens
+  // while the rest of that PPDU is still on the air, and its windows would raise the floor that
+  // the next PPDU's carrier-loss test compares with. A window more than 3 dB above the average
+  // raises it by one LSB (1/256 dB) instead, so a real rise of the noise is still followed.
   assign floor_live   = QDB_W'(floor_acc >>> FLOOR_SHIFT);
   assign floor_gate   = (QDB_W + 1)'(floor_live) + (QDB_W + 1)'(FLOOR_GATE_QDB);
   assign floor_quiet  = (floor_blocks != '1) || ((QDB_W + 1)'(strongest_power) <= floor_gate);
-  assign floor_accept = unit.enable && floor_update && !status.freeze && floor_quiet;
+  assign floor_listen = unit.enable && floor_update && !status.freeze;
+  assign floor_accept = floor_listen && floor_quiet;
+  assign floor_raise  = floor_listen && !floor_quiet;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,16 +198,18 @@ module kd_agc
         floor_blocks <= floor_blocks + 1'b1;
       end
       floor_acc <= floor_acc + floor_step;
+    end else if (floor_raise) begin
+      floor_acc <= floor_acc + FLOOR_W'(FLOOR_RAISE);
     end
   end
 
-  // Report a snapshot 32 to 64 quiet windows old, so that the windows of the STF that led to a
+  // Report a snapshot 32 to 64 windows old, so that the windows of the STF that led to a
   // detection do not raise the floor. Until two snapshots exist the live average is reported.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snapshot_count <= '0;
       snapshots <= '0;
-    end else if (floor_accept) begin
+    end else if (floor_listen) begin
       snapshot_count <= snapshot_count + 1'b1;
       if (snapshot_count == '1) begin
         if (snapshots != 2'd2) begin
@@ -214,7 +220,7 @@ module kd_agc
   end
 
   always_ff @(posedge clk) begin
-    if (floor_accept && (snapshot_count == '1)) begin
+    if (floor_listen && (snapshot_count == '1)) begin
       snapshot_recent <= floor_acc;
       snapshot_old <= snapshot_recent;
     end

@@ -1,7 +1,8 @@
 // Gain loop checker binding
 
 bind kd_agc kd_agc_check #(
-    .CHAINS(CHAINS)
+    .CHAINS (CHAINS),
+    .FLOOR_W(FLOOR_W)
 ) u_kd_agc_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -13,5 +14,8 @@ bind kd_agc kd_agc_check #(
     .data_phase(status.data_phase),
     .sample_valid(samples.valid),
     .gain(status.gain),
-    .symbol_power_valid(status.symbol_power_valid)
+    .symbol_power_valid(status.symbol_power_valid),
+    .noise_floor_db(status.noise_floor_db),
+    .floor_average(floor_acc),
+    .floor_full(&floor_blocks)
 );

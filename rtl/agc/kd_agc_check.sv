@@ -3,22 +3,27 @@
 module kd_agc_check
   import kd_pkg::*;
 #(
-    parameter int unsigned CHAINS = 2
+    parameter int unsigned CHAINS  = 2,
+    parameter int unsigned FLOOR_W = 17
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                enable,
-    input logic                agc_enable,
-    input logic   [GAIN_W-1:0] manual_gain,
-    input kd_bw_e              bw,
-    input logic                freeze,
-    input logic                data_phase,
-    input logic                sample_valid,
-    input logic   [GAIN_W-1:0] gain              [CHAINS],
-    input logic                symbol_power_valid
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      enable,
+    input logic                      agc_enable,
+    input logic        [ GAIN_W-1:0] manual_gain,
+    input kd_bw_e                    bw,
+    input logic                      freeze,
+    input logic                      data_phase,
+    input logic                      sample_valid,
+    input logic        [ GAIN_W-1:0] gain              [CHAINS],
+    input logic                      symbol_power_valid,
+    input logic        [POWER_W-1:0] noise_floor_db,
+    input logic signed [FLOOR_W-1:0] floor_average,
+    input logic                      floor_full
 );
 
   localparam int unsigned COUNT_W = 10;
+  localparam logic signed [FLOOR_W-1:0] FLOOR_RISE_LIMIT = FLOOR_W'(12);
 
   logic [COUNT_W-1:0] loop_samples;
   logic               previous_agc_enable;
@@ -82,5 +87,15 @@ module kd_agc_check
   // Allow symbol powers only in the data phase
   a_symbol_in_data :
   assert property (symbol_power_valid |-> data_phase);
+
+  // Hold the noise floor while frozen
+  a_floor_frozen :
+  assert property (!enable || freeze |=> $stable(noise_floor_db));
+
+  // Limit the rise of the settled average. An accepted window lies at most 3 dB above the
+  // average and has a weight of 1/64, and a louder window adds one LSB, so no window raises
+  // the average by more than 3/64 dB (12 LSBs of 1/256 dB).
+  a_floor_rise :
+  assert property (floor_full |=> floor_average - $past(floor_average) <= FLOOR_RISE_LIMIT);
 
 endmodule

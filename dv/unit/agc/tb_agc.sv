@@ -18,6 +18,9 @@ module tb_agc;
   int cycle = 0;
   int seed = 11;
   string build_dir = ".";
+  string case_name = "";
+  int case_failed = 0;
+  real noise_db = NOISE_DB;
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -81,6 +84,16 @@ module tb_agc;
     end
   end
 
+  // Name a bench case for the runner
+  task automatic begin_case(input string name);
+    case_name   = name;
+    case_failed = failed;
+  endtask
+
+  task automatic end_case();
+    $display("check: %s: %s", case_name, (failed == case_failed) ? "PASS" : "FAIL");
+  endtask
+
   task automatic check(input bit condition, input string what);
     if (condition) begin
       passed++;
@@ -135,8 +148,8 @@ module tb_agc;
         real scale;
         int  code_re;
         int  code_im;
-        re = $sqrt(0.5) * $pow(10.0, NOISE_DB / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
-        im = $sqrt(0.5) * $pow(10.0, NOISE_DB / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
+        re = $sqrt(0.5) * $pow(10.0, noise_db / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
+        im = $sqrt(0.5) * $pow(10.0, noise_db / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
         if (signal_on) begin
           real tone_re;
           real tone_im;
@@ -388,6 +401,73 @@ module tb_agc;
     status.freeze <= 1'b0;
   endtask
 
+  // Reset the unit and listen at one width
+  task automatic restart(input kd_bw_e bw, input real level_db);
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b0;
+    cfg.bw = bw;
+    cfg.agc_enable = 1'b1;
+    lag = 16 << bw;
+    cycles_per_sample = 16 >> bw;
+    noise_db = level_db;
+    status.freeze <= 1'b0;
+    status.data_phase <= 1'b0;
+    signal_on = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Step the noise and time the floor until it lies within 1 dB of the new level
+  task automatic run_floor_step(input kd_bw_e bw, input real from_db, input real to_db,
+                                input real limit_ms);
+    int  start_floor;
+    int  expected;
+    int  windows;
+    int  followed;
+    real followed_ms;
+    $display("tb_agc: width code %0d, noise from %0.0f to %0.0f dB", bw, from_db, to_db);
+    restart(bw, from_db);
+    play(250 * lag / 2);
+    start_floor = status.noise_floor_db;
+    expected = start_floor + $rtoi(to_db - from_db);
+
+    // Play one window at a time, 4 us at every width
+    noise_db = to_db;
+    windows = $rtoi(limit_ms * 250.0);
+    followed = -1;
+    for (int window = 0; window < windows; window++) begin
+      play(lag / 2);
+      if (followed < 0 && status.noise_floor_db >= expected - 1
+          && status.noise_floor_db <= expected + 1) begin
+        followed = window + 1;
+      end
+      if (window % 500 == 499) begin
+        $display("tb_agc:   %0d windows, noise floor %0d dB", window + 1, status.noise_floor_db);
+      end
+    end
+    followed_ms = real'(followed) / 250.0;
+    if (followed >= 0) begin
+      check(1'b1, $sformatf(
+            "noise floor %0d dB reached %0d +/- 1 dB after %0.2f ms, limit %0.1f ms",
+            start_floor,
+            expected,
+            followed_ms,
+            limit_ms
+            ));
+    end else begin
+      check(1'b0, $sformatf(
+            "noise floor %0d dB never reached %0d +/- 1 dB within %0.1f ms",
+            start_floor,
+            expected,
+            limit_ms
+            ));
+    end
+    check(status.noise_floor_db >= expected - 1 && status.noise_floor_db <= expected + 1, $sformatf(
+          "noise floor %0d dB at %0.1f ms, expected %0d", status.noise_floor_db, limit_ms, expected
+          ));
+    noise_db = NOISE_DB;
+  endtask
+
   // Hold a steady level 1 dB from the threshold on either side
   task automatic run_energy_level(input real level_db);
     int low_samples;
@@ -545,7 +625,22 @@ module tb_agc;
     run_width(BW_2MHZ, 90.0);
     run_data_end();
     run_burst_end();
+
+    begin_case("early_listen");
     run_early_listen();
+    end_case();
+
+    begin_case("floor_rise");
+    run_floor_step(BW_2MHZ, 20.0, 30.0, 12.0);
+    run_floor_step(BW_4MHZ, 20.0, 30.0, 12.0);
+    run_floor_step(BW_8MHZ, 20.0, 30.0, 12.0);
+    end_case();
+
+    begin_case("floor_fall");
+    run_floor_step(BW_2MHZ, 30.0, 20.0, 1.0);
+    run_floor_step(BW_4MHZ, 30.0, 20.0, 1.0);
+    run_floor_step(BW_8MHZ, 30.0, 20.0, 1.0);
+    end_case();
     run_energy_level(45.0);
     run_bursts();
 
@@ -582,7 +677,7 @@ module tb_agc;
 
   // Cycle watchdog
   always @(posedge clk) begin
-    if (cycle > 5_000_000) $fatal(1, "tb_agc: watchdog expired");
+    if (cycle > 10_000_000) $fatal(1, "tb_agc: watchdog expired");
   end
 
 endmodule
