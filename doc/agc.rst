@@ -46,8 +46,8 @@ L/4 samples so that the RF change has taken effect before the next window starts
 
 At the end of each window the error is e = ``cfg.agc_target_db`` - measured power, and the gain
 index g moves by a step s. The loop is in acquisition for the four windows that follow a window
-with a negative step, and in listen otherwise. g_a is the index held before the latest negative
-step. The first matching row applies:
+with a negative step other than a back-off, and in listen otherwise. g_a is the index held before
+the latest such step. The first matching row applies:
 
 .. list-table::
    :header-rows: 1
@@ -62,6 +62,8 @@ step. The first matching row applies:
      - min(ceil(e / 2), g_a - g)
    * - e - 20 dB > +3 dB (decay)
      - min(ceil((e - 20 dB) / 2), 3)
+   * - Listen, e < 16 dB and the back-off count at 255 (back-off)
+     - -1
    * - Otherwise
      - 0
 
@@ -69,7 +71,8 @@ In listen the loop therefore raises the gain by at most 3 dB per window and stop
 is within 20 to 23 dB below the target. Noise settles about 20 dB below the target, so an STF that
 is attacked down to the target still rises by up to 20 dB over the noise that preceded it, and the
 detector's power-rise check can pass. A weaker signal is left at its level, between the noise and
-the target. Acquisition lets the loop undo the 6 dB clipping back-off within the STF.
+the target, unless it lasts long enough for a back-off (see Creep in listen). Acquisition lets the
+loop undo the 6 dB clipping back-off within the STF.
 
 Acquisition never raises the index above g_a, because at g_a the signal was already too strong.
 The limit matters when the signal ends during acquisition. The first window after ``freeze``
@@ -91,6 +94,57 @@ unchanged, and it drops with any change.
 With ``cfg.agc_enable`` low the index follows ``cfg.manual_gain`` one cycle later and ``settled``
 is high. While ``freeze`` is high the index holds, and the loop keeps measuring for the reports
 below. The loop resumes when ``freeze`` drops.
+
+Creep in listen
+---------------
+
+In listen the decay acts on any window that dips more than 23 dB below the target, and at 2 MHz
+a window holds only 8 samples, so noise alone dips often. Each dip raises the gain by 2 or 3 dB.
+Without a step down below the attack threshold, the noise at the ADC would creep toward the
+target at an ever lower rate, and the power rise of an STF over the noise would shrink with it.
+
+Each chain therefore counts its listen windows. The count goes up on a window that lies within
+16 dB of the target without being attacked, and down on any other window. A gain step, ``freeze``,
+``flush`` and acquisition clear it. When a loud window finds the count at 255, the loop lowers
+the index by 1 dB. A back-off does not start acquisition. The count fills only while loud
+windows are the majority, after at least 255 windows (1 ms at every width).
+
+The noise at the ADC, averaged over 10 ms, must stay at least 13 dB below ``cfg.agc_target_db`` and
+no more than 23 dB below it. The back-off keeps most windows at least 16 dB below the target, and
+one decay step adds at most 3 dB. A weak signal heard in listen for more than about 1 ms is lowered
+by 1 dB per 255 or more windows in the same way, until it lies 16 dB below the target.
+
+.. list-table:: Noise at the ADC over 10 ms blocks, 2 MHz, noise 20 dB at the antenna,
+   ``AGC_CFG`` at reset (target 51 dB), measured by ``tb_agc`` (``make test``)
+   :header-rows: 1
+
+   * - Loop
+     - Run
+     - Chain 0
+     - Chain 1
+   * - Without the back-off
+     - 100 ms
+     - 34.07 to 38.11 dB
+     - 35.10 to 39.11 dB
+   * - Without the back-off
+     - 1 s
+     - 34.07 to 38.13 dB
+     - 35.10 to 39.14 dB
+   * - With the back-off
+     - 100 ms
+     - 34.07 to 36.16 dB
+     - 35.07 to 36.77 dB
+   * - With the back-off
+     - 1 s
+     - 34.07 to 36.22 dB
+     - 35.02 to 36.85 dB
+
+The first block starts 1 ms after reset. ``make test`` plays 100 ms. Without the back-off the
+level rose by 4 dB within 60 ms and then held to 1 s, because a dip below the listen band becomes
+rarer with every step. Dips of 10 dB and more still come over hours and months of listening, which
+was not simulated. The 1 s rows come from the
+same testbench, built by ``python3 dv/run_tests.py --only '^unit/agc$'`` and run as
+``build/test/unit/agc/obj/Vtb_agc +build=build/test/unit/agc +creep_blocks=100``.
 
 Settling
 --------
@@ -215,21 +269,21 @@ against the limit of 22 dB, so the case has less than 1 dB to spare. A fall of m
 windows.
 
 .. list-table:: Noise floor measured by ``tb_agc`` (``make test``), noise 20 and 30 dB at the
-   antenna, floor readings in whole dB
+   antenna, floor readings in whole dB, which change every 32 windows (0.128 ms)
    :header-rows: 1
 
    * - Width
      - 10 dB rise, floor within 1 dB after
      - 10 dB fall, floor within 1 dB after
    * - 2 MHz
-     - 6.19 ms
+     - 6.20 ms
      - 0.68 ms
    * - 4 MHz
-     - 6.82 ms
-     - 0.55 ms
+     - 6.96 ms
+     - 0.68 ms
    * - 8 MHz
-     - 6.95 ms
-     - 0.80 ms
+     - 6.96 ms
+     - 0.68 ms
 
 Flush and idle
 --------------
@@ -246,7 +300,9 @@ Checks
 are at least one skip and one window apart. It also asserts that ``symbol_power_valid`` is high
 only in cycles where ``data_phase`` is high, that ``noise_floor_db`` holds while ``freeze`` is
 high or the unit is disabled, and that once 64 windows are averaged no window raises the live
-average by more than 3/64 dB.
+average by more than 3/64 dB. ``kd_agc_chain_check`` (bound with ``kd_agc_chain_bind``) asserts
+that a back-off lowers the index by exactly 1 dB, comes at least 255 listen windows after the
+previous gain step, and does not start acquisition.
 
 Burst test
 ----------

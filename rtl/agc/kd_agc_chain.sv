@@ -35,11 +35,13 @@ module kd_agc_chain
   localparam int signed DEAD_BAND_QDB = 12;
   localparam int signed LEVEL_BAND_QDB = 10;
   localparam int signed LISTEN_HEADROOM_QDB = 80;
+  localparam int signed BACKOFF_HEADROOM_QDB = 64;
   localparam int signed DECAY_LIMIT_DB = 3;
   localparam int unsigned ACQUIRE_WINDOWS = 4;
   localparam int unsigned ACQUIRE_W = 3;
   localparam int signed CLIP_EXTRA_DB = 6;
   localparam int unsigned SETTLE_RESET = 16;
+  localparam int unsigned BACKOFF_W = 8;
 
   localparam int unsigned SQUARE_W = 2 * ADC_W;
   localparam int unsigned SUM_W = 32;
@@ -93,6 +95,9 @@ module kd_agc_chain
   logic signed [   STEP_W-1:0] acquire_step;
   logic signed [   STEP_W-1:0] acquire_room;
   logic signed [   STEP_W-1:0] decay_db;
+  logic        [BACKOFF_W-1:0] backoff_count;
+  logic                        backoff_high;
+  logic                        backoff_due;
   logic signed [   STEP_W-1:0] step_db;
   logic signed [   STEP_W-1:0] gain_sum;
   logic        [   GAIN_W-1:0] next_gain;
@@ -292,6 +297,15 @@ module kd_agc_chain
   assign acquire_step = (error_qdb + STEP_W'(7)) >>> 3;
   assign acquire_room = STEP_W'(acquire_ceiling) - STEP_W'(gain);
 
+  // Back off 1 dB when most listen windows lie within 16 dB of the target. The decay raises the
+  // gain on any window that dips below the listen band, and on noise such dips keep coming at an
+  // ever lower rate, so without a way down the noise would creep toward the target over a long
+  // listen. The count goes up on a loud window and down on any other, so it fills after at least
+  // 255 windows and only while loud windows are the majority.
+  assign backoff_high = !decide_clipped && (error_qdb >= -STEP_W'(LEVEL_BAND_QDB))
+      && (error_qdb < STEP_W'(BACKOFF_HEADROOM_QDB));
+  assign backoff_due = (acquire_count == '0) && backoff_high && (backoff_count == '1);
+
   always_comb begin
     if (decide_clipped) begin
       step_db = (error_qdb > 0) ? STEP_W'(-CLIP_EXTRA_DB)
@@ -302,6 +316,8 @@ module kd_agc_chain
       step_db = (acquire_step > acquire_room) ? acquire_room : acquire_step;
     end else if (decay_qdb > STEP_W'(DEAD_BAND_QDB)) begin
       step_db = (decay_db > STEP_W'(DECAY_LIMIT_DB)) ? STEP_W'(DECAY_LIMIT_DB) : decay_db;
+    end else if (backoff_due) begin
+      step_db = -STEP_W'(1);
     end else begin
       step_db = '0;
     end
@@ -315,11 +331,30 @@ module kd_agc_chain
     end else if (enable) begin
       if (flush) begin
         acquire_count <= '0;
-      end else if (decide && agc_enable && !freeze && (step_db < 0)) begin
+      end else if (decide && agc_enable && !freeze && (step_db < 0) && !backoff_due) begin
         acquire_count   <= ACQUIRE_W'(ACQUIRE_WINDOWS);
         acquire_ceiling <= gain;
       end else if (decide && (acquire_count != '0)) begin
         acquire_count <= acquire_count - 1'b1;
+      end
+    end
+  end
+
+  // Count loud listen windows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backoff_count <= '0;
+    end else if (enable) begin
+      if (flush || freeze || !agc_enable || (acquire_count != '0)) begin
+        backoff_count <= '0;
+      end else if (decide) begin
+        if (next_gain != gain) begin
+          backoff_count <= '0;
+        end else if (backoff_high) begin
+          backoff_count <= backoff_count + 1'b1;
+        end else if (backoff_count != '0) begin
+          backoff_count <= backoff_count - 1'b1;
+        end
       end
     end
   end

@@ -9,6 +9,8 @@ module tb_agc;
   localparam real TARGET_DB = 51.0;
   localparam real NOISE_DB = 20.0;
   localparam int ED_RELEASE_CYCLES = 190;
+  localparam real CREEP_LOW_DB = 23.0;
+  localparam real CREEP_HIGH_DB = 13.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,6 +20,7 @@ module tb_agc;
   int cycle = 0;
   int seed = 11;
   string build_dir = ".";
+  int creep_blocks = 10;
   string case_name = "";
   int case_failed = 0;
   real noise_db = NOISE_DB;
@@ -468,6 +471,45 @@ module tb_agc;
     noise_db = NOISE_DB;
   endtask
 
+  // Listen to noise for a long run and hold its level at the ADC below the creep bound
+  task automatic run_creep(input int blocks);
+    real level  [CHAINS];
+    real lowest [CHAINS];
+    real highest[CHAINS];
+    $display("tb_agc: %0d ms of noise at 2 MHz", 10 * blocks);
+    restart(BW_2MHZ, NOISE_DB);
+    play(2000);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      lowest[chain]  = 1000.0;
+      highest[chain] = -1000.0;
+    end
+
+    // Measure the level over every 10 ms
+    for (int block = 0; block < blocks; block++) begin
+      measure_start();
+      play(20_000);
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        level[chain] = db(adc_power_sum[chain] / real'(adc_power_count));
+        if (level[chain] < lowest[chain]) lowest[chain] = level[chain];
+        if (level[chain] > highest[chain]) highest[chain] = level[chain];
+      end
+      $display("tb_agc:   %0d ms, gain %0d %0d, noise at the ADC %0.2f %0.2f dB", 10 * block + 11,
+               status.gain[0], status.gain[1], level[0], level[1]);
+    end
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      check(
+          lowest[chain] >= TARGET_DB - CREEP_LOW_DB && highest[chain] <= TARGET_DB - CREEP_HIGH_DB,
+          $sformatf(
+          "chain %0d noise at the ADC %0.2f to %0.2f dB over 10 ms blocks, range %0.0f to %0.0f",
+          chain,
+          lowest[chain],
+          highest[chain],
+          TARGET_DB - CREEP_LOW_DB,
+          TARGET_DB - CREEP_HIGH_DB
+          ));
+    end
+  endtask
+
   // Hold a steady level 1 dB from the threshold on either side
   task automatic run_energy_level(input real level_db);
     int low_samples;
@@ -601,6 +643,7 @@ module tb_agc;
 
   initial begin
     void'($value$plusargs("build=%s", build_dir));
+    void'($value$plusargs("creep_blocks=%d", creep_blocks));
     cfg = '0;
     cfg.agc_target_db = 7'($rtoi(TARGET_DB));
     cfg.ed_threshold_db = 7'd40;
@@ -634,6 +677,10 @@ module tb_agc;
     run_floor_step(BW_2MHZ, 20.0, 30.0, 12.0);
     run_floor_step(BW_4MHZ, 20.0, 30.0, 12.0);
     run_floor_step(BW_8MHZ, 20.0, 30.0, 12.0);
+    end_case();
+
+    begin_case("creep");
+    run_creep(creep_blocks);
     end_case();
 
     begin_case("floor_fall");
@@ -677,7 +724,7 @@ module tb_agc;
 
   // Cycle watchdog
   always @(posedge clk) begin
-    if (cycle > 10_000_000) $fatal(1, "tb_agc: watchdog expired");
+    if (cycle > 20_000_000 + 640_000 * creep_blocks) $fatal(1, "tb_agc: watchdog expired");
   end
 
 endmodule
