@@ -139,12 +139,14 @@ by 1 dB per 255 or more windows in the same way, until it lies 16 dB below the t
      - 34.07 to 36.22 dB
      - 35.02 to 36.85 dB
 
-The first block starts 1 ms after reset. ``make test`` plays 100 ms. Without the back-off the
-level rose by 4 dB within 60 ms and then held to 1 s, because a dip below the listen band becomes
-rarer with every step. Dips of 10 dB and more still come over hours and months of listening, which
-was not simulated. The 1 s rows come from the
-same testbench, built by ``python3 dv/run_tests.py --only '^unit/agc$'`` and run as
-``build/test/unit/agc/obj/Vtb_agc +build=build/test/unit/agc +creep_blocks=100``.
+The first block starts 1 ms after reset. ``make test`` plays 100 ms as the ``creep`` case of
+``tb_agc``. Without the back-off the level rose by 4 dB within 60 ms and then held to 1 s, because
+a dip below the listen band becomes rarer with every step. Dips of 10 dB and more still come over
+hours and months of listening, which was not simulated. The 1 s rows come from the same
+testbench, run for 100 blocks::
+
+   python3 dv/run_tests.py --only '^unit/agc$'
+   build/test/unit/agc/obj/Vtb_agc +build=build/test/unit/agc +creep_blocks=100
 
 Settling
 --------
@@ -242,9 +244,11 @@ air. After a SIG failure ``freeze`` falls at once, and the data symbols that fol
 otherwise enter the average as noise and make the next PPDU's symbols read as lost carrier. A
 window above the gate still raises the average by 1/256 dB, so a real rise of the noise is
 followed at 1/256 dB per window until the noise lies within 3 dB of the average, and from there
-at the full weight of 1/64. Windows are 4 us at every width, so a rise of 10 dB takes at most
-2,560 windows plus the report delay of 32 to 64 windows. A fall is followed at the weight of 1/64
-from the first window.
+at the full weight of 1/64. Windows are 4 us at every width. The raises alone close a gap of
+10 dB in 2,560 windows and the windows that enter close it faster, so with the report delay of 32
+to 64 windows a rise of 10 dB is followed within 10.5 ms. A fall is followed at the weight of
+1/64 from the first window. ``tb_agc`` plays the cases below as ``floor_rise``, ``floor_fall``
+and ``early_listen``.
 
 .. list-table:: Noise floor requirements
    :header-rows: 1
