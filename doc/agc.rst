@@ -46,8 +46,8 @@ L/4 samples so that the RF change has taken effect before the next window starts
 
 At the end of each window the error is e = ``cfg.agc_target_db`` - measured power, and the gain
 index g moves by a step s. The loop is in acquisition for the four windows that follow a window
-with a negative step, and in listen otherwise. g_a is the index held before the latest negative
-step. The first matching row applies:
+with a negative step other than a back-off, and in listen otherwise. g_a is the index held before
+the latest such step. The first matching row applies:
 
 .. list-table::
    :header-rows: 1
@@ -62,6 +62,8 @@ step. The first matching row applies:
      - min(ceil(e / 2), g_a - g)
    * - e - 20 dB > +3 dB (decay)
      - min(ceil((e - 20 dB) / 2), 3)
+   * - Listen, e < 16 dB and the back-off count at 255 (back-off)
+     - -1
    * - Otherwise
      - 0
 
@@ -69,7 +71,8 @@ In listen the loop therefore raises the gain by at most 3 dB per window and stop
 is within 20 to 23 dB below the target. Noise settles about 20 dB below the target, so an STF that
 is attacked down to the target still rises by up to 20 dB over the noise that preceded it, and the
 detector's power-rise check can pass. A weaker signal is left at its level, between the noise and
-the target. Acquisition lets the loop undo the 6 dB clipping back-off within the STF.
+the target, unless it lasts long enough for a back-off (see Creep in listen). Acquisition lets the
+loop undo the 6 dB clipping back-off within the STF.
 
 Acquisition never raises the index above g_a, because at g_a the signal was already too strong.
 The limit matters when the signal ends during acquisition. The first window after ``freeze``
@@ -91,6 +94,59 @@ unchanged, and it drops with any change.
 With ``cfg.agc_enable`` low the index follows ``cfg.manual_gain`` one cycle later and ``settled``
 is high. While ``freeze`` is high the index holds, and the loop keeps measuring for the reports
 below. The loop resumes when ``freeze`` drops.
+
+Creep in listen
+---------------
+
+In listen the decay acts on any window that dips more than 23 dB below the target, and at 2 MHz
+a window holds only 8 samples, so noise alone dips often. Each dip raises the gain by 2 or 3 dB.
+Without a step down below the attack threshold, the noise at the ADC would creep toward the
+target at an ever lower rate, and the power rise of an STF over the noise would shrink with it.
+
+Each chain therefore counts its listen windows. The count goes up on a window that lies within
+16 dB of the target without being attacked, and down on any other window. A gain step, ``freeze``,
+``flush`` and acquisition clear it. When a loud window finds the count at 255, the loop lowers
+the index by 1 dB. A back-off does not start acquisition. The count fills only while loud
+windows are the majority, after at least 255 windows (1 ms at every width).
+
+The noise at the ADC, averaged over 10 ms, must stay at least 13 dB below ``cfg.agc_target_db`` and
+no more than 23 dB below it. The back-off keeps most windows at least 16 dB below the target, and
+one decay step adds at most 3 dB. A weak signal heard in listen for more than about 1 ms is lowered
+by 1 dB per 255 or more windows in the same way, until it lies 16 dB below the target.
+
+.. list-table:: Noise at the ADC over 10 ms blocks, 2 MHz, noise 20 dB at the antenna,
+   ``AGC_CFG`` at reset (target 51 dB), measured by ``tb_agc`` (``make test``)
+   :header-rows: 1
+
+   * - Loop
+     - Run
+     - Chain 0
+     - Chain 1
+   * - Without the back-off
+     - 100 ms
+     - 34.07 to 38.11 dB
+     - 35.10 to 39.11 dB
+   * - Without the back-off
+     - 1 s
+     - 34.07 to 38.13 dB
+     - 35.10 to 39.14 dB
+   * - With the back-off
+     - 100 ms
+     - 34.07 to 36.16 dB
+     - 35.07 to 36.77 dB
+   * - With the back-off
+     - 1 s
+     - 34.07 to 36.22 dB
+     - 35.02 to 36.85 dB
+
+The first block starts 1 ms after reset. ``make test`` plays 100 ms as the ``creep`` case of
+``tb_agc``. Without the back-off the level rose by 4 dB within 60 ms and then held to 1 s, because
+a dip below the listen band becomes rarer with every step. Dips of 10 dB and more still come over
+hours and months of listening, which was not simulated. The 1 s rows come from the same
+testbench, run for 100 blocks::
+
+   python3 dv/run_tests.py --only '^unit/agc$'
+   build/test/unit/agc/obj/Vtb_agc +build=build/test/unit/agc +creep_blocks=100
 
 Settling
 --------
@@ -152,12 +208,12 @@ Reports
        when ``freeze`` rises, saturated to -128..127.
    * - ``noise_floor_db``
      - Average of the stronger chain's antenna-referred window power while ``freeze`` is low, in
-       dB, clamped to 0..255. The n-th window after reset has a weight between 1/(2n) and 1/n, down
-       to 1/64 from the 64th window on. From then on a window more than 3 dB above the average is
-       taken as signal and left out. The average is sampled every 32 windows taken, and the report
-       is the sample before the latest one, 32 to 64 windows taken before, so the STF that leads to
-       a detection does not raise it. Until the second sample, the live average is reported. It
-       holds while ``freeze`` is high.
+       dB, clamped to 0..255. It is updated once per window of chain 0. The n-th window after
+       reset has a weight between 1/(2n) and 1/n, down to 1/64 from the 64th window on. From then
+       on a window more than 3 dB above the average does not enter it and raises it by 1/256 dB
+       instead. The average is sampled every 32 windows, and the report is the sample before the
+       latest one, 32 to 64 windows old, so the STF that leads to a detection does not raise it.
+       Until the second sample, the live average is reported. It holds while ``freeze`` is high.
    * - ``symbol_power_valid``, ``symbol_power_db``
      - While ``data_phase`` is high, one report per symbol length of samples counted from the
        rise of ``data_phase``: the antenna-referred mean power of that symbol in dB, the stronger
@@ -180,17 +236,58 @@ measurement. ``tb_agc`` holds a steady level of 45 dB at the manual gain and req
 The unsigned reports clamp antenna-referred power below 0 dB to 0, so a noise floor below 1 LSB
 squared at gain index 64 reads as 0 dB.
 
+Noise floor
+-----------
+
 The 3 dB gate keeps the floor on the noise when the receiver listens while a PPDU is still on the
 air. After a SIG failure ``freeze`` falls at once, and the data symbols that follow would
-otherwise enter the average as noise. With a 32-symbol PPDU 30 dB above the noise and 200 samples
-of noise before the next STF, the ungated floor rose toward the level of that PPDU, and the next
-PPDU's symbols read as lost carrier. ``tb_agc`` plays this case (``run_early_listen``) and
-requires the floor within 2 dB of the noise at the next ``freeze``. The gate has a cost: once 64
-windows have been taken, a rise of the noise by more than 3 dB is not followed, and the floor
-stays at the quieter level until reset. Carrier loss is then judged against a floor that is too
-low, so a PPDU runs to its computed end rather than being cut short. On white noise, with the
-stronger of two chains, about 0.5 % of the windows at 2 MHz and 0.02 % at 4 MHz lie more than
-3 dB above the average, so the gate lowers the average by less than 0.02 dB.
+otherwise enter the average as noise and make the next PPDU's symbols read as lost carrier. A
+window above the gate still raises the average by 1/256 dB, so a real rise of the noise is
+followed at 1/256 dB per window until the noise lies within 3 dB of the average, and from there
+at the full weight of 1/64. Windows are 4 us at every width. The raises alone close a gap of
+10 dB in 2,560 windows and the windows that enter close it faster, so with the report delay of 32
+to 64 windows a rise of 10 dB is followed within 10.5 ms. A fall is followed at the weight of
+1/64 from the first window. ``tb_agc`` plays the cases below as ``floor_rise``, ``floor_fall``
+and ``early_listen``.
+
+.. list-table:: Noise floor requirements
+   :header-rows: 1
+
+   * - Case
+     - Requirement
+   * - Noise rises by 10 dB in listen
+     - ``noise_floor_db`` within 1 dB of its reading before the rise plus 10 dB within 12 ms, at
+       every width
+   * - Noise falls by 10 dB in listen
+     - ``noise_floor_db`` within 1 dB of its reading before the fall minus 10 dB within 1 ms, at
+       every width
+   * - After a SIG failure, a 32-symbol PPDU 30 dB above the noise, then 200 samples of noise
+       (2 MHz)
+     - ``noise_floor_db`` within 2 dB of the noise at the next ``freeze``
+
+A PPDU heard in listen raises the floor by 1/256 dB per window, which is about 1 dB per
+millisecond, and the floor returns at the weight of 1/64 once the PPDU has ended. In the
+early-listen case the PPDU's 340 unfrozen windows raise it by 1.3 dB, and ``tb_agc`` reads 22 dB
+against the limit of 22 dB, so the case has less than 1 dB to spare. A fall of more than about
+18 dB takes longer than 1 ms, because the weight of 1/64 closes the gap by a factor of e every 64
+windows.
+
+.. list-table:: Noise floor measured by ``tb_agc`` (``make test``), noise 20 and 30 dB at the
+   antenna, floor readings in whole dB, which change every 32 windows (0.128 ms)
+   :header-rows: 1
+
+   * - Width
+     - 10 dB rise, floor within 1 dB after
+     - 10 dB fall, floor within 1 dB after
+   * - 2 MHz
+     - 6.20 ms
+     - 0.68 ms
+   * - 4 MHz
+     - 6.96 ms
+     - 0.68 ms
+   * - 8 MHz
+     - 6.96 ms
+     - 0.68 ms
 
 Flush and idle
 --------------
@@ -205,7 +302,11 @@ Checks
 ``kd_agc_check`` (bound with ``kd_agc_bind``) asserts that the index is never unknown, follows
 ``cfg.manual_gain`` when the loop is off, holds while frozen or disabled, and that two loop steps
 are at least one skip and one window apart. It also asserts that ``symbol_power_valid`` is high
-only in cycles where ``data_phase`` is high.
+only in cycles where ``data_phase`` is high, that ``noise_floor_db`` holds while ``freeze`` is
+high or the unit is disabled, and that once 64 windows are averaged no window raises the live
+average by more than 3/64 dB. ``kd_agc_chain_check`` (bound with ``kd_agc_chain_bind``) asserts
+that a back-off lowers the index by exactly 1 dB, comes at least 255 listen windows after the
+previous gain step, and does not start acquisition.
 
 Burst test
 ----------
