@@ -343,6 +343,14 @@ Clear channel assessment
 
 ``cca_busy`` is high while a detected PPDU is in progress, from its detection
 to its computed end or until its SIG fails, and while energy detect is busy.
+
+The computed end is counted from the timing that the receiver measures on
+LTF1 and places its FFT windows with. For every PPDU whose data decoded, the
+computed end lies within two samples of the PPDU's true end, which is the
+strobe of the first sample after its last sample. With energy detect idle,
+the PPDU term of ``cca_busy`` falls between 1 and 4 cycles after the strobe of
+the sample at the computed end.
+
 Energy detect compares the antenna-referred power of the stronger chain,
 measured over half an STF period (8, 16 or 32 samples at 2, 4 and 8 MHz,
 128 cycles at every width), with the threshold in ``AGC_CFG`` bits [14:8]

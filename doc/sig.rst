@@ -28,6 +28,9 @@ Interfaces
    * - ``detection``
      - in
      - ``detect`` and ``stf_end``
+   * - ``timing_offset``
+     - in
+     - timing offset ``s`` measured on LTF1 by ``kd_chest``, with its tag
    * - ``eq_status``
      - in
      - ``format_valid`` and ``format`` from the SIG2 rotation test
@@ -57,6 +60,12 @@ The STF end is latched from ``detection.stf_end`` on ``detect`` if the unit is
 enabled then. Otherwise it is taken from the same port when the first SIG bit
 arrives, which relies on the detector holding its report until the receiver is
 back in listen.
+
+The timing offset is latched from ``timing_offset`` when its tag equals
+``unit.tag``, whether the unit is enabled or not. In the receiver the
+estimator sends it after LTF1B, before the SIG window enables this unit. An
+offset with another tag is ignored. The latched offset is dropped on a flush
+and once the result has been published, so every PPDU must receive its own.
 
 ``done`` follows the 48th bit (or the format, whichever comes last) by seven
 enabled cycles. ``ctx`` and the other result fields hold until the next
@@ -133,8 +142,27 @@ T_s = T_u + T_cp:
    * - Data
      - T_s for the first symbol, then T_s, or T_s - T_cp / 2 with short GI
 
-N_LTF is 1, 2, 4 and 4 for N_STS of 1 to 4. ``data_start`` is the STF end
-plus the preamble rows, and ``end_index`` adds the data, both modulo 2^24.
+N_LTF is 1, 2, 4 and 4 for N_STS of 1 to 4. Both results are counted from
+the PPDU's start ``E + s``, where ``E`` is the STF end and ``s`` the timing
+offset in samples of the configured width. ``data_start`` is that start plus
+the preamble rows, and ``end_index`` adds the data, both modulo 2^24.
+
+This is the timing that ``kd_sync`` places the FFT windows with. The
+estimator removes the ``T_cp/2`` back-off of the LTF1 windows before it sends
+``s``, so ``E + s`` is the measured first sample of LTF1, and the synchronizer
+adds ``s`` unchanged to the nominal start of every symbol from SIG1 on (see
+``doc/sync.rst``). The end is therefore the first sample after the last data
+symbol as the windows see it. Note that ``s`` includes the delay centroid of
+the channel, so a channel with a late centroid moves the end later by the
+same amount.
+
+If no offset with the PPDU's tag has arrived when the result is published,
+``s`` is taken as 0 and both results are counted from the STF end alone. A
+PPDU whose SIG fails, or that is refused before the estimator has measured
+it, therefore still gets an end, which is then only as good as the
+detector's STF end estimate (it can be a few samples early at low SNR). In
+the receiver the synchronizer does not start the SIG1 window before the
+offset has arrived, so every PPDU that reaches a SIG result has its offset.
 
 Testbench
 ---------
@@ -144,4 +172,27 @@ Testbench
 ``tb_sig`` runs each vector through an access-point (8 MHz, MCS 9) and a
 station (4 MHz, MCS 7) parameter set at once, with random beat sizes, enable
 gaps, late formats, missing detection pulses, and flushes and resets in the
-middle of a SIG followed by a new SIG in the next cycle.
+middle of a SIG followed by a new SIG in the next cycle. Each vector sends
+either no timing offset, its own, one with another tag, or its own followed
+by one with another tag, usually with the enable low. The bench prints
+``check: <name>: PASS`` or ``FAIL`` for every vector.
+
+.. list-table:: Timing offset cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``end_offset_positive``, ``end_offset_negative``
+     - offsets of +5 and -7 samples at 2 MHz, the second with short GI
+   * - ``end_offset_wrap``
+     - 4 MHz S1G_LONG, STF end 3 samples before the index wraps, offset +6
+   * - ``end_offset_extremes``
+     - 8 MHz, offset -128
+   * - ``end_offset_other_tag``
+     - only an offset with another tag, which must be ignored
+   * - ``end_offset_own_then_other``
+     - the own offset followed by one with another tag
+   * - ``end_offset_missing_filtered``
+     - no offset, PPDU refused by the ID filter
+   * - ``end_offset_sig_crc``
+     - offset sent, SIG CRC fails

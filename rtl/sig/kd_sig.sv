@@ -12,6 +12,7 @@ module kd_sig
     input kd_cfg_t cfg,
     kd_table_if.sig tables,
     kd_det_if.sink detection,
+    kd_sto_if.dst timing_offset,
     kd_eq_status_if.sink eq_status,
     kd_bit_if.dst bits,
     kd_sig_if.sig result,
@@ -46,6 +47,8 @@ module kd_sig
   kd_fmt_e format_latched;
   logic stf_seen;
   logic [INDEX_W-1:0] stf_end;
+  logic offset_seen;
+  logic signed [STO_W-1:0] offset;
 
   // Pipeline
   logic [PIPE_STAGES-1:0] stage_valid;
@@ -96,6 +99,21 @@ module kd_sig
         stf_seen <= 1'b1;
         stf_end  <= detection.stf_end;
       end
+    end
+  end
+
+  // Latch the timing offset of this PPDU
+  always_ff @(posedge clk) begin
+    // Take the offset in any cycle, because the estimator sends it before the SIG window
+    // enables this unit
+    if (!rst_n) begin
+      offset_seen <= 1'b0;
+      offset <= '0;
+    end else if (timing_offset.valid && timing_offset.tag == unit.tag) begin
+      offset_seen <= 1'b1;
+      offset <= timing_offset.offset;
+    end else if (unit.enable && (unit.flush || stage_valid[PIPE_STAGES-1])) begin
+      offset_seen <= 1'b0;
     end
   end
 
@@ -334,14 +352,16 @@ module kd_sig
 
   always_ff @(posedge clk) begin
     int unsigned shift;
+    logic [INDEX_W-1:0] start;
     if (unit.enable && stage_valid[PIPE_STAGES-1]) begin
       shift = UNITS_PER_TU_LOG2 + int'(cfg.bw);
+      start = offset_seen ? stf_end + INDEX_W'(offset) : stf_end;
       result.crc_ok <= crc_ok_2;
       result.supported <= supported_2;
       result.id_match <= id_match_2;
       result.end_valid <= end_valid_2;
-      result.end_index <= stf_end + (INDEX_W'(total_units_6) << shift);
-      result.data_start <= stf_end + (INDEX_W'(preamble_units_6) << shift);
+      result.end_index <= start + (INDEX_W'(total_units_6) << shift);
+      result.data_start <= start + (INDEX_W'(preamble_units_6) << shift);
       result.fields <= fields_2;
 
       result.ctx.tag <= unit.tag;

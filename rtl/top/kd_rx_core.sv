@@ -287,6 +287,7 @@ module kd_rx_core
       .cfg(cfg),
       .tables(tables),
       .detection(detection),
+      .timing_offset(timing_offset),
       .eq_status(eq_status),
       .bits(decoded),
       .result(sig_result),

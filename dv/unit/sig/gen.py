@@ -20,6 +20,7 @@ MCS_RATES = [(1, Fraction(1, 2)), (2, Fraction(1, 2)), (2, Fraction(3, 4)), (4, 
              (8, Fraction(3, 4)), (8, Fraction(5, 6))]
 NO_EVENT = 7
 EV_SIG_CRC, EV_UNSUPPORTED, EV_ID_FILTER = 0, 1, 2
+OFFSET_NONE, OFFSET_OWN, OFFSET_OTHER, OFFSET_OWN_THEN_OTHER = 0, 1, 2, 3
 BUILDS = {"ap": (2, 9), "sta": (1, 7)}
 
 
@@ -122,6 +123,9 @@ def expected(values, cfg, build):
         preamble += t_s * (2 + n_ltf)
     else:
         preamble += t_s * (n_ltf - 1)
+    start = cfg["stf_end"]
+    if cfg["sto_mode"] in (OFFSET_OWN, OFFSET_OWN_THEN_OTHER):
+        start += cfg["sto"]
     data = 0
     if n_sym:
         data = t_s + (n_sym - 1) * (t_s - t_cp // 2 if values["SGI"] else t_s)
@@ -133,8 +137,8 @@ def expected(values, cfg, build):
         "end_valid": int(rate is not None),
         "supported": int(supported),
         "id_match": int(id_match),
-        "end_index": (cfg["stf_end"] + preamble + data) % (1 << 24),
-        "data_start": (cfg["stf_end"] + preamble) % (1 << 24),
+        "end_index": (start + preamble + data) % (1 << 24),
+        "data_start": (start + preamble) % (1 << 24),
         "n_sym": n_sym,
         "n_dbps": rate or 0,
         "n_data_bits": data_bits,
@@ -146,6 +150,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     layout, crc = read_tables()
     rng = random.Random(2024)
+    offset_rng = random.Random(2025)
 
     with open(build / "sig_tables.txt", "w") as handle:
         for fmt in range(2):
@@ -164,7 +169,7 @@ def main():
 
     def config(**changes):
         cfg = dict(bw=0, id_filter=0, en0=1, id0=90, ul0=0, en1=0, id1=0, ul1=0,
-                   stf_end=rng.randrange(1 << 24))
+                   stf_end=rng.randrange(1 << 24), sto=0, sto_mode=OFFSET_NONE)
         cfg.update(changes)
         return cfg
 
@@ -217,6 +222,18 @@ def main():
     add("id_filter_off", base(ID=300), config(id_filter=0))
     add("id_unsupported_first", base(ID=300, CODING=1), config(id_filter=1))
 
+    # Timing offset from the estimator moves the end and the data start
+    add("end_offset_positive", base(MCS=0, LENGTH=100), config(sto=5, sto_mode=OFFSET_OWN))
+    add("end_offset_negative", base(MCS=2, LENGTH=60, SGI=1), config(sto=-7, sto_mode=OFFSET_OWN))
+    add("end_offset_wrap", base(FMT=1, MCS=1, BW=1), config(bw=1, stf_end=(1 << 24) - 3, sto=6,
+                                                             sto_mode=OFFSET_OWN))
+    add("end_offset_extremes", base(MCS=4, BW=2), config(bw=2, sto=-128, sto_mode=OFFSET_OWN))
+    add("end_offset_other_tag", base(MCS=0, LENGTH=100), config(sto=9, sto_mode=OFFSET_OTHER))
+    add("end_offset_own_then_other", base(MCS=3, LENGTH=40),
+        config(sto=-4, sto_mode=OFFSET_OWN_THEN_OTHER))
+    add("end_offset_missing_filtered", base(ID=300), config(id_filter=1, sto_mode=OFFSET_NONE))
+    add("end_offset_sig_crc", base(MCS=3), config(sto=3, sto_mode=OFFSET_OWN), corrupt=7)
+
     # Random SIGs
     for number in range(200):
         values = base(FMT=rng.randrange(2))
@@ -235,6 +252,7 @@ def main():
             id1=rng.randrange(512), ul1=rng.randrange(2))
         if rng.random() < 0.5:
             values["BW"] = cfg["bw"]
+        cfg.update(sto=offset_rng.randrange(-128, 128), sto_mode=offset_rng.randrange(4))
         add(f"random_{number}", values, cfg, corrupt=rng.randrange(48) if rng.random() < 0.1
             else None)
 
@@ -255,7 +273,7 @@ def main():
             tag = index % 16
             line = [name, fmt, f"{word:012x}", cfg["bw"], cfg["id_filter"], cfg["en0"], cfg["id0"],
                     cfg["ul0"], cfg["en1"], cfg["id1"], cfg["ul1"], f"{cfg['stf_end']:06x}", tag,
-                    crc_ok]
+                    crc_ok, cfg["sto"], cfg["sto_mode"]]
             for build_name in BUILDS:
                 r = result[build_name]
                 supported = r["supported"] and crc_ok

@@ -5,6 +5,10 @@ module tb_sig;
 
   localparam int unsigned NO_EVENT = 7;
   localparam int unsigned WATCHDOG_CYCLES = 200;
+  localparam int unsigned OFFSET_NONE = 0;
+  localparam int unsigned OFFSET_OWN = 1;
+  localparam int unsigned OFFSET_OTHER = 2;
+  localparam int unsigned OFFSET_OWN_THEN_OTHER = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,6 +23,7 @@ module tb_sig;
   kd_unit_if unit_sta ();
   kd_table_if tables ();
   kd_det_if detection ();
+  kd_sto_if timing_offset ();
   kd_eq_status_if eq_status ();
   kd_bit_if bits ();
   kd_sig_if result_ap ();
@@ -37,6 +42,7 @@ module tb_sig;
       .cfg(cfg),
       .tables(tables),
       .detection(detection),
+      .timing_offset(timing_offset),
       .eq_status(eq_status),
       .bits(bits),
       .result(result_ap),
@@ -53,6 +59,7 @@ module tb_sig;
       .cfg(cfg),
       .tables(tables),
       .detection(detection),
+      .timing_offset(timing_offset),
       .eq_status(eq_status),
       .bits(bits),
       .result(result_sta),
@@ -158,8 +165,36 @@ module tb_sig;
     bits.bits <= '0;
     bits.tag <= '0;
     detection.detect <= 1'b0;
+    timing_offset.valid <= 1'b0;
     eq_status.format_valid <= 1'b0;
     unit_ap.flush <= 1'b0;
+  endtask
+
+  // Send one timing offset pulse, often with the unit disabled as in the receiver
+  task automatic send_offset(input int value, input logic [TAG_W-1:0] tag);
+    if ($urandom_range(0, 3) != 0) unit_ap.enable <= 1'b0;
+    timing_offset.offset <= STO_W'(value);
+    timing_offset.tag <= tag;
+    timing_offset.valid <= 1'b1;
+    @(posedge clk);
+    timing_offset.valid <= 1'b0;
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    unit_ap.enable <= 1'b1;
+  endtask
+
+  // Send the offsets of one case before its SIG
+  task automatic send_offsets(input int mode, input int value, input logic [TAG_W-1:0] tag);
+    logic [TAG_W-1:0] other;
+    other = tag + TAG_W'($urandom_range(1, (1 << TAG_W) - 1));
+    case (mode)
+      OFFSET_OWN: send_offset(value, tag);
+      OFFSET_OTHER: send_offset(value, other);
+      OFFSET_OWN_THEN_OTHER: begin
+        send_offset(value, tag);
+        send_offset(-value - 1, other);
+      end
+      default: ;
+    endcase
   endtask
 
   // Drive one SIG: detection, format and the 48 bits in random beats
@@ -214,8 +249,8 @@ module tb_sig;
     end
   endtask
 
-  task automatic check(input string name, input int build, input logic [TAG_W-1:0] tag,
-                       input int crc_ok, input expect_t expected);
+  function automatic string compare(input int build, input logic [TAG_W-1:0] tag,
+                                   input int crc_ok, input expect_t expected);
     string problem;
     capture_t got;
     got = seen[build];
@@ -244,11 +279,22 @@ module tb_sig;
     else if (got.event_code != expected.event_code)
       problem = $sformatf("event %0d, expected %0d", got.event_code, expected.event_code);
     else if (got.event_code != NO_EVENT && got.event_tag != tag) problem = "event tag";
+    if (problem != "") problem = {build == 0 ? string'("ap") : string'("sta"), " build ", problem};
+    return problem;
+  endfunction
+
+  // Report one case over both builds
+  task automatic check(input string name, input logic [TAG_W-1:0] tag, input int crc_ok,
+                       input expect_t expected[2]);
+    string problem;
+    problem = compare(0, tag, crc_ok, expected[0]);
+    if (problem == "") problem = compare(1, tag, crc_ok, expected[1]);
     if (problem == "") begin
       passed++;
+      $display("check: %s: PASS", name);
     end else begin
       failed++;
-      $display("tb_sig: FAIL %s (%s build): %s", name, build == 0 ? "ap" : "sta", problem);
+      $display("check: %s: FAIL %s", name, problem);
     end
   endtask
 
@@ -279,6 +325,8 @@ module tb_sig;
     int stf_end;
     int tag;
     int crc_ok;
+    int offset;
+    int offset_mode;
     int vector;
     expect_t expected[2];
 
@@ -301,7 +349,7 @@ module tb_sig;
     )) begin
       fields = $fscanf(
           file,
-          "%s %d %h %d %d %d %d %d %d %d %d %h %d %d",
+          "%s %d %h %d %d %d %d %d %d %d %d %h %d %d %d %d",
           name,
           fmt,
           word,
@@ -315,9 +363,11 @@ module tb_sig;
           ul1,
           stf_end,
           tag,
-          crc_ok
+          crc_ok,
+          offset,
+          offset_mode
       );
-      if (fields != 14) break;
+      if (fields != 16) break;
       for (int b = 0; b < 2; b++) begin
         if ($fscanf(
                 file,
@@ -365,10 +415,10 @@ module tb_sig;
         default: begin
         end
       endcase
+      send_offsets(offset_mode, offset, TAG_W'(tag));
       drive_sig(word, fmt, stf_end, vector % 4 == 1, vector % 8 != 6, SIG_BITS);
       wait_done();
-      check(name, 0, TAG_W'(tag), crc_ok, expected[0]);
-      check(name, 1, TAG_W'(tag), crc_ok, expected[1]);
+      check(name, TAG_W'(tag), crc_ok, expected);
       vector++;
       if (vector % 100 == 0) $display("tb_sig: %0d vectors run", vector);
       repeat ($urandom_range(0, 2)) @(posedge clk);
