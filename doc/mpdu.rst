@@ -193,8 +193,10 @@ run in ``make formal``.
      - k-induction, depth 6
      - MPDUs start in increasing order of PPDU tag and subframe index, and
        packets leave the port in that order. Every beat of a packet carries
-       its packet's MPDU. A watched MPDU, chosen freely, leaves a beat only if
-       the framer wrote it and a last beat only if the framer closed it.
+       its packet's MPDU. The beats of every MPDU leave in the order they were
+       written, none twice and none skipped, with ``tlast`` on the last. A
+       watched MPDU, chosen freely, leaves a beat only if the framer wrote it
+       and a last beat only if the framer closed it.
    * - ``mpdu.sby``
      - PDR
      - An open MPDU takes only its own words until it closes, status only on
@@ -216,3 +218,17 @@ same properties are written as concurrent assertions in ``kd_mpdu_check``,
 which runs in every unit and top-level test. There, a table of started MPDUs
 with the number of their PPDU stands in for the proof's rising tags, so the
 checks hold across tag wraps.
+
+For the beat order, the harness marks every word the framer writes with its
+position in its MPDU and its last flag. The marks are kept in a shadow memory
+and a shadow read FIFO that are written and read with the buffer's own
+address, enables and FIFO pointers, so they follow the words through the
+buffer. At the port the position of the head mark must equal the count of
+beats of the current packet, and its last flag must equal ``tlast``. The
+invariants tie the marks of the held words to one another, to the count at
+the port and to the framer's next position. In ``kd_mpdu_check``
+(``a_beat_in_order``) the marks are written at the write pointer, taken into
+the checker's own read FIFO from the address before the read pointer when
+the read returns, and compared with the port in the same way. That checker
+does not see the read FIFO's pointers, so a fault inside the read FIFO alone
+is caught by the proof only.

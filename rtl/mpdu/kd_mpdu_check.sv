@@ -234,6 +234,70 @@ module kd_mpdu_check
   a_fifo_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full);
 
+  // Mark every beat with its position in its MPDU, beside the buffer memory and read FIFO
+  localparam int unsigned POSITION_W = MPDU_LENGTH_W;
+  localparam int unsigned ADDRESS_W = POINTER_W - 1;
+  localparam int unsigned MARK_POINTER_W = $clog2(FIFO_DEPTH);
+
+  typedef struct packed {
+    logic last;
+    logic [POSITION_W-1:0] position;
+  } beat_mark_t;
+
+  logic [POSITION_W-1:0] write_position;
+  logic [POSITION_W-1:0] port_position;
+  beat_mark_t mark_memory[WORDS];
+  beat_mark_t mark_fifo[FIFO_DEPTH];
+  logic [MARK_POINTER_W-1:0] mark_push;
+  logic [MARK_POINTER_W-1:0] mark_pop;
+  logic [ADDRESS_W-1:0] returned_address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rollback) begin
+      write_position <= '0;
+    end else if (write_valid) begin
+      write_position <= write_last ? '0 : write_position + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      mark_memory[write_pointer[ADDRESS_W-1:0]] <= '{last: write_last, position: write_position};
+    end
+  end
+
+  // The word that enters the read FIFO was read one cycle earlier, before the read pointer moved
+  assign returned_address = read_pointer[ADDRESS_W-1:0] - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_push <= '0;
+      mark_pop  <= '0;
+    end else begin
+      if (fifo_push && !fifo_full) begin
+        mark_fifo[mark_push] <= mark_memory[returned_address];
+        mark_push <= (mark_push == MARK_POINTER_W'(FIFO_DEPTH - 1)) ? '0 : mark_push + 1'b1;
+      end
+      if (tvalid && tready) begin
+        mark_pop <= (mark_pop == MARK_POINTER_W'(FIFO_DEPTH - 1)) ? '0 : mark_pop + 1'b1;
+      end
+    end
+  end
+
+  // Count the beats of the packet at the port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_position <= '0;
+    end else if (tvalid && tready) begin
+      port_position <= tlast ? '0 : port_position + 1'b1;
+    end
+  end
+
+  // Beats leave in their MPDU's order, none twice or skipped, the last with tlast
+  a_beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tvalid |-> mark_fifo[mark_pop].position == port_position && mark_fifo[mark_pop].last == tlast);
+
   // At most one terminal event per PPDU
   always_ff @(posedge clk) begin
     if (!rst_n) begin

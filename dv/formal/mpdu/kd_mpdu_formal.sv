@@ -233,6 +233,54 @@ module kd_mpdu_formal
     end
   end
 
+  // Mark every beat with its position in its MPDU, beside the buffer memory and read FIFO
+  localparam int unsigned POSITION_W = 4;
+
+  typedef struct packed {
+    logic last;
+    logic [POSITION_W-1:0] position;
+  } beat_mark_t;
+
+  logic [POSITION_W-1:0] write_position;
+  logic [POSITION_W-1:0] port_position;
+  beat_mark_t mark_memory[WORDS];
+  beat_mark_t mark_read;
+  beat_mark_t mark_fifo[FIFO_DEPTH];
+  beat_mark_t head_mark;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rollback) begin
+      write_position <= '0;
+    end else if (write_valid) begin
+      write_position <= write_beat.last ? '0 : write_position + 1'b1;
+    end
+  end
+
+  // Follow the memory and the read FIFO with their own controls
+  always_ff @(posedge clk) begin
+    if (u_buffer.ram_enable) begin
+      if (write_valid) begin
+        mark_memory[u_buffer.ram_address] <= '{last: write_beat.last, position: write_position};
+      end else begin
+        mark_read <= mark_memory[u_buffer.ram_address];
+      end
+    end
+    if (u_buffer.u_read_fifo.do_push) begin
+      mark_fifo[u_buffer.u_read_fifo.write_ptr] <= mark_read;
+    end
+  end
+
+  assign head_mark = mark_fifo[u_buffer.u_read_fifo.read_ptr];
+
+  // Count the beats of the packet at the port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_position <= '0;
+    end else if (axis.tvalid && axis.tready) begin
+      port_position <= axis.tlast ? '0 : port_position + 1'b1;
+    end
+  end
+
 `ifndef KD_ORDER_PROOF
   always_ff @(posedge clk) begin
     if (rst_n && past_valid) begin
@@ -286,6 +334,11 @@ module kd_mpdu_formal
         assert (write_order > mpdu_order);
       end
 
+      // Beats leave in their MPDU's order, none twice or skipped, the last with tlast
+      if (axis.tvalid) begin
+        assert (head_mark.position == port_position && head_mark.last == axis.tlast);
+      end
+
       // Each MPDU leaves once and in order, so the first beat of every packet comes later
       if (axis.tvalid && !in_packet && any_packet) begin
         assert (head_order > last_order);
@@ -310,6 +363,7 @@ module kd_mpdu_formal
   localparam int unsigned ADDRESS_W = $clog2(WORDS);
 
   kd_mpdu_beat_t held_beat[WORDS];
+  beat_mark_t held_mark[WORDS];
   logic [WORDS-1:0] held_valid;
   logic [ORDER_W-1:0] held_order[WORDS];
   logic [ORDER_W-1:0] framer_order;
@@ -321,16 +375,19 @@ module kd_mpdu_formal
     held_valid = '0;
     for (int i = 0; i < WORDS; i++) begin
       held_beat[i] = '0;
+      held_mark[i] = '0;
     end
     for (int i = 0; i < FIFO_DEPTH; i++) begin
       if (i < int'(u_buffer.fifo_count) && position < WORDS) begin
         held_beat[position]  = u_buffer.u_read_fifo.storage[u_buffer.u_read_fifo.read_ptr+1'(i)];
+        held_mark[position]  = mark_fifo[u_buffer.u_read_fifo.read_ptr+1'(i)];
         held_valid[position] = 1'b1;
         position++;
       end
     end
     if (u_buffer.read_returning && position < WORDS) begin
       held_beat[position]  = u_buffer.ram_read_beat;
+      held_mark[position]  = mark_read;
       held_valid[position] = 1'b1;
       position++;
     end
@@ -338,6 +395,7 @@ module kd_mpdu_formal
       if (i < int'(occupancy) && position < WORDS) begin
         held_beat[position] = u_buffer.u_ram.g_flops.memory[
             u_buffer.read_pointer[ADDRESS_W-1:0] + ADDRESS_W'(i)];
+        held_mark[position] = mark_memory[u_buffer.read_pointer[ADDRESS_W-1:0] + ADDRESS_W'(i)];
         held_valid[position] = 1'b1;
         position++;
       end
@@ -411,6 +469,26 @@ module kd_mpdu_formal
         if (byte_index > BYTE_INDEX_W'(5)) assert (mpdu_open);
         if (byte_index == BYTE_INDEX_W'(5)) assert (mpdu_open || write_valid);
         if (byte_index < BYTE_INDEX_W'(5)) assert (!mpdu_open && !write_valid);
+      end
+
+      // Marks of the held words run on from the port to the framer
+      if (!in_packet) assert (port_position == '0);
+      if (!mpdu_open) assert (write_position == '0);
+      for (int i = 0; i < WORDS; i++) begin
+        if (held_valid[i]) assert (held_mark[i].last == held_beat[i].last);
+      end
+      for (int i = 0; i + 1 < WORDS; i++) begin
+        if (held_valid[i+1]) begin
+          assert (held_mark[i+1].position == (held_mark[i].last ? '0 : held_mark[i].position + 1'b1));
+        end
+      end
+      if (held_valid[0]) begin
+        assert (held_mark[0].position == port_position);
+      end
+      if (held_words != '0) begin
+        assert (write_position == (held_mark[tail].last ? '0 : held_mark[tail].position + 1'b1));
+      end else begin
+        assert (write_position == port_position);
       end
 
       // Head of the buffer against the packet at the port
