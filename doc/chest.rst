@@ -106,6 +106,31 @@ The reciprocal (``kd_recip``) returns the mantissa in Q1.15 (1.0 = 32768) and th
 floor(log2(x)) five cycles after its input, so that 1/x = mantissa * 2^-(15 + exponent). An input
 of zero is treated as one.
 
+Flush
+-----
+
+A ``flush`` clears the input pipeline, the sums, the state and the weights pass. The rotation
+CORDICs and the reciprocal of the weights pass take the flush and drop their results in flight.
+
+The vectoring CORDIC of the timing offset has no flush. Its angle is taken only in the angle
+state that follows the last LTF1B tone, and a flush leaves that state. The next angle needs the
+last tone of another LTF1B, at least N accepted tones (64 or more) later, while the CORDIC
+empties in 16 enabled cycles. A disable without a flush holds the state and the CORDIC together,
+so the angle still meets its own state.
+
+.. list-table:: Checker assertions on the CORDICs
+   :header-rows: 1
+
+   * - Assertion
+     - Requirement
+   * - ``a_vector_start_empty``
+     - The timing offset's CORDIC is empty when an angle starts.
+   * - ``a_rotate_valid_after_flush``, ``a_recip_valid_after_flush``
+     - No result of the weights pass leaves that entered before a flush.
+
+The assertions run wherever the estimator is simulated with the checkers, in ``unit/eq`` and the
+top-level tests. No unit bench flushes the estimator while the timing angle is in flight.
+
 Verification
 ------------
 

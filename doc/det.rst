@@ -187,6 +187,22 @@ The detector raises ``request`` with a word address and holds both until ``grant
 a request that has not been granted when its enable drops or when it restarts, and ignores data
 of any read issued before a restart. Read data are expected exactly two cycles after the grant.
 
+Restart with an angle in flight
+-------------------------------
+
+The vectoring CORDIC that computes the angle of the peak has no flush. A restart can leave an
+angle in its pipeline, and while the enable is low the angle stays there. No flush is needed,
+because the angle is taken only in the report state, which a restart leaves, and the next report
+needs a complete window and L samples of peak search, far more than the 16 enabled cycles in
+which the CORDIC empties. The checker asserts that the CORDIC is empty whenever a report starts
+an angle (``a_angle_start_empty``).
+
+The ``tb_det`` cases ``angle_flush_4mhz`` and ``angle_off_2mhz`` play an STF at +40 kHz and,
+60 L samples after its end, a second one at -35 kHz. Six cycles into the first STF's angle the
+bench flushes both detectors and holds them off until 30 L samples after the first STF, or
+switches the receiver off for 400 cycles. Only the second STF may be reported, with its own
+CFO within 3 kHz, and the bench requires that the angle was in flight at the restart.
+
 False detection on noise
 ------------------------
 
@@ -263,6 +279,9 @@ takes one vector per cycle and returns its angle and magnitude STAGES + 2 cycles
    * - ``clk``, ``rst_n``
      - in
      - Clock and synchronous reset of the valid pipeline.
+   * - ``flush``
+     - in
+     - Clears every valid of the pipeline, whatever ``enable``. Tied low when left open.
    * - ``enable``
      - in
      - With ``enable`` low every register holds.
@@ -286,3 +305,9 @@ quadrant. The datapath carries three fraction bits and the angle four guard bits
 defaults, the ``tb_det`` sweep of 4,000 random vectors (``make test``) measured an angle error of
 at most 1.86 LSB for magnitudes of 2^13 or more and a magnitude error of at most 1.30 LSB. Scale
 small vectors up before the CORDIC where the angle matters.
+
+The unit bench ``dv/unit/cordic`` runs both CORDICs and the reciprocal against real arithmetic
+with random traffic, enable gaps and flushes. In each of its cases it also flushes 20 times in
+mid-operation and holds the enable low 20 times in mid-operation, for 50 to 487 cycles. Every
+result must leave exactly once, ``STAGES + 2`` enabled cycles after its input (5 for the
+reciprocal), and nothing may leave after a flush.

@@ -142,7 +142,8 @@ back-off that absorbs a timing offset and the drift of the sampling clock is
 unchanged.
 
 Note that a word that the ring returns after ``enable`` has dropped is still
-taken, because the ring keeps running and will not send it again. The
+taken, because the ring keeps running and will not send it again. A word of a
+read granted before a flush is dropped instead (see Flush). The
 registers that capture ring words (the burst's word buffer and counter, the
 CFO reader's word registers) are therefore clocked on ``enable`` or
 ``read_valid``, and a clock gate for the unit must keep them enabled for two
@@ -182,6 +183,35 @@ Status
 Pulses are presented only in cycles with ``enable`` high, and every output is
 inactive during reset. ``idle`` is high before the first detection, after
 ``schedule_done`` and after a flush, once the last burst has left.
+
+Flush
+-----
+
+A ``flush`` stops the schedule and the CFO estimate, ends the burst and empties
+the word buffer. It also drives the flush input of the rotation CORDICs, so no
+sample of the cut window leaves after it. Reads that the burst was granted
+before the flush still return up to two cycles later, and the burst drops
+them. Taken into the buffer, such a word would lead the next window by one word
+and stop the next PPDU's schedule after its first window.
+
+The vectoring CORDIC of the CFO estimate has no flush. Its angle is taken only
+in the estimate's angle state, which a flush leaves. After the next detection
+the estimate reads at least three word pairs from the ring before it starts a
+new angle, no sooner than 27 enabled cycles, while the CORDIC empties in 16. An
+angle left by a flush therefore leaves the CORDIC unused, also when the enable
+is held low until the next detection.
+
+.. list-table:: Checker assertions on the flush
+   :header-rows: 1
+
+   * - Assertion
+     - Requirement
+   * - ``a_angle_start_empty``
+     - The CFO CORDIC is empty when an estimate starts its angle.
+   * - ``a_nco_valid_after_flush``, ``a_nco_quiet_after_flush``
+     - No derotated sample leaves that entered before a flush.
+   * - ``a_burst_word_fresh``
+     - No word enters the burst buffer whose read was granted before a flush.
 
 Rotation CORDIC
 ---------------
@@ -275,6 +305,13 @@ errors. You run it as the test runner does::
      - 150 Hz
    * - ``flush_mid_schedule``
      - flush after the fifth window, then a clean PPDU
+     - 150 Hz
+   * - ``flush_mid_cfo``
+     - flush six cycles into the CFO angle of a PPDU at +30 kHz, units held
+       off until the next PPDU at -25 kHz
+     - 150 Hz
+   * - ``flush_mid_burst``
+     - 4 MHz, flush in a burst with a ring read in flight, then a clean PPDU
      - 150 Hz
    * - ``reset_mid_burst``
      - reset of 3 cycles in a burst, the next PPDU detected in the first

@@ -9,5 +9,11 @@ bind kd_chest kd_chest_check u_kd_chest_check (
     .read_valid(weights.read_valid),
     .estimate_ready(weights.estimate_ready),
     .offset_valid(timing_offset.valid),
-    .weights_write(weights_busy)
+    .weights_write(weights_busy),
+    .vector_start(vector_start),
+    .vector_valid(vector_valid),
+    .rotate_start(u_weights.read_q),
+    .rotate_valid(u_weights.rotate_valid[0]),
+    .recip_start(u_weights.recip_in_valid),
+    .recip_valid(u_weights.recip_out_valid)
 );

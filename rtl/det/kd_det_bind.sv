@@ -20,5 +20,7 @@ bind kd_det kd_det_check #(
     .grant(ring.grant),
     .read_valid(ring.read_valid),
     .return_expected(return2_valid),
-    .read_distance(newest_word - (fetch_word - tap_offset[request_tap]))
+    .read_distance(newest_word - (fetch_word - tap_offset[request_tap])),
+    .angle_start(u_peak.cordic_start),
+    .angle_valid(u_peak.cordic_valid)
 );

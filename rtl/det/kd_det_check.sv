@@ -20,7 +20,9 @@ module kd_det_check #(
     input logic                     grant,
     input logic                     read_valid,
     input logic                     return_expected,
-    input logic [WORD_NUMBER_W-1:0] read_distance
+    input logic [WORD_NUMBER_W-1:0] read_distance,
+    input logic                     angle_start,
+    input logic                     angle_valid
 );
 
   localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
@@ -67,5 +69,22 @@ module kd_det_check #(
 
   a_return_on_time :
   assert property (enable && return_expected |-> read_valid);
+
+  // Count the arctangents in flight, which neither a restart nor a flush clears
+  localparam int unsigned FLIGHT_W = 5;
+
+  logic [FLIGHT_W-1:0] angle_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      angle_in_flight <= '0;
+    end else if (enable) begin
+      angle_in_flight <= angle_in_flight + FLIGHT_W'(angle_start) - FLIGHT_W'(angle_valid);
+    end
+  end
+
+  // A report never meets an angle left from before a restart
+  a_angle_start_empty :
+  assert property (enable && angle_start |-> angle_in_flight == '0);
 
 endmodule

@@ -18,6 +18,7 @@ bind kd_sync kd_sync_check #(
     .burst_address   (burst_ring.word_address),
     .burst_grant     (burst_ring.grant),
     .burst_read_valid(burst_ring.read_valid),
+    .burst_word_taken(u_burst.word_taken),
     .window_valid    (window.valid),
     .window_first    (window.first),
     .window_last     (window.last),
@@ -34,5 +35,9 @@ bind kd_sync kd_sync_check #(
     .burst_start     (burst_start),
     .planned_first   (planned_start),
     .planned_size    (size_log2),
-    .window_age      (arrived_index - planned_start)
+    .window_age      (arrived_index - planned_start),
+    .angle_start     (u_cfo.cordic_valid),
+    .angle_valid     (u_cfo.angle_valid),
+    .nco_start       (u_burst.unpack_valid),
+    .nco_valid       (u_burst.rotated_valid[0])
 );

@@ -46,6 +46,8 @@ module kd_sync_burst
   logic [       INDEX_W-1:0] unpack_index;
   logic [       INDEX_W-1:0] last_index;
   logic [               1:0] in_flight;
+  logic [               1:0] stale;
+  logic                      word_taken;
   logic [BUFFER_COUNT_W-1:0] buffered;
   logic                      fetch_ready;
   logic [       INDEX_W-1:0] fetch_needed;
@@ -95,10 +97,24 @@ module kd_sync_burst
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       in_flight <= '0;
-    end else if (enable || ring.read_valid) begin
-      in_flight <= in_flight + 2'(ring.grant) - 2'(ring.read_valid);
+    end else if (enable || word_taken) begin
+      in_flight <= in_flight + 2'(ring.grant) - 2'(word_taken);
     end
   end
+
+  // Drop the words of reads granted before a flush. They still return after it, and taken into
+  // the buffer they would lead the next window by one word.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else if (clear) begin
+      stale <= stale + in_flight - 2'(ring.read_valid);
+    end else if (ring.read_valid && stale != '0) begin
+      stale <= stale - 1'b1;
+    end
+  end
+
+  assign word_taken = ring.read_valid && stale == '0 && !clear;
 
   // Word buffer between the ring and the unpacker
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_pack
@@ -113,7 +129,7 @@ module kd_sync_burst
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (clear),
-      .push     (ring.read_valid),
+      .push     (word_taken),
       .push_data(buffer_in),
       .full     (buffer_full),
       .pop      (enable && unpack_pop),
@@ -209,7 +225,8 @@ module kd_sync_burst
         .ANGLE_W(ANGLE_W)
     ) u_nco (
         .clk      (clk),
-        .rst_n    (rst_n && !clear),
+        .rst_n    (rst_n),
+        .flush    (clear),
         .enable   (enable),
         .in_valid (unpack_valid),
         .x        (WIN_W'(part_re)),

@@ -24,6 +24,7 @@ module kd_sync_check
     input logic [WORD_ADDR_W-1:0] burst_address,
     input logic                   burst_grant,
     input logic                   burst_read_valid,
+    input logic                   burst_word_taken,
 
     // Window bursts
     input logic       window_valid,
@@ -48,7 +49,13 @@ module kd_sync_check
     input logic               burst_start,
     input logic [INDEX_W-1:0] planned_first,
     input logic [        3:0] planned_size,
-    input logic [INDEX_W-1:0] window_age
+    input logic [INDEX_W-1:0] window_age,
+
+    // CORDICs
+    input logic angle_start,
+    input logic angle_valid,
+    input logic nco_start,
+    input logic nco_valid
 );
 
   localparam int unsigned COUNT_W = 9;
@@ -75,25 +82,38 @@ module kd_sync_check
   a_burst_grant_requested :
   assert property (burst_grant |-> burst_request);
 
-  // Every returned word was asked for
+  // Every returned word was asked for. Reads granted before a flush still return after it.
   logic [1:0] cfo_pending;
   logic [1:0] burst_pending;
+  logic [1:0] burst_fresh;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       cfo_pending   <= '0;
       burst_pending <= '0;
-    end else if (enable) begin
+    end else begin
       cfo_pending   <= cfo_pending + 2'(cfo_grant) - 2'(cfo_read_valid);
       burst_pending <= burst_pending + 2'(burst_grant) - 2'(burst_read_valid);
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      burst_fresh <= '0;
+    end else begin
+      burst_fresh <= burst_fresh + 2'(burst_grant) - 2'(burst_word_taken);
+    end
+  end
+
   a_cfo_return_asked :
-  assert property (cfo_read_valid |-> cfo_pending != '0);
+  assert property (disable iff (!rst_n) cfo_read_valid |-> cfo_pending != '0);
 
   a_burst_return_asked :
-  assert property (burst_read_valid |-> burst_pending != '0);
+  assert property (disable iff (!rst_n) burst_read_valid |-> burst_pending != '0);
+
+  // A word asked for before a flush never enters the burst buffer
+  a_burst_word_fresh :
+  assert property (disable iff (!rst_n) burst_word_taken |-> burst_fresh != '0 && !flush);
 
   // Window bursts: contiguous, 2^size samples, first and last at the ends
   logic               burst_open;
@@ -266,5 +286,42 @@ module kd_sync_check
 
   a_burst_read_written :
   assert property (burst_grant |-> read_written);
+
+  // Count the CORDIC results in flight
+  localparam int unsigned FLIGHT_W = 6;
+
+  logic                cordic_step;
+  logic [FLIGHT_W-1:0] angle_in_flight;
+  logic [FLIGHT_W-1:0] nco_in_flight;
+
+  assign cordic_step = enable && !flush;
+
+  // Keep the angle count through a flush, because that CORDIC has no flush
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      angle_in_flight <= '0;
+    end else if (cordic_step) begin
+      angle_in_flight <= angle_in_flight + FLIGHT_W'(angle_start) - FLIGHT_W'(angle_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      nco_in_flight <= '0;
+    end else if (cordic_step) begin
+      nco_in_flight <= nco_in_flight + FLIGHT_W'(nco_start) - FLIGHT_W'(nco_valid);
+    end
+  end
+
+  // A CFO estimate never meets an angle left from before a flush
+  a_angle_start_empty :
+  assert property (disable iff (!rst_n) cordic_step && angle_start |-> angle_in_flight == '0);
+
+  // No derotated sample leaves that entered before a flush
+  a_nco_valid_after_flush :
+  assert property (disable iff (!rst_n) cordic_step && nco_valid |-> nco_in_flight != '0);
+
+  a_nco_quiet_after_flush :
+  assert property (disable iff (!rst_n) flush |=> !nco_valid);
 
 endmodule

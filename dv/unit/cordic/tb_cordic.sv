@@ -25,6 +25,7 @@ module tb_cordic_case #(
   localparam int unsigned LATENCY = (KIND == 2) ? 5 : (STAGES + ITERATIONS - 1) / ITERATIONS + 2;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned DIRECTED_FLUSHES = 20;
+  localparam int unsigned DIRECTED_HOLDS = 20;
   localparam real TWO_PI = 6.283185307179586;
 
   // Error limits in LSB: the residual angle of the last stage plus output rounding. The angle of
@@ -124,6 +125,7 @@ module tb_cordic_case #(
   longint enabled_cycles;
   int results;
   int flushes_in_flight;
+  int holds_in_flight;
   real worst_first;
   real worst_second;
   bit checking;
@@ -235,6 +237,7 @@ module tb_cordic_case #(
     errors = 0;
     results = 0;
     flushes_in_flight = 0;
+    holds_in_flight = 0;
     worst_first = 0.0;
     worst_second = 0.0;
     enabled_cycles = 0;
@@ -279,6 +282,29 @@ module tb_cordic_case #(
         end
       end
     end
+    // Units without a flush rely on a held result leaving once, at its enabled latency
+    $display("tb_cordic: %s: %0d long disables in mid-operation", CASE_NAME, DIRECTED_HOLDS);
+    for (int round = 0; round < DIRECTED_HOLDS; round++) begin
+      flush  <= 1'b0;
+      enable <= 1'b1;
+      repeat (1 + round % LATENCY) begin
+        draw(60);
+        @(posedge clk);
+      end
+      in_valid <= 1'b0;
+      enable <= 1'b0;
+      @(posedge clk);
+      if (expected.size() != 0) holds_in_flight++;
+      repeat (50 + 23 * round) @(posedge clk);
+      enable <= 1'b1;
+      repeat (2 * LATENCY) @(posedge clk);
+      if (expected.size() != 0) begin
+        $display("tb_cordic: %s: FAIL %0d results missing after the disable of round %0d",
+                 CASE_NAME, expected.size(), round);
+        errors++;
+        expected.delete();
+      end
+    end
     enable <= 1'b1;
     repeat (2 * LATENCY) @(posedge clk);
     checking <= 1'b0;
@@ -309,8 +335,12 @@ module tb_cordic_case #(
       $display("tb_cordic: %s: FAIL no flush found work in flight", CASE_NAME);
       errors++;
     end
-    $display("tb_cordic: %s: %0d results, worst errors %.2f and %.2f LSB, %0d flushes in flight",
-             CASE_NAME, results, worst_first, worst_second, flushes_in_flight);
+    if (holds_in_flight == 0) begin
+      $display("tb_cordic: %s: FAIL no disable found work in flight", CASE_NAME);
+      errors++;
+    end
+    $display("tb_cordic: %s: %0d results, worst errors %.2f and %.2f LSB, %0d flushes and %0d disables in flight",
+             CASE_NAME, results, worst_first, worst_second, flushes_in_flight, holds_in_flight);
     $display("check: %s: %s", CASE_NAME, errors == 0 ? "PASS" : "FAIL");
     finished = 1'b1;
   end

@@ -68,7 +68,7 @@ def write_case(path, bw, chains, samples, expect, rise_db=3):
             f"{expect['cfo']} {expect['enable_at']} {rise_db} "
             f"{expect.get('reset_at', -1)} {expect.get('flush_at', -1)} "
             f"{expect.get('second_stf_end', -1)} {expect.get('off_at', -1)} "
-            f"{expect.get('on_at', -1)}\n"
+            f"{expect.get('on_at', -1)} {expect.get('angle_restart', 0)}\n"
         )
         for n in range(samples.shape[1]):
             handle.write(" ".join(f"{re[c, n]} {im[c, n]}" for c in range(chains)) + "\n")
@@ -223,6 +223,50 @@ def receiver_off_tone_case(rng, chains):
     return samples, expect
 
 
+def angle_restart_case(rng, bw, chains, restart):
+    """Two STFs with different CFOs, the detector restarted while the first one's angle is computed.
+
+    The bench flushes the detector, or switches the receiver off, a few cycles after the first
+    STF's arctangent has started, so the first STF is never reported. Only the second STF may be
+    reported, with its own CFO, because an angle left in the CORDIC would carry the first CFO.
+    """
+    lag = LAGS[bw]
+    rate = RATES[bw]
+    lead = 40 * lag
+    amplitude = FULL_SCALE * 10 ** (-15 / 20)
+    period = unit_power(stf_period(bw))
+    first = np.concatenate([np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 4))])
+    second = np.concatenate([np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 2))])
+    first_end = lead + 10 * lag
+    second_start = first_end + 60 * lag
+    n = second_start + second.size + 30 * lag
+    samples = amplitude * 10 ** (-20 / 20) * complex_noise(rng, n, chains)
+    first_cfo_hz = 40e3
+    second_cfo_hz = -35e3
+    time = np.arange(n)
+    for chain in range(chains):
+        gain = (1.0 if chain == 0 else 0.7) * np.exp(2j * np.pi * rng.random())
+        signal = np.zeros(n, dtype=complex)
+        signal[lead : lead + first.size] = first * amplitude * gain
+        signal[lead : lead + first.size] *= np.exp(2j * np.pi * first_cfo_hz
+                                                   * time[lead : lead + first.size] / rate)
+        signal[second_start : second_start + second.size] = second * amplitude * gain
+        signal[second_start : second_start + second.size] *= np.exp(
+            2j * np.pi * second_cfo_hz * time[second_start : second_start + second.size] / rate)
+        samples[chain] += signal
+    expect = {
+        "detections": 1,
+        "stf_end": second_start + 10 * lag,
+        "cfo": int(round(second_cfo_hz / rate * 2**24)),
+        "enable_at": -1,
+        "angle_restart": restart,
+    }
+    if restart == 1:
+        # The detector stays off after the flush and comes back once the first PPDU has passed
+        expect["enable_at"] = first_end + 30 * lag
+    return samples, expect
+
+
 def main():
     build = Path(sys.argv[1])
     build.mkdir(parents=True, exist_ok=True)
@@ -282,6 +326,14 @@ def main():
     # the STF still hold the PPDU's last samples
     for name, bw, gap, seed in (("close_8mhz", 2, 124, 20261223), ("close_4mhz", 1, 62, 20261224)):
         samples, expect = replay_case(np.random.default_rng(seed), bw, chains, 1200, 4, gap)
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # A flush, and the receiver switched off, while the first STF's angle is in the CORDIC
+    for name, bw, restart, seed in (("angle_flush_4mhz", 1, 1, 20261225),
+                                    ("angle_off_2mhz", 0, 2, 20261226)):
+        samples, expect = angle_restart_case(np.random.default_rng(seed), bw, chains, restart)
         write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")

@@ -9,6 +9,8 @@ module tb_det;
   localparam int unsigned STA_RING_LOG2 = 9;
   localparam logic [INDEX_W-1:0] INDEX_BASE = 24'hFFF000;
   localparam int unsigned CORDIC_VECTORS = 4000;
+  localparam int unsigned ANGLE_RESTART_DELAY = 6;
+  localparam int unsigned ANGLE_OFF_CYCLES = 400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -162,6 +164,62 @@ module tb_det;
   int ready_cycles;
   logic ready_seen;
 
+  // Restart both detectors while the access point's arctangent is in flight: 1 flush and hold the
+  // detectors off until the case's enable, 2 receiver off for ANGLE_OFF_CYCLES
+  int angle_restart;
+  bit angle_armed;
+  bit angle_pending;
+  bit angle_restarted;
+  bit angle_found_in_flight;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      angle_pending = 1'b0;
+    end else if (det_unit.enable) begin
+      if (u_det.u_peak.cordic_start) begin
+        angle_pending = 1'b1;
+      end else if (u_det.u_peak.cordic_valid) begin
+        angle_pending = 1'b0;
+      end
+    end
+    if (rst_n && angle_armed && u_det.u_peak.cordic_start) begin
+      angle_armed = 1'b0;
+      fork
+        restart_in_flight();
+      join_none
+    end
+  end
+
+  task automatic restart_in_flight();
+    repeat (ANGLE_RESTART_DELAY) @(posedge clk);
+    angle_found_in_flight = angle_pending;
+    angle_restarted = 1'b1;
+    if (angle_restart == 1) begin
+      $display("tb_det:   flush %0d cycles into the arctangent", ANGLE_RESTART_DELAY);
+      det_unit.flush <= 1'b1;
+      det_unit_sta.flush <= 1'b1;
+      @(posedge clk);
+      det_unit.flush <= 1'b0;
+      det_unit_sta.flush <= 1'b0;
+      det_unit.enable <= 1'b0;
+      det_unit_sta.enable <= 1'b0;
+    end else begin
+      $display("tb_det:   receiver off %0d cycles into the arctangent, for %0d cycles",
+               ANGLE_RESTART_DELAY, ANGLE_OFF_CYCLES);
+      cfg.rx_enable = 1'b0;
+      ring_unit.enable <= 1'b0;
+      ring_unit_sta.enable <= 1'b0;
+      det_unit.enable <= 1'b0;
+      det_unit_sta.enable <= 1'b0;
+      repeat (ANGLE_OFF_CYCLES) @(posedge clk);
+      cfg.rx_enable = 1'b1;
+      ring_unit.enable <= 1'b1;
+      ring_unit_sta.enable <= 1'b1;
+      det_unit.enable <= 1'b1;
+      det_unit_sta.enable <= sta_active;
+    end
+  endtask
+
   // Time the rebuild from each entry to listen
   always @(posedge clk) begin
     if (!det_unit.enable || !rst_n) begin
@@ -230,6 +288,7 @@ module tb_det;
     int first_error;
     int off_at;
     int on_at;
+    int failed_before;
     int re[AP_CHAINS];
     int im[AP_CHAINS];
     int cycles_per_sample;
@@ -246,7 +305,7 @@ module tb_det;
     end
     code = $fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         bw,
         n,
         expect_detections,
@@ -258,8 +317,10 @@ module tb_det;
         flush_at,
         second_stf_end,
         off_at,
-        on_at
+        on_at,
+        angle_restart
     );
+    failed_before = failed;
     cfg.det_rise_db = 8'(rise_db);
     cycles_per_sample = (bw == 0) ? 16 : ((bw == 1) ? 8 : 4);
     lag = 16 << bw;
@@ -279,6 +340,9 @@ module tb_det;
     det_unit_sta.enable <= sta_active;
     detections = 0;
     detections_sta = 0;
+    angle_armed = (angle_restart != 0);
+    angle_restarted = 1'b0;
+    angle_found_in_flight = 1'b0;
 
     for (int sample = 0; sample < n; sample ++) begin
       for (int chain = 0; chain < AP_CHAINS; chain++) begin
@@ -334,6 +398,10 @@ module tb_det;
     $display("tb_det:   last entry to listen ready after %0d cycles", ready_cycles);
 
     // Check the access-point instance
+    if (angle_restart != 0) begin
+      check(angle_restarted && angle_found_in_flight, $sformatf(
+            "%s: restart with the arctangent in flight", name));
+    end
     check(detections == expect_detections, $sformatf(
           "%s: %0d detections, expected %0d", name, detections, expect_detections));
     if (expect_detections > 0 && detections > 0) begin
@@ -393,6 +461,7 @@ module tb_det;
               ));
       end
     end
+    $display("check: %s: %s", name, (failed == failed_before) ? "PASS" : "FAIL");
   endtask
 
   // Sweep the arctangent against real arithmetic

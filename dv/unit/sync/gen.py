@@ -38,7 +38,7 @@ FULL_SCALE = 2047
 RATES = {2: 2e6, 4: 4e6, 8: 8e6}
 BW_CODE = {2: 0, 4: 1, 8: 2}
 SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA": 7}
-EVENT = {"flush": 1, "reset": 2, "disable": 3}
+EVENT = {"flush": 1, "reset": 2, "disable": 3, "flush_cfo": 4, "flush_burst": 5}
 LEAD_IN = 240
 DETECT_LATENCY = {2: 6, 4: 10, 8: 20}
 CHAIN1_GAIN = 0.7 * np.exp(0.9j)
@@ -287,6 +287,20 @@ def cases():
     first = case.add_ppdu(seed=12, psdu_bytes=12, complete=0)
     case.add_event("flush", first["stf_end"] + 420, 1)
     case.add_ppdu(seed=13)
+    out.append(case)
+
+    # Flush six cycles into the CFO angle, units off until the next PPDU, which has another CFO
+    case = Stream("flush_mid_cfo", 2)
+    first = case.add_ppdu(seed=17, psdu_bytes=12, cfo_hz=30e3, complete=0)
+    case.add_event("flush_cfo", first["stf_end"], 6)
+    case.add_ppdu(seed=18, cfo_hz=-25e3)
+    out.append(case)
+
+    # Flush while derotated samples fill the rotation CORDIC, then a clean PPDU
+    case = Stream("flush_mid_burst", 4)
+    first = case.add_ppdu(seed=19, psdu_bytes=12, complete=0)
+    case.add_event("flush_burst", first["stf_end"] + 300, 1)
+    case.add_ppdu(seed=20, cfo_hz=-12e3)
     out.append(case)
 
     # Reset in mid-burst, the next PPDU detected in the first cycle after it

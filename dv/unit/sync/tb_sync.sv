@@ -26,6 +26,8 @@ module tb_sync;
   localparam int EVENT_FLUSH = 1;
   localparam int EVENT_RESET = 2;
   localparam int EVENT_DISABLE = 3;
+  localparam int EVENT_FLUSH_CFO = 4;
+  localparam int EVENT_FLUSH_BURST = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -495,7 +497,15 @@ module tb_sync;
     end
   endtask
 
+  // Hold the units off after a flush until the next detection, as the receiver's control does
+  bit held_off;
+
   task automatic start_ppdu(int ppdu);
+    if (held_off) begin
+      held_off = 1'b0;
+      sync_unit.enable = 1'b1;
+      fft_unit.enable = 1'b1;
+    end
     current = ppdu;
     detected++;
     cut = 1'b0;
@@ -507,6 +517,17 @@ module tb_sync;
     detection.detect = 1'b1;
     detection.stf_end = INDEX_W'(ppdu_stf_end[ppdu]);
     detection.coarse_cfo = CFO_W'(ppdu_coarse[ppdu]);
+  endtask
+
+  task automatic flush_units(string what);
+    sync_unit.flush = 1'b1;
+    fft_unit.flush = 1'b1;
+    cut = 1'b1;
+    flush_cycle = cycle;
+    sto_countdown = 0;
+    format_countdown = 0;
+    sig_countdown = 0;
+    $display("tb_sync:   %s flush %s after %0d windows", case_name, what, windows_seen[current]);
   endtask
 
   task automatic clear_pulses();
@@ -530,6 +551,8 @@ module tb_sync;
     int reset_left = 0;
     int disable_left = 0;
     bit disable_armed = 1'b0;
+    int cfo_flush_wait = -1;
+    bit cfo_flush_found = 1'b0;
     int drain = 0;
     int period;
 
@@ -540,6 +563,7 @@ module tb_sync;
     cut = 1'b0;
     done_cycle = -1;
     flush_cycle = -1;
+    held_off = 1'b0;
     capture_slot = -1;
     for (int ppdu = 0; ppdu < MAX_PPDUS; ppdu++) begin
       cfo_seen[ppdu] = 1'b0;
@@ -609,6 +633,20 @@ module tb_sync;
           fft_unit.enable  = 1'b1;
         end
       end
+      if (cfo_flush_wait == 0) begin
+        // Flush with the CFO angle still in the CORDIC
+        cfo_flush_found = dut.u_cfo.busy;
+        flush_units("with the CFO angle in flight,");
+        held_off = 1'b1;
+        cfo_flush_wait = -1;
+        event_next++;
+      end else if (cfo_flush_wait > 0 && sync_unit.enable) begin
+        cfo_flush_wait--;
+      end
+      if (held_off && !sync_unit.flush) begin
+        sync_unit.enable = 1'b0;
+        fft_unit.enable  = 1'b0;
+      end
       if (disable_armed) begin
         disable_armed = 1'b0;
         sync_unit.enable = 1'b0;
@@ -645,6 +683,17 @@ module tb_sync;
                        windows_seen[current]);
             end
           end
+          EVENT_FLUSH_CFO: begin
+            if (cfo_flush_wait < 0 && sync_unit.enable && dut.u_cfo.cordic_valid) begin
+              cfo_flush_wait = event_length[event_next];
+            end
+          end
+          EVENT_FLUSH_BURST: begin
+            if (window.valid && !window.first && !window.last && dut.u_burst.in_flight != '0) begin
+              flush_units("in a burst,");
+              event_next++;
+            end
+          end
           default: ;
         endcase
       end
@@ -677,6 +726,11 @@ module tb_sync;
       end
     end
     if (event_next != event_count) fail("an event never happened");
+    for (int index = 0; index < event_count; index++) begin
+      if (event_kind[index] == EVENT_FLUSH_CFO && !cfo_flush_found) begin
+        fail("the flush missed the CFO angle");
+      end
+    end
   endtask
 
   initial begin
@@ -740,6 +794,7 @@ module tb_sync;
         failed++;
         $display("tb_sync: FAIL %s (%0d errors)", case_name, case_failures);
       end
+      $display("check: %s: %s", case_name, (case_failures == 0) ? "PASS" : "FAIL");
     end
     $fclose(window_file);
     $fclose(tone_file);
