@@ -23,6 +23,69 @@ memory. ``estimate_ready`` rises when the walk is complete. D-LTF and SIG-B repe
 without a rotation and without a timing offset, and replace the estimate. ``estimate_ready`` is
 low from the first LTF1A tone and during every walk.
 
+Structure
+---------
+
+``kd_chest`` only connects two modules, so that each can be laid out as a block of its own.
+``kd_chest_front`` holds the input pipeline, the LTF table (``kd_chest_ltf``), the hold
+memories, the noise and correlation sums, the timing offset with its CORDIC, and the sequencing.
+``kd_chest_weights`` holds the weights pass and the weights memory, and serves the read port of
+``kd_eq``. The signals between them are flat ports.
+
+.. list-table:: Ports between ``kd_chest_front`` and ``kd_chest_weights``
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Bits, access point
+     - Bits, station
+     - Source
+   * - ``weights_start``, ``smooth_pass``, ``weights_done``
+     - front, front, weights
+     - 1 each
+     - 1 each
+     - register
+   * - ``size_log2``
+     - front
+     - 4
+     - 4
+     - register
+   * - ``increment``
+     - front
+     - 16
+     - 16
+     - register
+   * - ``noise_floor``
+     - front
+     - 2 x 44
+     - 43
+     - noise sums, a sum of zero replaced by one
+   * - ``pass_data``
+     - front
+     - 64
+     - 32
+     - hold memory read data, even or odd bank chosen by a register
+   * - ``pass_read``, ``pass_bin``
+     - weights
+     - 1, 8
+     - 1, 8
+     - pass state gated with ``enable``, and a register
+   * - ``weights_busy``
+     - weights
+     - 1
+     - 1
+     - pass state decoded
+   * - Total
+     -
+     - 185
+     - 108
+     -
+
+``enable``, ``flush``, the clock and the reset go to both modules from ``kd_chest``. The
+boundary is the one that ``kd_chest`` and ``kd_chest_weights`` had before the front was split
+off, so it adds no register and no combinational path. The ports whose source is not a
+register carry the same logic as before.
+
 Timing offset
 -------------
 
