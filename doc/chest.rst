@@ -202,7 +202,6 @@ described in the equalizer guide (``doc/eq.rst``). The bound checker ``kd_chest_
 that weight reads only meet a complete estimate and never a walk write, that read data return
 two cycles after the request, and that the timing offset is a single pulse.
 
-``dv/unit/eq/equivalence/prove_mutants.py`` applies a row of ``dv/mutants/mutants.tsv`` to a copy
-of the estimator and compares the copy with the design using Yosys's equivalence passes, with the
-RAM wrappers as black boxes. You run it as
-``python3 dv/unit/eq/equivalence/prove_mutants.py --build <folder> M04 M19``.
+The estimator's mutants M04 and M19 survive their test and are proven equivalent on copies of
+the mutated expressions in ``dv/mutants/equivalence`` (``m04.sv``, ``m19.sv``). You run the proof
+as ``python3 dv/mutants/equivalence/prove.py m04 m19``, and ``make mutants`` runs it for them.
