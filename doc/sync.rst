@@ -190,8 +190,8 @@ Flush
 A ``flush`` stops the schedule and the CFO estimate, ends the burst and empties
 the word buffer. It also drives the flush input of the rotation CORDICs, so no
 sample of the cut window leaves after it. Reads that the burst was granted
-before the flush still return up to two cycles later, and the burst drops
-them. Taken into the buffer, such a word would lead the next window by one word
+before the flush still return, in the flush cycle or the cycle after it, and
+the burst drops them. Taken into the buffer, such a word would lead the next window by one word
 and stop the next PPDU's schedule after its first window.
 
 The vectoring CORDIC of the CFO estimate has no flush. Its angle is taken only
