@@ -339,8 +339,9 @@ module tb_cordic_case #(
       $display("tb_cordic: %s: FAIL no disable found work in flight", CASE_NAME);
       errors++;
     end
-    $display("tb_cordic: %s: %0d results, worst errors %.2f and %.2f LSB, %0d flushes and %0d disables in flight",
-             CASE_NAME, results, worst_first, worst_second, flushes_in_flight, holds_in_flight);
+    $display("tb_cordic: %s: %0d results, worst errors %.2f and %.2f LSB, %0d flushes and %0d %s",
+             CASE_NAME, results, worst_first, worst_second, flushes_in_flight, holds_in_flight,
+             "disables in flight");
     $display("check: %s: %s", CASE_NAME, errors == 0 ? "PASS" : "FAIL");
     finished = 1'b1;
   end
