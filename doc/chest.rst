@@ -23,6 +23,69 @@ memory. ``estimate_ready`` rises when the walk is complete. D-LTF and SIG-B repe
 without a rotation and without a timing offset, and replace the estimate. ``estimate_ready`` is
 low from the first LTF1A tone and during every walk.
 
+Structure
+---------
+
+``kd_chest`` only connects two modules, so that each can be laid out as a block of its own.
+``kd_chest_front`` holds the input pipeline, the LTF table (``kd_chest_ltf``), the hold
+memories, the noise and correlation sums, the timing offset with its CORDIC, and the sequencing.
+``kd_chest_weights`` holds the weights pass and the weights memory, and serves the read port of
+``kd_eq``. The signals between them are flat ports.
+
+.. list-table:: Ports between ``kd_chest_front`` and ``kd_chest_weights``
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Bits, access point
+     - Bits, station
+     - Source
+   * - ``weights_start``, ``smooth_pass``, ``weights_done``
+     - front, front, weights
+     - 1 each
+     - 1 each
+     - register
+   * - ``size_log2``
+     - front
+     - 4
+     - 4
+     - register
+   * - ``increment``
+     - front
+     - 16
+     - 16
+     - register
+   * - ``noise_floor``
+     - front
+     - 2 x 44
+     - 43
+     - noise sums, a sum of zero replaced by one
+   * - ``pass_data``
+     - front
+     - 64
+     - 32
+     - hold memory read data, even or odd bank chosen by a register
+   * - ``pass_read``, ``pass_bin``
+     - weights
+     - 1, 8
+     - 1, 8
+     - pass state gated with ``enable``, and a register
+   * - ``weights_busy``
+     - weights
+     - 1
+     - 1
+     - pass state decoded
+   * - Total
+     -
+     - 185
+     - 108
+     -
+
+``enable``, ``flush``, the clock and the reset go to both modules from ``kd_chest``. The
+boundary is the one that ``kd_chest`` and ``kd_chest_weights`` had before the front was split
+off, so it adds no register and no combinational path. The ports whose source is not a
+register carry the same logic as before.
+
 Timing offset
 -------------
 
@@ -106,6 +169,31 @@ The reciprocal (``kd_recip``) returns the mantissa in Q1.15 (1.0 = 32768) and th
 floor(log2(x)) five cycles after its input, so that 1/x = mantissa * 2^-(15 + exponent). An input
 of zero is treated as one.
 
+Flush
+-----
+
+A ``flush`` clears the input pipeline, the sums, the state and the weights pass. The rotation
+CORDICs and the reciprocal of the weights pass take the flush and drop their results in flight.
+
+The vectoring CORDIC of the timing offset has no flush. Its angle is taken only in the angle
+state that follows the last LTF1B tone, and a flush leaves that state. The next angle needs the
+last tone of another LTF1B, at least N accepted tones (64 or more) later, while the CORDIC
+empties in 16 enabled cycles. A disable without a flush holds the state and the CORDIC together,
+so the angle still meets its own state.
+
+.. list-table:: Checker assertions on the CORDICs
+   :header-rows: 1
+
+   * - Assertion
+     - Requirement
+   * - ``a_vector_start_empty``
+     - The timing offset's CORDIC is empty when an angle starts.
+   * - ``a_rotate_valid_after_flush``, ``a_recip_valid_after_flush``
+     - No result of the weights pass leaves that entered before a flush.
+
+The assertions run wherever the estimator is simulated with the checkers, in ``unit/eq`` and the
+top-level tests. No unit bench flushes the estimator while the timing angle is in flight.
+
 Verification
 ------------
 
@@ -114,7 +202,6 @@ described in the equalizer guide (``doc/eq.rst``). The bound checker ``kd_chest_
 that weight reads only meet a complete estimate and never a walk write, that read data return
 two cycles after the request, and that the timing offset is a single pulse.
 
-``dv/unit/eq/equivalence/prove_mutants.py`` applies a row of ``dv/mutants/mutants.tsv`` to a copy
-of the estimator and compares the copy with the design using Yosys's equivalence passes, with the
-RAM wrappers as black boxes. You run it as
-``python3 dv/unit/eq/equivalence/prove_mutants.py --build <folder> M04 M19``.
+The estimator's mutants M04 and M19 survive their test and are proven equivalent on copies of
+the mutated expressions in ``dv/mutants/equivalence`` (``m04.sv``, ``m19.sv``). You run the proof
+as ``python3 dv/mutants/equivalence/prove.py m04 m19``, and ``make mutants`` runs it for them.
