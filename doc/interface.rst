@@ -329,6 +329,12 @@ receiver is back in listen within 64 cycles (2 us) of it. Decoding of the last
 symbols continues after that, and the last byte and ``rx_end`` arrive within
 768 cycles of the PPDU's last data sample.
 
+Carrier loss is judged against the noise floor that the receiver averages
+while it listens. The floor follows a rise of the noise by 10 dB to within 1
+dB within 12 ms and a fall of 10 dB to within 1 dB within 1 ms. A PPDU heard
+in listen, for example after a SIG failure, raises it by about 1 dB per
+millisecond.
+
 A detection while the previous PPDU is still being decoded is accepted. Its
 ``rx_start`` is held until the previous PPDU's ``rx_end`` and follows it
 directly, so ``rx_start`` and ``rx_end`` always alternate.
@@ -343,6 +349,14 @@ Clear channel assessment
 
 ``cca_busy`` is high while a detected PPDU is in progress, from its detection
 to its computed end or until its SIG fails, and while energy detect is busy.
+
+The computed end is counted from the timing that the receiver measures on
+LTF1 and places its FFT windows with. For every PPDU whose data decoded, the
+computed end lies within two samples of the PPDU's true end, which is the
+strobe of the first sample after its last sample. With energy detect idle,
+the PPDU term of ``cca_busy`` falls between 1 and 4 cycles after the strobe of
+the sample at the computed end.
+
 Energy detect compares the antenna-referred power of the stronger chain,
 measured over half an STF period (8, 16 or 32 samples at 2, 4 and 8 MHz,
 128 cycles at every width), with the threshold in ``AGC_CFG`` bits [14:8]
