@@ -30,6 +30,7 @@ UNIT_TITLES = {
 # hold no logic of its own, and its whole-unit block is not written.
 SUB_BLOCKS = {
     "fft": ("kd_fft_frame", "kd_fft_stages"),
+    "chest": ("kd_chest_front", "kd_chest_weights"),
 }
 
 
@@ -114,6 +115,8 @@ class Module:
             parameters_text, ports_text = "", header[header.index("(") + 1:]
         self.parameters = {}
         self.parameter_types = {}
+        self.header_localparams = {name: " ".join(value.split()) for name, value in re.findall(
+            r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^,]+)", parameters_text)}
         for kind, name, value in re.findall(
                 r"parameter\s+(int\s+unsigned|int|bit|kd_\w+)\s+(\w+)\s*=\s*([^,]+)",
                 parameters_text):
@@ -203,8 +206,12 @@ def differs(core, unit):
     return any(values[0][name] != values[1][name] for name in names)
 
 
-def wrapper_ports(module, parameters, interfaces, resolve_interface):
-    """Flatten a module's ports: plain ports, interface declarations and their assigns."""
+def wrapper_ports(module, parameters, interfaces, resolve_interface, used_only=False):
+    """Flatten a module's ports: plain ports, interface declarations and their assigns.
+
+    With used_only, an interface gives only the members that the module names, because the
+    modules of a unit can share one interface port, each driving a part of it.
+    """
     ports = []
     assigns = []
     declarations = []
@@ -236,7 +243,10 @@ def wrapper_ports(module, parameters, interfaces, resolve_interface):
         else:
             declarations.append(f"  {interface_name} {name} ();")
         group = []
+        named = set(re.findall(r"\b" + name + r"\.(\w+)", module.text))
         for member, direction in interface.modports[modport]:
+            if used_only and member not in named:
+                continue
             data_type, unpacked = interface.members[member]
             data_type = simplify(substitute(substitute(data_type, names), names))
             unpacked = simplify(substitute(substitute(unpacked, names), names))
@@ -354,7 +364,9 @@ def write_part(core, interfaces, unit_name, instance, build, block):
     for name, default in module.parameters.items():
         if name not in module_parameters:
             module_parameters[name] = simplify(substitute(default, module_parameters))
-    flat = wrapper_ports(module, module_parameters, interfaces, resolve_interface)
+    for name, value in module.header_localparams.items():
+        module_parameters[name] = simplify(substitute(value, module_parameters))
+    flat = wrapper_ports(module, module_parameters, interfaces, resolve_interface, True)
     texts = [" ".join(p[1:]) for p in flat[0]] + list(parameters.values()) + flat[2]
     used = needed_names(texts, {**values, **unit.localparams})
     header_parameters = []

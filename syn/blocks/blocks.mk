@@ -17,8 +17,10 @@ PNR_BLOCKS := kd_ctl_ap_pnr \
 	kd_fft_middle_stages_sta_pnr \
 	kd_fft_last_stages_ap_pnr \
 	kd_fft_last_stages_sta_pnr \
-	kd_chest_ap_pnr \
-	kd_chest_sta_pnr \
+	kd_chest_front_ap_pnr \
+	kd_chest_front_sta_pnr \
+	kd_chest_weights_ap_pnr \
+	kd_chest_weights_sta_pnr \
 	kd_eq_ap_pnr \
 	kd_eq_sta_pnr \
 	kd_demap_pnr \

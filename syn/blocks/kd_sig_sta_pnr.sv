@@ -21,6 +21,9 @@ module kd_sig_sta_pnr
     input  logic signed [CFO_W-1:0]      detection_coarse_cfo,
     input  logic [15:0]                  detection_metric,
     input  logic                         detection_ready,
+    input  logic                         timing_offset_valid,
+    input  logic signed [STO_W-1:0]      timing_offset_offset,
+    input  logic [TAG_W-1:0]             timing_offset_tag,
     input  logic                         eq_status_format_valid,
     input  kd_fmt_e                      eq_status_format,
     input  logic                         eq_status_quality_valid,
@@ -50,6 +53,7 @@ module kd_sig_sta_pnr
   kd_unit_if unit ();
   kd_table_if tables ();
   kd_det_if detection ();
+  kd_sto_if timing_offset ();
   kd_eq_status_if eq_status ();
   kd_bit_if bits ();
   kd_sig_if result ();
@@ -69,6 +73,10 @@ module kd_sig_sta_pnr
   assign detection.coarse_cfo = detection_coarse_cfo;
   assign detection.metric = detection_metric;
   assign detection.ready = detection_ready;
+
+  assign timing_offset.valid = timing_offset_valid;
+  assign timing_offset.offset = timing_offset_offset;
+  assign timing_offset.tag = timing_offset_tag;
 
   assign eq_status.format_valid = eq_status_format_valid;
   assign eq_status.format = eq_status_format;
@@ -108,6 +116,7 @@ module kd_sig_sta_pnr
       .cfg(cfg),
       .tables(tables),
       .detection(detection),
+      .timing_offset(timing_offset),
       .eq_status(eq_status),
       .bits(bits),
       .result(result),
