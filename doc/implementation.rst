@@ -230,6 +230,14 @@ in the tables below only as the record of their size.
    * - ``kd_fft``
      - ``kd_fft_frame``, ``kd_fft_stages``
      - ``frame``, ``first_stages``, ``middle_stages``, ``last_stages``
+   * - ``kd_chest``
+     - ``kd_chest_front``, ``kd_chest_weights``
+     - ``front``, ``weights``
+
+The modules of a unit can share one interface port of the unit, each driving a part of it (the
+weight port of ``kd_chest`` is driven by both of its modules). The block of such a module
+therefore has pins only for the members of its interface ports that the module names, and
+the other members stay unconnected inside the block.
 
 The blocks, their file lists and ``syn/blocks/blocks.mk`` are written by ``syn/gen_blocks.py``
 from the unit instances of ``rtl/top/kd_rx_core.sv``, the two top modules and the modules of
