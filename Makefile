@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 -include tools/tools.mk
 
-.PHONY: all lint test test-sim coverage elab mutants model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint test test-sim test-sim-ci coverage elab mutants model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -29,11 +29,16 @@ $(addprefix lint-,$(VARIANTS)): lint-%:
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
 
-# Top-level tests in the four-state simulator
+# Top-level tests in the four-state simulator, all of them or the subset that CI runs
 test-sim:
 	@$(if $(SIM4_TESTS),true,echo "test-sim: tools/tools.mk defines no SIM4_TESTS"; exit 1)
 	@mkdir -p $(BUILD)/sim4
 	$(SIM4_TESTS) $(BUILD)/sim4 $$(grep -v '^#' dv/tests/tests.txt | awk 'NF {print $$1}')
+
+test-sim-ci:
+	@$(if $(SIM4_TESTS),true,echo "test-sim-ci: tools/tools.mk defines no SIM4_TESTS"; exit 1)
+	@mkdir -p $(BUILD)/sim4
+	$(SIM4_TESTS) $(BUILD)/sim4 $$(grep -v '^#' dv/tests/sim4_ci.txt | awk 'NF {print $$1}')
 
 # Structural checks of the whole design by the synthesis front end
 elab: $(addprefix elab-,$(VARIANTS))
@@ -143,18 +148,27 @@ coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 # Formal proofs, each followed by its method and depth
-formal:
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*/*.sby)))
+
+.PHONY: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof found in dv/formal"; exit 1; }
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	for proof in dv/formal/*/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$proof .sby) $$proof || exit 1; \
-		awk -v name=$$(basename $$proof .sby) '/^mode/ {mode = $$2} /^depth/ {depth = $$2} /pdr/ {pdr = 1} \
+	@echo "formal: $*, log in $(BUILD)/formal/$*.log"
+	@sby -f -d $(BUILD)/formal/$* $(wildcard dv/formal/*/$*.sby) > $(BUILD)/formal/$*.log 2>&1 || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
+	@awk -v name=$* '/^mode/ {mode = $$2} /^depth/ {depth = $$2} /pdr/ {pdr = 1} \
 		END {if (mode == "cover") print "formal: " name " passed, every cover reached within depth " depth; \
 		else if (mode == "bmc") print "formal: " name " passed, bounded at depth " depth; \
 		else if (pdr) print "formal: " name " passed, unbounded (PDR)"; \
-		else print "formal: " name " passed, unbounded (k-induction at depth " depth ")"}' $$proof; done
+		else print "formal: " name " passed, unbounded (k-induction at depth " depth ")"}' $(wildcard dv/formal/*/$*.sby)
 
 # Mutation runs: the table is drawn once and committed
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --all
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --all
 
 # Reference model and generated cases
 model:

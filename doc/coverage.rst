@@ -17,11 +17,16 @@ Run the flow from the repository root::
 
 The target runs ``dv/coverage/run_coverage.py --build build/coverage --jobs $(JOBS)``, which
 calls ``dv/run_tests.py --coverage``. With ``--coverage`` the runner adds
-``--coverage-line --coverage-user --output-split-cfuncs 2000`` to every Verilator build, passes
-``+verilator+coverage+file+<test folder>/coverage.dat`` to every run, and skips the Python
-checks, which measure no RTL. Toggle, expression and FSM coverage are not collected. To report
-again from the databases of an earlier run, without building or running, add
-``--report-only``.
+``--coverage-line --coverage-user --output-split-cfuncs 2000`` to every Verilator build and
+passes ``+verilator+coverage+file+<test folder>/coverage.dat`` to every run. The Python checks
+(``unit/regs``, ``model/self``) run as well but write no database. Toggle, expression and FSM
+coverage are not collected. To report again from the databases of an earlier run, without
+building or running, add ``--report-only``.
+
+CI runs the tests only here. The runner judges each test as ``make test`` does: an unexpected
+failure fails the run, a test listed under "Failing tests" in ``doc/known_issues.rst`` may
+fail, and a listed test that passes is reported. It ends with the line ``N passed, N failed``,
+which ``.ci/run`` repeats at its end. Every build has assertions on (``--assert``).
 
 The script prints the runner's progress, then one line per unit and a total, then the bins hit
 in each covergroup of the top-level testbench and the name of every bin never hit. It fails
@@ -268,8 +273,6 @@ Not run
 -------
 
 * A test that fails writes no database, so a bin that only a failing test reaches is missing.
-* The Python checks (``unit/regs``, ``model/self``) run no RTL and are skipped with
-  ``--coverage``.
 * Toggle, expression and FSM coverage were not collected.
 * The run was not repeated on an idle machine, so its time in CI was not measured.
 * Without ``--output-split-cfuncs 2000``, compiling the equalizer bench with coverage took more

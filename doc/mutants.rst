@@ -11,19 +11,32 @@ any mutant ran. A row leaves it only if it does not build or its line is gone,
 and a later draw only adds rows.
 
 ``dv/mutants/run_mutants.py`` applies each mutant alone to a copy of the tree
-and runs its test there. A mutant is killed when the test fails. A build error
-or a wall-clock time-out is not a kill. The faults never enter the design.
+and runs its test there, the one named in the table's test column. A mutant
+is killed when that test fails. A build error, a wall-clock time-out or a run
+that ends without a verdict is not a kill. The faults never enter the design.
 
 Running them
 ------------
 
-``make mutants`` runs all thirty, and CI runs that target. A surviving mutant
-fails the run unless it is proven equivalent or waived. A row listed in
-``dv/mutants/equivalent.txt`` names a harness in ``dv/mutants/equivalence``,
-which holds the design's expression and the mutated one at the design's
-widths, and ``prove.py`` runs the equivalence checker on the pair. The
-survivor passes only when that proof ends in a proof. A row listed in
-``dv/mutants/waivers.txt`` is waived with its reason, and at most two may be.
+``make mutants`` runs all thirty, and CI runs that target. Each test of the
+table is first run on an unmutated copy. A test that fails there leaves its
+mutants unjudged, and the run fails. The mutants then run ``JOBS`` at a time
+(``nproc`` by default), each with one compile job.
+
+The mutant builds are compiled at ``-O0``, because each bench runs for seconds
+and compiles for minutes. When ``ccache`` is found, or ``OBJCACHE`` names a
+compiler cache, the builds go through it with ``CCACHE_BASEDIR`` set to the
+mutants' folder. The C++ files that a mutant leaves unchanged are then taken
+from the cache that the unmutated run filled. Note that Verilator flattens the
+design, so a mutant still recompiles the few large files that hold its unit.
+
+A surviving mutant fails the run unless it is proven equivalent or waived. A
+row listed in ``dv/mutants/equivalent.txt`` names a harness in
+``dv/mutants/equivalence``, which holds the design's expression and the mutated
+one at the design's widths, and ``prove.py`` runs the equivalence checker on
+the pair. The survivor passes only when that proof ends in a proof. A row
+listed in ``dv/mutants/waivers.txt`` is waived with its reason, and at most two
+may be.
 
 ``--only M05 M06`` runs named rows, and ``--relocate`` follows a row to the
 nearest line of the same text after an edit has moved it. Read the line after

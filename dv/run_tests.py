@@ -15,16 +15,20 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 TEST_TIMEOUT_S = 900
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000"]
 coverage = False
+build_threads = {"top": 1, "unit": 1}
+unit_make_flags = []
 test_list = ROOT / "dv" / "tests" / "tests.txt"
 cases_dir = "dv/tests/cases"
 
 
-def verilator_build(top, sources, build_dir, defines=(), extra=()):
+def verilator_build(top, sources, build_dir, defines=(), extra=(), threads=1, make_flags=()):
     """Compile one bench; return (ok, log path)."""
     build_dir.mkdir(parents=True, exist_ok=True)
     log = build_dir / "build.log"
-    command = [VERILATOR, "--binary", "--assert", "--timing", "-j", "4", "-Wno-fatal",
+    command = [VERILATOR, "--binary", "--assert", "--timing", "-j", str(threads), "-Wno-fatal",
                "--top-module", top, "-Mdir", str(build_dir / "obj")]
+    if make_flags:
+        command += ["-MAKEFLAGS", " ".join(make_flags)]
     command += [f"+define+{name}" for name in defines]
     if coverage:
         command += COVERAGE_FLAGS
@@ -108,11 +112,13 @@ def run_unit(kind, name, unit_dir, work):
         if not run([sys.executable, str(generator), str(work)], work / "gen.log"):
             return False
     unit = unit_dir.name
-    sources = ["-f", "rtl/kd_rx_ap.f", "-f", "rtl/kd_check.f", str(unit_dir / f"tb_{unit}.sv")]
-    file_list = unit_dir / f"tb_{unit}.f"
-    if file_list.exists():
-        sources += ["-f", str(file_list)]
-    ok, _ = verilator_build(f"tb_{unit}", sources, work)
+    # Name the sources relative to the root, so that copies of the tree compile to the same C++
+    bench = unit_dir.relative_to(ROOT)
+    sources = ["-f", "rtl/kd_rx_ap.f", "-f", "rtl/kd_check.f", str(bench / f"tb_{unit}.sv")]
+    if (unit_dir / f"tb_{unit}.f").exists():
+        sources += ["-f", str(bench / f"tb_{unit}.f")]
+    ok, _ = verilator_build(f"tb_{unit}", sources, work, threads=build_threads["unit"],
+                            make_flags=unit_make_flags)
     if not ok:
         print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)
         return False
@@ -142,7 +148,8 @@ def top_tests():
 def build_top(build, variant):
     defines = ["KD_BUILD_STA"] if variant == "sta" else []
     sources = ["-f", f"rtl/kd_rx_{variant}.f", "-f", "rtl/kd_check.f", "-f", "dv/tb/tb.f"]
-    return verilator_build("tb_top", sources, build / f"top_{variant}", defines)
+    return verilator_build("tb_top", sources, build / f"top_{variant}", defines,
+                           threads=build_threads["top"])
 
 
 def run_top(build, name, variant, stem, plusargs):
@@ -166,12 +173,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line, branch and user coverage and run only the Verilator benches")
+                        help="build with line, branch and user coverage")
+    parser.add_argument("--unit-opt", help="C++ optimization of the unit bench builds, such as -O0")
     parser.add_argument("--tests", help="top-level test list in place of dv/tests/tests.txt")
     parser.add_argument("--cases", help="folder of the cases that the test list names")
     args = parser.parse_args()
     global coverage, test_list, cases_dir
     coverage = args.coverage
+    if args.unit_opt:
+        unit_make_flags.extend(f"{name}={args.unit_opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
     if args.tests:
         test_list = Path(args.tests).resolve()
         if not test_list.exists():
@@ -187,10 +197,12 @@ def main():
     started = time.time()
 
     units = [test for test in unit_tests(build) if not pattern or pattern.search(test[1])]
-    if coverage:
-        units = [test for test in units if test[0] == "unit"]
     tops = [test for test in top_tests() if not pattern or pattern.search(f"top/{test[0]}")]
     variants = sorted({test[1] for test in tops})
+
+    # Give each top-level build half of the jobs, because every top-level test waits on it
+    build_threads["top"] = max(1, args.jobs // 2)
+    build_threads["unit"] = 1 if tops or len(units) > 1 else args.jobs
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the top-level builds and the unit benches together

@@ -55,8 +55,9 @@ def expected_databases(run_dir):
 
 def run_tests(run_dir, jobs):
     """Run the test runner with coverage; return its status and the tests it saw fail."""
+    # Compile the unit benches without optimization, because they run for seconds
     command = [sys.executable, "dv/run_tests.py", "--coverage", "--build", str(run_dir),
-               "--jobs", str(jobs)]
+               "--jobs", str(jobs), "--unit-opt=-O0"]
     print("coverage: " + " ".join(command[1:]), flush=True)
     failed = {}
     with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,

@@ -53,14 +53,41 @@ def relocate(rows):
     return moved
 
 
-def run_one(row, build):
-    name, unit, path, number, _, old, new, test = row
-    copy = build / name
+def copy_tree(copy):
+    """Copy the parts of the tree that the tests read."""
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     for item in ("rtl", "dv", "doc"):
         shutil.copytree(ROOT / item, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+
+
+def run_tests(copy, tests, jobs):
+    """Run the named tests in a copy of the tree; return the runner's output."""
+    # Compile without optimization, because each bench runs for seconds and compiles for minutes
+    command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build", str(copy / "build"),
+               "--jobs", str(jobs), "--unit-opt=-O0", "--only", "^(" + "|".join(tests) + ")$"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    (copy / "run.log").write_text(result.stdout + result.stderr)
+    return result
+
+
+def run_base(tests, build, jobs):
+    """Run each mutant's test on the unmutated tree; return the tests that failed there."""
+    copy = build / "base"
+    copy_tree(copy)
+    result = run_tests(copy, tests, jobs)
+    failed = set()
+    for test in tests:
+        if f"{test}: PASS" not in result.stdout:
+            failed.add(test)
+    return failed
+
+
+def run_one(row, build):
+    name, unit, path, number, _, old, new, test = row
+    copy = build / name
+    copy_tree(copy)
     target = copy / path
     lines = target.read_text().splitlines()
     index = int(number) - 1
@@ -68,20 +95,25 @@ def run_one(row, build):
         return "line gone"
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("\n".join(lines) + "\n")
-    result = subprocess.run([sys.executable, str(copy / "dv" / "run_tests.py"), "--build",
-                             str(copy / "build"), "--only", f"^{test}$"], capture_output=True,
-                            text=True)
-    (copy / "run.log").write_text(result.stdout + result.stderr)
+    result = run_tests(copy, [test], 1)
     if "BUILD FAILED" in result.stdout:
         return "does not build"
     if "no test was found" in result.stdout:
         return "test missing"
-    return "killed" if result.returncode != 0 else "survived"
+    logs = list(copy.glob("build/unit/*/*.log")) + list(copy.glob("build/top/*/*.log"))
+    if any("wall-clock limit" in log.read_text(errors="replace") for log in logs):
+        return "wall-clock time-out"
+    if f"{test}: FAIL" in result.stdout:
+        return "killed"
+    if f"{test}: PASS" in result.stdout:
+        return "survived"
+    return f"runner error, see {copy / 'run.log'}"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     group = parser.add_mutually_exclusive_group(required=True)
     group.add_argument("--all", action="store_true")
     group.add_argument("--only", nargs="+", metavar="ID", help="the named rows")
@@ -110,11 +142,33 @@ def main():
     equivalent = read_list(EQUIVALENT)
     if args.only:
         rows = [row for row in rows if row[0] in args.only]
-    print(f"mutants: {len(rows)} to run")
+    print(f"mutants: {len(rows)} to run, {args.jobs} at a time", flush=True)
+
+    # Share the unchanged C++ of the builds through the compiler cache
+    os.environ.setdefault("CCACHE_BASEDIR", str(build))
+    if "OBJCACHE" not in os.environ and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+    if os.environ.get("OBJCACHE"):
+        print(f"mutants: compiling through {os.environ['OBJCACHE']}", flush=True)
+    else:
+        print("mutants: no compiler cache, so every mutant compiles in full", flush=True)
+
+    # Run each test unmutated first, which also fills the cache
+    tests = sorted({row[7] for row in rows})
+    print(f"mutants: running {' '.join(tests)} on the unmutated tree", flush=True)
+    base_failed = run_base(tests, build, args.jobs)
+    for test in sorted(base_failed):
+        print(f"mutants: {test} fails on the unmutated tree, see {build / 'base' / 'run.log'}", flush=True)
+
+    # Apply each mutant alone to its own copy
     bad = 0
-    jobs = max(1, (os.cpu_count() or 2) // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, build), rows))
+    judged = [row for row in rows if row[7] not in base_failed]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, build): row[0] for row in judged}
+        for future in concurrent.futures.as_completed(futures):
+            print(f"mutants: {futures[future]} {future.result()}", flush=True)
+        found = {futures[future]: future.result() for future in futures}
+    outcomes = [found.get(row[0], "not judged, its test fails unmutated") for row in rows]
     for row, outcome in zip(rows, outcomes):
         if outcome == "survived" and row[0] in equivalent:
             harness = equivalent[row[0]].split()[0]
