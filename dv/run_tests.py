@@ -206,33 +206,35 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the top-level builds and the unit benches together
-        top_builds = {variant: pool.submit(build_top, build, variant) for variant in variants}
-        unit_jobs = {pool.submit(run_unit, *test): test[1] for test in units}
+        pending = {pool.submit(build_top, build, variant): ("build", variant) for variant in variants}
+        pending.update({pool.submit(run_unit, *test): ("unit", test[1]) for test in units})
 
-        top_jobs = {}
-        for variant, future in top_builds.items():
-            ok, log = future.result()
-            print(f"build top {variant}: {'ok' if ok else 'BUILD FAILED, see ' + str(log)}", flush=True)
-            for name, test_variant, stem, plusargs in tops:
-                if test_variant != variant:
+        # Report each result as it comes, and queue the tests of each build that is done
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, name = pending.pop(future)
+                if kind == "build":
+                    ok, log = future.result()
+                    print(f"build top {name}: {'ok' if ok else 'BUILD FAILED, see ' + str(log)}", flush=True)
+                    for test, variant, stem, plusargs in tops:
+                        if variant != name:
+                            continue
+                        if ok:
+                            job = pool.submit(run_top, build, test, variant, stem, plusargs)
+                            pending[job] = ("top", f"top/{test}")
+                        else:
+                            results[f"top/{test}"] = False
                     continue
-                if ok:
-                    job = pool.submit(run_top, build, name, variant, stem, plusargs)
-                    top_jobs[job] = f"top/{name}"
-                else:
-                    results[f"top/{name}"] = False
-
-        for future in concurrent.futures.as_completed(list(unit_jobs) + list(top_jobs)):
-            name = unit_jobs.get(future) or top_jobs.get(future)
-            results[name] = future.result()
-            if not results[name] and name in unit_jobs.values():
-                # A bench whose only failures are listed cases counts as a known issue
-                cases = failing_cases(build / "unit" / name.split("/", 1)[1])
-                if cases and all(f"{name}:{case}" in known for case in cases):
-                    known.add(name)
-                    print(f"{name}: failing cases {' '.join(sorted(cases))}", flush=True)
-            state = "PASS" if results[name] else ("FAIL (known issue)" if name in known else "FAIL")
-            print(f"{name}: {state}", flush=True)
+                results[name] = future.result()
+                if not results[name] and kind == "unit":
+                    # A bench whose only failures are listed cases counts as a known issue
+                    cases = failing_cases(build / "unit" / name.split("/", 1)[1])
+                    if cases and all(f"{name}:{case}" in known for case in cases):
+                        known.add(name)
+                        print(f"{name}: failing cases {' '.join(sorted(cases))}", flush=True)
+                state = "PASS" if results[name] else ("FAIL (known issue)" if name in known else "FAIL")
+                print(f"{name}: {state}", flush=True)
 
     passed = sorted(name for name, ok in results.items() if ok)
     known_failed = sorted(name for name, ok in results.items() if not ok and name in known)
