@@ -37,13 +37,12 @@ Missed targets and checks not run
        ``make false-detect`` and ``make latency`` run outside CI, because
        together they take over an hour. ``doc/results.rst`` says which of
        them were run on the final RTL.
-   * - CI time
-     - CI runs lint, elab, formal, test-sim, mutants, test, targets-ci and
-       coverage, which is over its aim of half an hour. Each step was timed
-       once on this 8-core machine while other runs shared it: formal 4 min,
-       test-sim 9 min, mutants 37 min, test 15 min, targets-ci 14 min and
-       coverage 22 min. The whole of ``.ci/run`` was not run in one piece,
-       and its time on a 2-core machine has not been measured.
+   * - Four-state runs in CI
+     - CI runs the 42 top-level tests of ``dv/tests/sim4_ci.txt`` in the
+       four-state simulator, to keep within its time. ``make test-sim`` runs
+       every top-level test there and is run outside CI, so a fault that only
+       the four-state simulator shows in one of the other tests is found only
+       then.
    * - Layout
      - See ``doc/implementation.rst`` for the blocks that miss. Every block
        past 40,000 cells that has no reduced form is listed there with its

@@ -82,5 +82,7 @@ shows.
      - 26
      - 2 proven equivalent, 2 waived
 
-The run took 37 minutes with four mutants at a time, on a machine that other runs shared.
+The run that gave the table took 37 minutes with four mutants at a time, on a machine that
+other runs shared. The mutants step of the ``.ci/run`` measured in ``doc/test_plan.rst`` gave
+the same outcome for every row in 433 s with eight at a time, and 1,262 s of CPU time.
 

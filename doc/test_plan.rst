@@ -426,3 +426,96 @@ recorded in the coverage document, read from each test's own database
        ``registers`` (receive vector), every test but ``overflow`` (event counters)
    * - Traveling-pilot pattern wrap, pilot polarity wrap (``cg_pilots``)
      - ``tp_wrap``
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the checks use and runs each check once, with ``JOBS`` set to
+``nproc``. The tests run only in the coverage build, which has assertions on and judges a
+failure as ``make test`` does. CI must finish within 120 minutes on a machine that may have
+only two cores, so the run is kept under 120 minutes of CPU time, about an hour on two cores.
+
+.. list-table:: Steps of ``.ci/run``
+   :header-rows: 1
+
+   * - Step
+     - Make target
+     - What it runs
+   * - lint
+     - ``make -j lint``
+     - Verilator ``-Wall`` and slang on both builds
+   * - elab
+     - ``make -j elab``
+     - The synthesis front end's structural checks on both builds
+   * - formal
+     - ``make -j formal``
+     - The four proofs, side by side
+   * - test-sim
+     - ``make test-sim-ci``
+     - The 42 top-level tests of ``dv/tests/sim4_ci.txt`` in the four-state simulator.
+       ``make test-sim`` runs all of them outside CI.
+   * - mutants
+     - ``make mutants``
+     - The thirty mutants, each against the test of its row, after those tests pass on the
+       unmutated tree
+   * - targets
+     - ``make targets-ci``
+     - The latency sweep at 2 MHz and 20,000 samples of noise on both builds
+   * - coverage
+     - ``make coverage``
+     - Every unit bench, the model's self-test and every top-level test once, then line,
+       branch and cover-point coverage. ``make test`` is not run in CI.
+
+``dv/tests/sim4_ci.txt`` holds every test that resets mid-run, starts from a random state,
+reads every register back or toggles the receive enable, because an unknown value shows
+there first, and one test of each group of ``dv/tests/tests.txt`` on each build.
+
+The figures below were measured by ``.ci/run`` at the commit that added the per-test progress
+of ``dv/run_tests.py``, in one piece from a fresh clone with an empty home folder::
+
+   git clone <repository> ci-clone && cd ci-clone
+   time env HOME=$(mktemp -d) CI=true bash .ci/run
+
+The machine has 8 cores and was shared with other runs. The one-minute load average, which
+includes this run's own jobs, was 2.8 at the start, 29 at the end of test-sim and 7 at the
+end. The packages were already installed, so the install took seconds.
+
+.. list-table:: ``.ci/run`` on 8 cores
+   :header-rows: 1
+
+   * - Step
+     - Wall time (s)
+     - CPU time (s)
+   * - lint
+     - 5
+     - 10
+   * - elab
+     - 0
+     - 1
+   * - formal
+     - 27
+     - 63
+   * - test-sim
+     - 66
+     - 214
+   * - mutants
+     - 433
+     - 1,262
+   * - targets
+     - 176
+     - 265
+   * - coverage
+     - 332
+     - 1,399
+   * - Whole run
+     - 1,046 (17.4 min)
+     - 3,220 (53.7 min)
+
+The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time. CPU time
+is user plus system time of every process of the run, and hardly depends on the load. The run
+passed, and the test runner's closing line read ``125 passed, 0 failed``. A run one commit
+earlier, under a load average of 28 to 62, took 38.5 minutes and 55.5 minutes of CPU time.
+
+A run on two cores was not measured. Its CPU time bounds it at about 27 minutes of compute
+plus the serial parts. ``make targets-ci`` builds its two benches one after the other, so its
+wall time hardly shrinks with more cores.
