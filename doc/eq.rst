@@ -136,6 +136,37 @@ and ``snr`` within 0.3 dB (three logarithms within 0.05 dB each and the Q6.2 rou
 a unit tone, see the testbench below) adds to the noise that the pilots measure. At 50 dB this
 term is 0.41 dB. The slope difference uses two symbols only, so ``sfo`` is noisy on short PPDUs.
 
+Structure
+---------
+
+``kd_eq`` only connects its stages, each of which is a module in a file of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kd_eq_combine``
+     - Input pipeline, weight read, chain combining and scaling to Q3.12, and the symbol in pass 1
+   * - ``kd_eq_buffer``
+     - Ping-pong tone buffer with one read port for the pilot fit and one for pass 2
+   * - ``kd_eq_rotation``
+     - Weighted sums of squares of the SIG data tones and the rotation test
+   * - ``kd_eq_schedule``
+     - Hold of a written symbol until its fit, pilot sequences, traveling-pilot prefetch, the
+       pass-2 queue with its noise scale, and ``unit.idle``
+   * - ``kd_eq_pilot``
+     - Pilot fit and noise update
+   * - ``kd_eq_reorder``
+     - Pass 2 and the output queue
+   * - ``kd_eq_quality``
+     - Format and quality report on ``status``
+
+The stages are cut at registers. A few signals leave a stage without a register of their own:
+the fit request and the state strobes of ``kd_eq_schedule``, the read data of the tone buffer, the
+weight and pattern reads, and ``unit.idle``. Each stage decodes the start of a symbol from the tone
+port itself, so that no start strobe passes through another stage.
+
 Testbench
 ---------
 
