@@ -56,8 +56,11 @@ symbol.
 The error of the channel estimate scales with the tone's amplitude, so a traveling pilot at 1.5
 carries 2.25 times the estimate error of a unit data tone. With traveling pilots the excess,
 (1.5^2 - 1) times the estimate's share of the LTF noise per degree of freedom, is taken off the
-energy before the ratio (a share of 1/2 for two averaged LTF symbols, 3/16 when
-``sig_result.ctx.smoothing`` is set). At most seven eighths of the energy is taken off.
+energy before the ratio (a share of 1/2 for two averaged LTF symbols, 3/16 when the estimator
+smoothed). The smoothing is that of the estimate that equalized the symbol, taken from
+``weights.estimate_smoothed`` when the symbol starts pass 1, so an S1G_SHORT estimate smoothed
+again after the SIG counts as smoothed, and the SIG smoothing bit alone does not. At most seven
+eighths of the energy is taken off.
 
 Pass 2
 ------

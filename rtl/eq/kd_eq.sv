@@ -27,6 +27,7 @@ module kd_eq
   logic        [             3:0] symbol_size_log2;
   logic                           symbol_sig;
   logic                           write_bank;
+  logic                           symbol_smoothed;
   logic                           input_valid;
   logic                           pipeline_busy;
   logic                           scaled_valid;
@@ -53,6 +54,7 @@ module kd_eq
   logic                           fit_first_data;
   logic                           fit_last_data;
   logic                           fit_traveling;
+  logic                           fit_smoothed;
   logic        [             3:0] fit_size_log2;
   logic        [             3:0] pilot_count;
   logic signed [SUBCARRIER_W-1:0] data_pilot          [DATA_PILOTS];
@@ -104,6 +106,7 @@ module kd_eq
       .symbol_size_log2(symbol_size_log2),
       .symbol_sig(symbol_sig),
       .write_bank(write_bank),
+      .symbol_smoothed(symbol_smoothed),
       .input_valid(input_valid),
       .busy(pipeline_busy),
       .scaled_valid(scaled_valid),
@@ -186,6 +189,7 @@ module kd_eq
       .symbol_size_log2(symbol_size_log2),
       .symbol_sig(symbol_sig),
       .write_bank(write_bank),
+      .symbol_smoothed(symbol_smoothed),
       .long_format(long_format),
       .sig_waiting(sig_waiting),
       .queue_fit(queue_fit),
@@ -197,6 +201,7 @@ module kd_eq
       .fit_first_data(fit_first_data),
       .fit_last_data(fit_last_data),
       .fit_traveling(fit_traveling),
+      .fit_smoothed(fit_smoothed),
       .fit_size_log2(fit_size_log2),
       .pilot_count(pilot_count),
       .data_pilot(data_pilot),
@@ -243,7 +248,7 @@ module kd_eq
       .start_last_data(fit_last_data),
       .start_sgi(sig_result.ctx.sgi),
       .start_traveling(fit_traveling),
-      .start_smoothing(weights.estimate_smoothed),
+      .start_smoothing(fit_smoothed),
       .start_size_log2(fit_size_log2),
       .start_pilot_count(pilot_count),
       .start_pilot(data_pilot),

@@ -18,6 +18,7 @@ module kd_eq_combine
     output logic        [3:0] symbol_size_log2,
     output logic              symbol_sig,
     output logic              write_bank,
+    output logic              symbol_smoothed,
 
     // Pipeline state
     output logic input_valid,
@@ -106,18 +107,20 @@ module kd_eq_combine
   assign input_valid = d1_valid;
   assign busy = d1_valid || d2_valid || c_valid || scaled_valid;
 
-  // Latch the symbol in pass 1
+  // Latch the symbol in pass 1, with the smoothing of the estimate that equalizes it
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       write_bank <= 1'b0;
       symbol_sig <= 1'b0;
       symbol_size_log2 <= 4'd6;
       symbol_tag <= '0;
+      symbol_smoothed <= 1'b0;
     end else if (symbol_start) begin
       symbol_tag <= tones.tag;
       symbol_size_log2 <= tones.size_log2;
       symbol_sig <= (tones.tag.sym != SYM_DATA);
       write_bank <= ~write_bank;
+      symbol_smoothed <= weights.estimate_smoothed;
     end
   end
 

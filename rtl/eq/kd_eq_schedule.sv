@@ -35,6 +35,7 @@ module kd_eq_schedule
     input logic        [3:0] symbol_size_log2,
     input logic              symbol_sig,
     input logic              write_bank,
+    input logic              symbol_smoothed,
 
     // Rotation test
     input  logic long_format,
@@ -50,6 +51,7 @@ module kd_eq_schedule
     output logic                           fit_first_data,
     output logic                           fit_last_data,
     output logic                           fit_traveling,
+    output logic                           fit_smoothed,
     output logic        [             3:0] fit_size_log2,
     output logic        [             3:0] pilot_count,
     output logic signed [SUBCARRIER_W-1:0] data_pilot    [DATA_PILOTS],
@@ -179,9 +181,10 @@ module kd_eq_schedule
 
   always_ff @(posedge clk) begin
     if (enable && state == ST_IDLE && scaled_valid && scaled_last) begin
-      fit_tag  <= symbol_tag;
-      fit_sig  <= symbol_sig;
+      fit_tag <= symbol_tag;
+      fit_sig <= symbol_sig;
       fit_bank <= write_bank;
+      fit_smoothed <= symbol_smoothed;
     end
   end
 
