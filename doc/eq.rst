@@ -215,6 +215,10 @@ reported 400 cycles after SIG2.
      - station parameters (one chain, 128-point maximum), 4 MHz
    * - ``w2_data_noise``
      - data noise four times the LTF noise, 12 data symbols, +25 ppm, smoothing on
+   * - ``w2_traveling_sig_smoothing``
+     - 2 MHz, 16 data symbols with traveling pilots, noise 20 dB below a unit tone, the SIG
+       smoothing bit set and smoothing off in the configuration, so that the estimator does not
+       smooth
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on

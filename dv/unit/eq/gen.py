@@ -15,8 +15,8 @@ SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA
 # Bench cases: width, chains, format, timing error in samples, data symbols, noise power of the
 # training and SIG symbols, noise power of the data symbols (the same unless given), sampling
 # offset in ppm (a fast receiver clock is positive), channel taps (delay in samples, gain),
-# traveling pilots and smoothing (both the register and the SIG bit set). The bench
-# instantiates one harness per case in this order.
+# traveling pilots, smoothing (both the register and the SIG bit set) and the SIG smoothing bit
+# (the same as smoothing unless given). The bench instantiates one harness per case in this order.
 THREE_TAPS = ((0, 1.0), (2, 0.4 * np.exp(1j * 0.7)), (5, 0.2 * np.exp(-1j * 1.9)))
 CASES = (
     {"name": "w2_short", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
@@ -49,6 +49,8 @@ CASES = (
      "n_data": 16, "noise": 8e-5, "seed": 14, "traveling": True},
     {"name": "w2_clean", "width": 2, "chains": 1, "fmt": "short", "error": -2.7, "n_data": 16,
      "noise": 8e-6, "seed": 15},
+    {"name": "w2_traveling_sig_smoothing", "width": 2, "chains": 1, "fmt": "short", "error": 0.9,
+     "n_data": 16, "noise": 1e-2, "seed": 16, "traveling": True, "sig_smoothing": True},
 )
 SFO_PPM = -50.0
 TABLES = tables.load()
@@ -321,9 +323,11 @@ def build(case, out_dir):
             data_index += 1
     with open(os.path.join(out_dir, f"{case['name']}.expected"), "w") as handle:
         handle.write("\n".join(rows) + "\n")
+    smoothing = case.get("smoothing", False)
+    sig_smoothing = case.get("sig_smoothing", smoothing)
     with open(os.path.join(out_dir, f"{case['name']}.config"), "w") as handle:
         handle.write(f"{chains} {offset} {case['n_data']} {int(case['fmt'] == 'long')} "
-                     f"{len(lines)} {int(traveling)} {int(case.get('smoothing', False))}\n")
+                     f"{len(lines)} {int(traveling)} {int(smoothing)} {int(sig_smoothing)}\n")
     with open(os.path.join(out_dir, f"{case['name']}.limits"), "w") as handle:
         json.dump(dict(limits(case, plan, responses, pilot_sets, slope_step, noise,
                               equalized_noise),

@@ -33,6 +33,7 @@ module tb_eq_harness
   logic quiet;
   logic traveling;
   logic smoothing;
+  logic sig_smoothing;
   int   pattern_total [3];
   int   pattern_table [3] [32][8];
 
@@ -300,19 +301,20 @@ module tb_eq_harness
     if (handle == 0) $fatal(1, "tb_eq: no config for %s", CASE_NAME);
     count = $fscanf(
         handle,
-        "%d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d",
         config_chains,
         expected_offset,
         n_data,
         long_format,
         tone_count,
         traveling,
-        smoothing
+        smoothing,
+        sig_smoothing
     );
     $fclose(handle);
     sig_result.ctx.n_sym = NSYM_W'(n_data);
     sig_result.ctx.traveling = traveling;
-    sig_result.ctx.smoothing = smoothing;
+    sig_result.ctx.smoothing = sig_smoothing;
     cfg.smoothing_enable = smoothing;
     // Flush and reset disturb the first pass, enable holds disturb the checked second pass
     if (MODE != 0) begin
@@ -432,7 +434,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 15;
+  localparam int unsigned CASES = 16;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -679,6 +681,22 @@ module tb_eq;
       .go(go),
       .finished(finished[14]),
       .errors(errors[14])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w2_traveling_sig_smoothing"),
+      .SEED(16),
+      .MODE(0)
+  ) u_case_15 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[15]),
+      .errors(errors[15])
   );
 
   // Cycle watchdog
