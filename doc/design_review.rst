@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan raised five more cases (R1 to R5), and a
-review of the landed RTL raised the cases L1 to L24. Each row gives the failing
+review of the landed RTL raised the cases L1 to L28. Each row gives the failing
 case, its severity, the fix now in the design, and the test or run that covers
 it. A row whose test does not exist yet, or whose test still fails, says so.
 
@@ -433,7 +433,7 @@ Review of the landed RTL
        entered the noise floor, and the second PPDU ended as carrier lost.
      - high
      - Once 64 windows are averaged, a window more than 3 dB above the floor is
-       left out of it.
+       left out of it and raises the floor by 1/256 dB instead (see L25).
      - ``unit/agc``; ``top/sigcrc_then_fcs_bad``;
        ``top/sta_sigcrc_then_fcs_bad``
    * - L23
@@ -454,3 +454,40 @@ Review of the landed RTL
        checker asserts that no unknown value reaches the correlation, power or
        early-power sums.
      - ``make test-sim`` (``enable_restart``, ``enable_restart_early``)
+   * - L25
+     - The noise rises by 10 dB while the receiver listens. The 3 dB gate of
+       L22 left every window out, the floor stayed at the old level, and a
+       PPDU whose signal vanished midway ran to its computed end instead of
+       ending as carrier lost.
+     - high
+     - A window above the gate raises the floor by 1/256 dB, so a rise of
+       10 dB is followed within 12 ms. The listen gain backs off 1 dB when most
+       windows lie within 16 dB of the target, so the noise does not creep up.
+     - ``unit/agc`` (``floor_rise``, ``floor_fall``, ``early_listen``,
+       ``creep``); ``top/noise_rise_carrier_lost`` and its ``_w8``, ``sta_``
+       and ``sta_..._w4`` forms
+   * - L26
+     - 2 MHz MCS 0 near sensitivity. The detector's STF end came up to five
+       samples early, and the computed end, counted from it, let ``cca_busy``
+       fall 77 cycles before the PPDU's end.
+     - medium
+     - The end is counted from the STF end plus the timing offset measured on
+       LTF1, the same timing that places the FFT windows.
+     - ``unit/sig``; ``top/cca_end_sens_mcs0``;
+       ``top/sta_cca_end_sens_mcs0``; the end check of ``make sensitivity``
+   * - L27
+     - 2 MHz MCS 0, PPDU 122 of the sensitivity set. A SIG1 pilot had faded to
+       0.13 of its estimate, and the affine pilot fit took its angle at full
+       weight, tilted SIG1 by 3.7 degrees per subcarrier and failed the SIG
+       CRC.
+     - medium
+     - The SIG symbols fit the common phase only.
+     - ``top/sig_sens_mcs0_ppdu122``; ``top/sta_sig_sens_mcs0_ppdu122``
+   * - L28
+     - A synchronizer flush in the middle of a window burst. Ring reads granted
+       just before the flush returned after it, the stale word entered the
+       burst buffer, and the next PPDU's schedule stalled after its first
+       window.
+     - high
+     - Ring words granted before a flush are dropped.
+     - ``unit/sync`` (``flush_mid_burst``)

@@ -34,7 +34,9 @@ Each pilot is weighted by its CSI, as in the model, because the phase noise of a
 to its CSI. The weight is the CSI mantissa shifted by the pilot's exponent below the largest
 exponent of the symbol, at least 1, so weights keep 12 bits relative to the strongest pilot.
 The polynomial restarts at SIG1, and at the first data symbol of an S1G_LONG PPDU because the
-estimate was replaced. Traveling-pilot patterns are read from the table between symbols (pattern
+estimate was replaced. On SIG1 and SIG2 only the common phase is fitted and the slope is
+left at zero. A SIG symbol has four pilots, and one faded pilot would otherwise tilt the whole
+symbol. Traveling-pilot patterns are read from the table between symbols (pattern
 n mod the pattern count), and traveling pilots are expected at amplitude 1.5.
 
 On SIG2 the real and imaginary energies of the data tones are compared. More real energy means

@@ -324,7 +324,8 @@ corrupt, say) still ends with ``rx_end`` good once its last decoded bit has
 been consumed.
 
 The computed end is the sample index of the first sample after the PPDU,
-derived from the SIG length, MCS, aggregation setting and guard interval. The
+derived from the SIG length, MCS, aggregation setting and guard interval and
+counted from the timing measured on LTF1 (see Clear channel assessment). The
 receiver is back in listen within 64 cycles (2 us) of it. Decoding of the last
 symbols continues after that, and the last byte and ``rx_end`` arrive within
 768 cycles of the PPDU's last data sample.

@@ -70,30 +70,44 @@ Weaknesses found by reasoning or by probes
        what.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
-       data symbol drops a symbol, and the checker flags it. The
-       traveling-pilot correction of the noise follows the SIG smoothing bit,
-       not whether the estimator smoothed, so with smoothing off in the
-       register and the SIG bit set the noise reads about 1 dB high (reasoned,
-       not simulated). ``rxv_snr`` reads 0.4 dB low at 50 dB and reads high
-       below 10 dB.
+       data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads
+       0.4 dB low at 50 dB and reads high below 10 dB. The equalizer takes a
+       SIG report only while it is enabled, so a report that came while it was
+       disabled would leave a data symbol waiting for its fit until a flush
+       (reasoned, not simulated). The top-level SNR step tests cannot see an
+       error of 1 dB in the noise, because the tolerance of
+       ``doc/interface.rst`` is about 4 dB at 32 symbols. The smoothing decision
+       of the noise correction is checked to 0.2 dB by ``unit/eq``
+       (``w2_traveling_sig_smoothing``) only.
    * - Gain loop
-     - A signal less than 23 dB above the noise is left at its own level. In
-       listen the decay only raises the gain, so over long noise the noise
-       level can creep above 20 dB below the target (reasoned, not measured).
-       Once 64 windows are averaged, the noise floor leaves out windows more
-       than 3 dB above it, so a real rise of the noise by more than 3 dB is not
-       followed until a reset, and carrier loss is then judged against a floor
-       that is too low.
+     - A signal less than 23 dB above the noise is left at its own level. A
+       PPDU heard in listen, such as the rest of one whose SIG failed, raises
+       the noise floor by about 1 dB per millisecond, so after such a PPDU of
+       more than about 2 ms the floor is too high until it falls back, and a
+       weak PPDU that follows can be ended early as carrier lost (reasoned). A
+       fall of the noise by more than about 18 dB takes longer than 1 ms to
+       follow (calculated). The early-listen case of ``unit/agc`` reads the
+       floor 22.0 to 22.2 dB over four seeds against its limit of 22 dB after
+       rounding, so its margin is thin. The listen back-off also lowers a weak
+       signal that stays in listen for more than about 1 ms by 1 dB per 255
+       windows, down to 16 dB below the target, and on noise the listen gain
+       moves by 1 to 3 dB every few to tens of milliseconds. ``unit/agc`` runs
+       the two-chain configuration only, and the station build's gain loop is
+       run by the top-level tests only. The creep of the noise level was
+       measured over 1 s, not over months.
    * - Detector
      - An STF that starts less than 4 L samples after an enable or a reset
        can be missed or reported about one period late, as ``doc/det.rst``
        states.
-   * - Computed end at low SNR
-     - In the 2 MHz MCS 0 sensitivity runs, ``cca_busy`` fell more than 64
-       cycles before the computed end of one PPDU of 200 on the station build
-       and of two on the access-point build (77 cycles in the one case that
-       was looked at), because the STF end was estimated a few samples early
-       at that SNR. Not analysed further.
+   * - Computed end
+     - The end is counted from the STF end plus the timing offset measured on
+       LTF1, which includes the channel's delay centroid. A channel whose
+       centroid lies more than two samples late would move the computed end
+       past the limit of ``doc/interface.rst`` (reasoned, not simulated). A PPDU
+       that ends before the offset is known keeps the end counted from the STF
+       end alone. In the 2 MHz MCS 0 run of ``make sensitivity`` one decoded
+       PPDU of 200 (PPDU 78) lay exactly at the limit of two samples early on
+       both builds.
    * - SIG at MCS 0
      - PPDU 122 of ``make sensitivity`` at 2 MHz MCS 0 ended SIG CRC on the
        access-point build. Its SIG1 pilot at subcarrier +21 had faded to 0.13
@@ -117,9 +131,11 @@ Weaknesses found by reasoning or by probes
        either build and measured a PER of 0.050 on both. The figures of
        ``doc/results.rst`` are those of the earlier RTL.
    * - CORDIC flush
-     - The detector, the synchronizer and the estimator's LTF path leave the
-       CORDIC's flush input low. Whether a flush there can let a stale result
-       through has not been analysed.
+     - The detector's angle CORDIC, the synchronizer's CFO CORDIC and the
+       estimator's timing-offset CORDIC take no flush, because their next
+       start comes at least 27 enabled cycles after a flush and they empty in
+       16. That margin is guarded by assertions in simulation only
+       (``doc/det.rst``, ``doc/sync.rst``, ``doc/chest.rst``).
    * - Output buffer
      - An MPDU whose last word lands in the spare word is flagged truncated
        with its FCS not good, and the PPDU ends with ``rx_end`` (overflow),
@@ -127,9 +143,11 @@ Weaknesses found by reasoning or by probes
        overflow word is still unread delivers nothing. Both follow the rule
        of ``doc/interface.rst``.
    * - MPDU proof
-     - The proof of ``make formal`` runs a four-word buffer, MPDUs under 16
-       bytes and fewer than 63 MPDUs per PPDU. No property excludes a
-       repeated beat inside one packet.
+     - The proofs of ``make formal`` run a four-word buffer, MPDUs under 16
+       bytes and fewer than 63 MPDUs per PPDU. The checker's assertion that
+       the beats of an MPDU leave in order sees the buffer's ports only, so a
+       fault inside the read FIFO alone is caught by the proof and not in
+       simulation.
    * - Demapper
      - The per-axis max-log is simplified. Against the exact max-log, outer
        bits of 64 and 256-QAM differ by up to 22 of 31 LSB on noise-free
@@ -140,8 +158,9 @@ Weaknesses found by reasoning or by probes
        proven equivalent on their expressions.
    * - Mutant relocation
      - ``run_mutants.py --relocate`` moves a row whose text is not unique to
-       the nearest line of the same text, so every relocation is checked by
-       reading the line.
+       the nearest line of the same text, and leaves a row in place when its
+       old line still holds the same text after the code above it moved. Every
+       relocation is therefore checked by reading the line.
 
 Features not yet built or not shown
 -----------------------------------
