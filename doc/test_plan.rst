@@ -136,7 +136,7 @@ Filters and early ends
      - Not yet
    * - Signal stops mid-data, reason carrier lost, truncated MPDU, ``cca_busy`` held
        to the computed end
-     - ``carrier_lost``, ``sta_carrier_lost``
+     - ``carrier_lost``, ``sta_carrier_lost``, the ``noise_rise_carrier_lost`` tests
    * - Carrier lost in the first data symbols with SNR and SFO of zero, then a good
        PPDU one symbol after the computed end whose receive vector carries its own
        SNR and SFO
@@ -411,8 +411,7 @@ recorded in the coverage document, read from each test's own database
        ``ldpc_unsupported``, ``mcs9_2mhz_invalid``, ``sta_mcs8_unsupported`` and the
        ``random_`` tests.
    * - ``rx_end`` SIG CRC
-     - ``long_dstf_sigfail``, ``irq_sigfail``. ``sigcrc_then_fcs_bad`` reaches it too but
-       fails.
+     - ``long_dstf_sigfail``, ``irq_sigfail``, ``sigcrc_then_fcs_bad``
    * - ``rx_end`` carrier lost
      - ``carrier_lost``, ``sta_carrier_lost``
    * - ``rx_end`` overflow
@@ -420,8 +419,8 @@ recorded in the coverage document, read from each test's own database
    * - Overflow mid-MPDU, and a PPDU that starts on a full buffer (``cg_overflows``)
      - ``fill_mid_mpdu``
    * - Overflow on the first word, at the close, on a four-byte MPDU
-     - Not hit. ``fill_first_word``, ``fill_at_close`` and ``fill_four_bytes`` aim at them
-       and fail, because the receiver flags no beat there.
+     - ``fill_first_word``, ``fill_at_close``, ``fill_four_bytes``, ``sta_fill_first_word``,
+       ``sta_fill_at_close``
    * - Stalls of 1, 2 to 15 and 16 or more cycles on the first, a middle and the last beat,
        and holds of 256 cycles or more (``cg_stalls``)
      - ``backpressure``, ``backpressure_ampdu``, the ``random_`` tests (short stalls),
