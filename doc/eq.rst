@@ -34,7 +34,9 @@ Each pilot is weighted by its CSI, as in the model, because the phase noise of a
 to its CSI. The weight is the CSI mantissa shifted by the pilot's exponent below the largest
 exponent of the symbol, at least 1, so weights keep 12 bits relative to the strongest pilot.
 The polynomial restarts at SIG1, and at the first data symbol of an S1G_LONG PPDU because the
-estimate was replaced. Traveling-pilot patterns are read from the table between symbols (pattern
+estimate was replaced. On SIG1 and SIG2 only the common phase is fitted and the slope is
+left at zero. A SIG symbol has four pilots, and one faded pilot would otherwise tilt the whole
+symbol. Traveling-pilot patterns are read from the table between symbols (pattern
 n mod the pattern count), and traveling pilots are expected at amplitude 1.5.
 
 On SIG2 the real and imaginary energies of the data tones are compared. More real energy means
@@ -56,8 +58,11 @@ symbol.
 The error of the channel estimate scales with the tone's amplitude, so a traveling pilot at 1.5
 carries 2.25 times the estimate error of a unit data tone. With traveling pilots the excess,
 (1.5^2 - 1) times the estimate's share of the LTF noise per degree of freedom, is taken off the
-energy before the ratio (a share of 1/2 for two averaged LTF symbols, 3/16 when
-``sig_result.ctx.smoothing`` is set). At most seven eighths of the energy is taken off.
+energy before the ratio (a share of 1/2 for two averaged LTF symbols, 3/16 when the estimator
+smoothed). The smoothing is that of the estimate that equalized the symbol, taken from
+``weights.estimate_smoothed`` when the symbol starts pass 1, so an S1G_SHORT estimate smoothed
+again after the SIG counts as smoothed, and the SIG smoothing bit alone does not. At most seven
+eighths of the energy is taken off.
 
 Pass 2
 ------
@@ -136,6 +141,37 @@ and ``snr`` within 0.3 dB (three logarithms within 0.05 dB each and the Q6.2 rou
 a unit tone, see the testbench below) adds to the noise that the pilots measure. At 50 dB this
 term is 0.41 dB. The slope difference uses two symbols only, so ``sfo`` is noisy on short PPDUs.
 
+Structure
+---------
+
+``kd_eq`` only connects its stages, each of which is a module in a file of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kd_eq_combine``
+     - Input pipeline, weight read, chain combining and scaling to Q3.12, and the symbol in pass 1
+   * - ``kd_eq_buffer``
+     - Ping-pong tone buffer with one read port for the pilot fit and one for pass 2
+   * - ``kd_eq_rotation``
+     - Weighted sums of squares of the SIG data tones and the rotation test
+   * - ``kd_eq_schedule``
+     - Hold of a written symbol until its fit, pilot sequences, traveling-pilot prefetch, the
+       pass-2 queue with its noise scale, and ``unit.idle``
+   * - ``kd_eq_pilot``
+     - Pilot fit and noise update
+   * - ``kd_eq_reorder``
+     - Pass 2 and the output queue
+   * - ``kd_eq_quality``
+     - Format and quality report on ``status``
+
+The stages are cut at registers. A few signals leave a stage without a register of their own:
+the fit request and the state strobes of ``kd_eq_schedule``, the read data of the tone buffer, the
+weight and pattern reads, and ``unit.idle``. Each stage decodes the start of a symbol from the tone
+port itself, so that no start strobe passes through another stage.
+
 Testbench
 ---------
 
@@ -181,6 +217,10 @@ reported 400 cycles after SIG2.
      - station parameters (one chain, 128-point maximum), 4 MHz
    * - ``w2_data_noise``
      - data noise four times the LTF noise, 12 data symbols, +25 ppm, smoothing on
+   * - ``w2_traveling_sig_smoothing``
+     - 2 MHz, 16 data symbols with traveling pilots, noise 20 dB below a unit tone, the SIG
+       smoothing bit set and smoothing off in the configuration, so that the estimator does not
+       smooth
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on

@@ -15,16 +15,20 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 TEST_TIMEOUT_S = 900
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000"]
 coverage = False
+build_threads = {"top": 1, "unit": 1}
+unit_make_flags = []
 test_list = ROOT / "dv" / "tests" / "tests.txt"
 cases_dir = "dv/tests/cases"
 
 
-def verilator_build(top, sources, build_dir, defines=(), extra=()):
+def verilator_build(top, sources, build_dir, defines=(), extra=(), threads=1, make_flags=()):
     """Compile one bench; return (ok, log path)."""
     build_dir.mkdir(parents=True, exist_ok=True)
     log = build_dir / "build.log"
-    command = [VERILATOR, "--binary", "--assert", "--timing", "-j", "4", "-Wno-fatal",
+    command = [VERILATOR, "--binary", "--assert", "--timing", "-j", str(threads), "-Wno-fatal",
                "--top-module", top, "-Mdir", str(build_dir / "obj")]
+    if make_flags:
+        command += ["-MAKEFLAGS", " ".join(make_flags)]
     command += [f"+define+{name}" for name in defines]
     if coverage:
         command += COVERAGE_FLAGS
@@ -108,11 +112,13 @@ def run_unit(kind, name, unit_dir, work):
         if not run([sys.executable, str(generator), str(work)], work / "gen.log"):
             return False
     unit = unit_dir.name
-    sources = ["-f", "rtl/kd_rx_ap.f", "-f", "rtl/kd_check.f", str(unit_dir / f"tb_{unit}.sv")]
-    file_list = unit_dir / f"tb_{unit}.f"
-    if file_list.exists():
-        sources += ["-f", str(file_list)]
-    ok, _ = verilator_build(f"tb_{unit}", sources, work)
+    # Name the sources relative to the root, so that copies of the tree compile to the same C++
+    bench = unit_dir.relative_to(ROOT)
+    sources = ["-f", "rtl/kd_rx_ap.f", "-f", "rtl/kd_check.f", str(bench / f"tb_{unit}.sv")]
+    if (unit_dir / f"tb_{unit}.f").exists():
+        sources += ["-f", str(bench / f"tb_{unit}.f")]
+    ok, _ = verilator_build(f"tb_{unit}", sources, work, threads=build_threads["unit"],
+                            make_flags=unit_make_flags)
     if not ok:
         print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)
         return False
@@ -142,7 +148,8 @@ def top_tests():
 def build_top(build, variant):
     defines = ["KD_BUILD_STA"] if variant == "sta" else []
     sources = ["-f", f"rtl/kd_rx_{variant}.f", "-f", "rtl/kd_check.f", "-f", "dv/tb/tb.f"]
-    return verilator_build("tb_top", sources, build / f"top_{variant}", defines)
+    return verilator_build("tb_top", sources, build / f"top_{variant}", defines,
+                           threads=build_threads["top"])
 
 
 def run_top(build, name, variant, stem, plusargs):
@@ -166,12 +173,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line, branch and user coverage and run only the Verilator benches")
+                        help="build with line, branch and user coverage")
+    parser.add_argument("--unit-opt", help="C++ optimization of the unit bench builds, such as -O0")
     parser.add_argument("--tests", help="top-level test list in place of dv/tests/tests.txt")
     parser.add_argument("--cases", help="folder of the cases that the test list names")
     args = parser.parse_args()
     global coverage, test_list, cases_dir
     coverage = args.coverage
+    if args.unit_opt:
+        unit_make_flags.extend(f"{name}={args.unit_opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
     if args.tests:
         test_list = Path(args.tests).resolve()
         if not test_list.exists():
@@ -187,40 +197,44 @@ def main():
     started = time.time()
 
     units = [test for test in unit_tests(build) if not pattern or pattern.search(test[1])]
-    if coverage:
-        units = [test for test in units if test[0] == "unit"]
     tops = [test for test in top_tests() if not pattern or pattern.search(f"top/{test[0]}")]
     variants = sorted({test[1] for test in tops})
 
+    # Give each top-level build half of the jobs, because every top-level test waits on it
+    build_threads["top"] = max(1, args.jobs // 2)
+    build_threads["unit"] = 1 if tops or len(units) > 1 else args.jobs
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the top-level builds and the unit benches together
-        top_builds = {variant: pool.submit(build_top, build, variant) for variant in variants}
-        unit_jobs = {pool.submit(run_unit, *test): test[1] for test in units}
+        pending = {pool.submit(build_top, build, variant): ("build", variant) for variant in variants}
+        pending.update({pool.submit(run_unit, *test): ("unit", test[1]) for test in units})
 
-        top_jobs = {}
-        for variant, future in top_builds.items():
-            ok, log = future.result()
-            print(f"build top {variant}: {'ok' if ok else 'BUILD FAILED, see ' + str(log)}", flush=True)
-            for name, test_variant, stem, plusargs in tops:
-                if test_variant != variant:
+        # Report each result as it comes, and queue the tests of each build that is done
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, name = pending.pop(future)
+                if kind == "build":
+                    ok, log = future.result()
+                    print(f"build top {name}: {'ok' if ok else 'BUILD FAILED, see ' + str(log)}", flush=True)
+                    for test, variant, stem, plusargs in tops:
+                        if variant != name:
+                            continue
+                        if ok:
+                            job = pool.submit(run_top, build, test, variant, stem, plusargs)
+                            pending[job] = ("top", f"top/{test}")
+                        else:
+                            results[f"top/{test}"] = False
                     continue
-                if ok:
-                    job = pool.submit(run_top, build, name, variant, stem, plusargs)
-                    top_jobs[job] = f"top/{name}"
-                else:
-                    results[f"top/{name}"] = False
-
-        for future in concurrent.futures.as_completed(list(unit_jobs) + list(top_jobs)):
-            name = unit_jobs.get(future) or top_jobs.get(future)
-            results[name] = future.result()
-            if not results[name] and name in unit_jobs.values():
-                # A bench whose only failures are listed cases counts as a known issue
-                cases = failing_cases(build / "unit" / name.split("/", 1)[1])
-                if cases and all(f"{name}:{case}" in known for case in cases):
-                    known.add(name)
-                    print(f"{name}: failing cases {' '.join(sorted(cases))}", flush=True)
-            state = "PASS" if results[name] else ("FAIL (known issue)" if name in known else "FAIL")
-            print(f"{name}: {state}", flush=True)
+                results[name] = future.result()
+                if not results[name] and kind == "unit":
+                    # A bench whose only failures are listed cases counts as a known issue
+                    cases = failing_cases(build / "unit" / name.split("/", 1)[1])
+                    if cases and all(f"{name}:{case}" in known for case in cases):
+                        known.add(name)
+                        print(f"{name}: failing cases {' '.join(sorted(cases))}", flush=True)
+                state = "PASS" if results[name] else ("FAIL (known issue)" if name in known else "FAIL")
+                print(f"{name}: {state}", flush=True)
 
     passed = sorted(name for name, ok in results.items() if ok)
     known_failed = sorted(name for name, ok in results.items() if not ok and name in known)
