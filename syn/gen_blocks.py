@@ -31,6 +31,8 @@ UNIT_TITLES = {
 SUB_BLOCKS = {
     "fft": ("kd_fft_frame", "kd_fft_stages"),
     "chest": ("kd_chest_front", "kd_chest_weights"),
+    "eq": ("kd_eq_combine", "kd_eq_buffer", "kd_eq_rotation", "kd_eq_schedule", "kd_eq_pilot",
+           "kd_eq_reorder", "kd_eq_quality"),
 }
 
 
@@ -67,11 +69,11 @@ def substitute(expression, names):
 
 
 def simplify(expression):
-    """Drop parentheses around a single identifier or number."""
+    """Drop parentheses around a single identifier or number, but not those of a call."""
     previous = None
     while previous != expression:
         previous = expression
-        expression = re.sub(r"\((\s*[\w']+\s*)\)", r"\1", expression)
+        expression = re.sub(r"(?<![\w$])\((\s*[\w']+\s*)\)", r"\1", expression)
     return expression
 
 

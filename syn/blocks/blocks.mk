@@ -21,8 +21,20 @@ PNR_BLOCKS := kd_ctl_ap_pnr \
 	kd_chest_front_sta_pnr \
 	kd_chest_weights_ap_pnr \
 	kd_chest_weights_sta_pnr \
-	kd_eq_ap_pnr \
-	kd_eq_sta_pnr \
+	kd_eq_combine_ap_pnr \
+	kd_eq_combine_sta_pnr \
+	kd_eq_buffer_ap_pnr \
+	kd_eq_buffer_sta_pnr \
+	kd_eq_rotation_ap_pnr \
+	kd_eq_rotation_sta_pnr \
+	kd_eq_schedule_ap_pnr \
+	kd_eq_schedule_sta_pnr \
+	kd_eq_pilot_ap_pnr \
+	kd_eq_pilot_sta_pnr \
+	kd_eq_reorder_ap_pnr \
+	kd_eq_reorder_sta_pnr \
+	kd_eq_quality_ap_pnr \
+	kd_eq_quality_sta_pnr \
 	kd_demap_pnr \
 	kd_dint_ap_pnr \
 	kd_dint_sta_pnr \

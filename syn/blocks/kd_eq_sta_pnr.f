@@ -1,2 +1,0 @@
--f rtl/kd_rx_sta.f
-syn/blocks/kd_eq_sta_pnr.sv
