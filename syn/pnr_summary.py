@@ -55,8 +55,18 @@ def unrouted_nets(def_path):
     return checked, unrouted
 
 
-def read_corners(path):
-    """Read the corner report of syn/corner_report.tcl: corner, figure, slack."""
+def reset_has_load(netlist):
+    """Say whether rst_n drives any pin of the routed netlist."""
+    if not netlist.exists():
+        raise Missed(f"{netlist} is missing")
+    return re.search(r"\.\w+\s*\(\s*rst_n\s*\)", netlist.read_text()) is not None
+
+
+def read_corners(path, netlist):
+    """Read the corner report of syn/corner_report.tcl: corner, figure, slack.
+
+    A reset figure may be untimed only in a block whose rst_n drives nothing, and is then None.
+    """
     if not path.exists():
         raise Missed(f"{path} is missing")
     slacks = {}
@@ -65,7 +75,10 @@ def read_corners(path):
         if len(fields) != 3 or fields[0] not in CORNERS or fields[1] not in CORNER_FIGURES:
             raise Missed(f"{path}: line not understood: {line!r}")
         if fields[2] == "untimed":
-            raise Missed(f"{path}: no {fields[1]} path from rst_n at {fields[0]} is timed")
+            if fields[1] not in ("reset_max", "reset_min") or reset_has_load(netlist):
+                raise Missed(f"{path}: no {fields[1]} path from rst_n at {fields[0]} is timed")
+            slacks[fields[0], fields[1]] = None
+            continue
         slacks[fields[0], fields[1]] = float(fields[2])
     for corner in CORNERS:
         for name in CORNER_FIGURES:
@@ -113,7 +126,7 @@ def read_layout(run):
         "die": figure(finish, "finish__design__die__area", finish_path),
         "checked": checked,
         "unrouted": unrouted,
-        "corners": read_corners(reports / "6_corners.txt"),
+        "corners": read_corners(reports / "6_corners.txt", results / "6_final.v"),
     }
 
 
@@ -124,7 +137,7 @@ def problems_of(layout):
     if layout["drc"]:
         problems.append(f"{layout['drc']} router DRC errors")
     for (corner, name), slack in sorted(layout["corners"].items()):
-        if slack < 0:
+        if slack is not None and slack < 0:
             problems.append(f"negative {name.replace('_', ' ')} slack at {corner}")
     if layout["setup"] < 0:
         problems.append("negative setup slack")
@@ -151,8 +164,11 @@ def check_block(run):
     for corner in CORNERS:
         print(f"  {corner} setup, hold      {corners[corner, 'setup']:.1f}, "
               f"{corners[corner, 'hold']:.1f} ps")
-        print(f"  {corner} reset setup, hold {corners[corner, 'reset_max']:.1f}, "
-              f"{corners[corner, 'reset_min']:.1f} ps")
+        if corners[corner, "reset_max"] is None:
+            print(f"  {corner} reset setup, hold none, rst_n drives nothing")
+        else:
+            print(f"  {corner} reset setup, hold {corners[corner, 'reset_max']:.1f}, "
+                  f"{corners[corner, 'reset_min']:.1f} ps")
     problems = problems_of(layout)
     if problems:
         print("pnr: " + "; ".join(problems))
@@ -300,8 +316,8 @@ def table(runs):
             failed += 1
             continue
         corners = layout["corners"]
-        reset = min(corners[corner, name] for corner in CORNERS
-                    for name in ("reset_max", "reset_min"))
+        resets = [corners[corner, name] for corner in CORNERS
+                  for name in ("reset_max", "reset_min") if corners[corner, name] is not None]
         equivalence = equivalence_of(run)
         problems = problems_of(layout)
         if cells > CELL_LIMIT:
@@ -316,7 +332,8 @@ def table(runs):
         rows.append((name, str(cells), str(layout["cells"]), str(layout["macros"]),
                      f"{layout['die']:.0f}", f"{corners['WC', 'setup']:.0f}",
                      f"{corners['WC', 'hold']:.0f}", f"{corners['BC', 'setup']:.0f}",
-                     f"{corners['BC', 'hold']:.0f}", f"{reset:.0f}", str(layout["drc"]),
+                     f"{corners['BC', 'hold']:.0f}", f"{min(resets):.0f}" if resets else "none",
+                     str(layout["drc"]),
                      str(len(layout["unrouted"])), equivalence,
                      "missed" if problems else "met") + origin)
     widths = [max(len(row[index]) for row in rows + [header]) for index in range(len(header))]
