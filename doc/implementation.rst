@@ -233,6 +233,10 @@ in the tables below only as the record of their size.
    * - ``kd_chest``
      - ``kd_chest_front``, ``kd_chest_weights``
      - ``front``, ``weights``
+   * - ``kd_eq``
+     - ``kd_eq_combine``, ``kd_eq_buffer``, ``kd_eq_rotation``, ``kd_eq_schedule``,
+       ``kd_eq_pilot``, ``kd_eq_reorder``, ``kd_eq_quality``
+     - ``combine``, ``buffer``, ``rotation``, ``schedule``, ``pilot``, ``reorder``, ``quality``
 
 The modules of a unit can share one interface port of the unit, each driving a part of it (the
 weight port of ``kd_chest`` is driven by both of its modules). The block of such a module
@@ -257,8 +261,11 @@ than 40,000 cells. It then runs OpenROAD-flow-scripts on the netlist with ``syn/
 ``build/pnr/<block>`` on ``PNR_CORES`` cores (4 by default), checks the result with
 ``syn/pnr_summary.py`` and proves the routed netlist equivalent to the block's RTL. At the end it prints one row per block and fails if any block misses a check:
 more than 40,000 cells after synthesis, an unrouted net, a router DRC error, negative setup or
-hold slack at ``WC`` or ``BC`` (the reset paths included), or an equivalence check that did not
-end in a proof.
+hold slack at ``WC`` or ``BC`` (the reset paths included), an equivalence check that did not
+end in a proof, or a layout made on other sources than the current ones (Sources of a layout
+below). Every block has an ``rst_n`` pin, and a reset path that is not timed is a miss,
+unless ``rst_n`` drives no pin of the routed netlist. That is so for ``kd_eq_buffer``, which has
+no reset, and the summary then gives ``none`` for its reset paths.
 
 A block past 40,000 cells can still be laid out whole, for its figures, with
 ``PNR_OVERSIZE=1``. It then runs through every step, but the target and the summary still count
