@@ -31,6 +31,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
-# Reset timed from the clock tree on, and each corner reported apart
+# Reset timed from the clock tree on, hold repaired in full after it, and each corner
+# reported apart
 export PRE_CTS_TCL = $(KD_SYN_DIR)/time_reset.tcl
+export POST_CTS_TCL = $(KD_SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(KD_SYN_DIR)/corner_report.tcl
