@@ -307,7 +307,14 @@ macro placer runs: it stacks them, tallest first, in two columns on the left and
 of the core, 4 um apart, with the pin edge turned toward the core (the left column mirrored).
 The pins then escape on M4 straight over the standard cells, and no macro faces the pins of
 another. A block whose macros do not fit in the two columns (the Viterbi decoder's 24 and the
-access point ring's 6 tall macros) is left to the macro placer, as before. After the final report ``syn/corner_report.tcl`` writes
+access point ring's 6 tall macros) is left to the macro placer, as before.
+
+After clock tree synthesis the flow repairs hold only up to a limit of buffers, set as a share
+of the block's cells. A small block whose ports drive many macro pins directly can need more,
+so ``syn/hold_repair.tcl`` (``POST_CTS_TCL``) repairs the rest of the hold violations without
+that limit and legalizes the added buffers. Without it ``kd_eq_buffer_sta_pnr`` missed hold by
+97.6 ps at ``WC`` (``make pnr-kd_eq_buffer_sta_pnr``), on the paths from its write ports to the
+tone buffer macros. After the final report ``syn/corner_report.tcl`` writes
 the worst setup and hold slack of each corner, and those of the paths from ``rst_n``, to
 ``reports/asap7/<block>/base/6_corners.txt``.
 
