@@ -16,6 +16,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(KD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Macros on the core edges with their pins toward the core, where they fit
+export MACRO_PLACEMENT_TCL = $(KD_SYN_DIR)/macro_place.tcl
+
 # Slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -28,6 +31,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
-# Reset timed from the clock tree on, and each corner reported apart
+# Reset timed from the clock tree on, hold repaired in full after it, and each corner
+# reported apart
 export PRE_CTS_TCL = $(KD_SYN_DIR)/time_reset.tcl
+export POST_CTS_TCL = $(KD_SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(KD_SYN_DIR)/corner_report.tcl
