@@ -382,26 +382,26 @@ Synthesis
      - Access point
      - Station
    * - Cells
-     - 268,235
-     - 214,916
+     - 268,411
+     - 215,155
    * - Registers
-     - 34,418
-     - 32,714
+     - 34,439
+     - 32,734
    * - Macros
      - 53
      - 39
    * - Area (um2), macros included
-     - 48,172 (10,857 in macros)
-     - 36,828 (6,683 in macros)
+     - 48,180 (10,857 in macros)
+     - 36,853 (6,683 in macros)
    * - Worst setup slack (ps), ideal clock
-     - 4,597
-     - 4,816
+     - 4,605
+     - 4,544
    * - Worst setup slack of port paths (ps)
-     - 4,597 (``pslverr``)
-     - 4,816 (``pslverr``)
+     - 4,605 (``prdata[12]``)
+     - 4,544 (``prdata[12]``)
    * - Worst setup slack of internal paths (ps)
-     - 19,229 (``u_eq.u_pilot.u_vector.x_q``)
-     - 19,330 (``u_eq.u_reorder.u_rotate.stage_x``)
+     - 19,224 (``u_eq.u_pilot.u_vector.x_q``)
+     - 19,633 (``u_eq.u_pilot.u_vector.x_q``)
 
 .. list-table:: Register bits kept in each unit (``make synth``)
    :header-rows: 1
@@ -413,14 +413,14 @@ Synthesis
      - 7,042
      - 6,726
    * - ``kd_eq``
-     - 6,199
-     - 5,919
+     - 6,201
+     - 5,921
    * - ``kd_chest``
-     - 5,555
-     - 7,555
+     - 5,556
+     - 7,554
    * - ``kd_sync``
-     - 4,336
-     - 3,003
+     - 4,338
+     - 3,005
    * - ``kd_dint``
      - 2,783
      - 1,917
@@ -434,23 +434,23 @@ Synthesis
      - 1,574
      - 1,653
    * - ``kd_agc``
-     - 729
-     - 405
+     - 737
+     - 413
    * - ``kd_mpdu``
-     - 540
+     - 539
      - 541
    * - ``kd_ring``
      - 416
      - 221
    * - ``kd_sig``
-     - 407
-     - 407
+     - 416
+     - 416
    * - ``kd_demap``
      - 224
      - 224
    * - Total
-     - 34,416
-     - 32,710
+     - 34,439
+     - 32,734
 
 With its survivors in four banks of macros, the station build's Viterbi decoder keeps 1,653
 registers, and the station build is the smaller of the two in cells, registers and area. Its channel estimation keeps more registers
