@@ -85,8 +85,20 @@ def run_base(tests, build, jobs):
 
 
 def run_one(row, build):
-    name, unit, path, number, _, old, new, test = row
+    name = row[0]
     copy = build / name
+    try:
+        return judge(row, copy)
+    finally:
+        # Drop the copy's sources and compiled benches, keeping its logs, to bound the disk use
+        for item in ("rtl", "dv", "doc"):
+            shutil.rmtree(copy / item, ignore_errors=True)
+        for obj in copy.glob("build/**/obj"):
+            shutil.rmtree(obj, ignore_errors=True)
+
+
+def judge(row, copy):
+    _, _, path, number, _, old, new, test = row
     copy_tree(copy)
     target = copy / path
     lines = target.read_text().splitlines()
