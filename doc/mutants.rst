@@ -21,7 +21,9 @@ Running them
 ``make mutants`` runs all thirty, and CI runs that target. Each test of the
 table is first run on an unmutated copy. A test that fails there leaves its
 mutants unjudged, and the run fails. The mutants then run ``JOBS`` at a time
-(``nproc`` by default), each with one compile job.
+(``nproc`` by default), each with one compile job. Once a mutant is judged, its copy of
+the sources and its compiled bench are removed and only its logs are kept, so the run needs
+about 0.2 GB of disk for the unmutated copy and a few MB per mutant.
 
 The mutant builds are compiled at ``-O0``, because each bench runs for seconds
 and compiles for minutes. When ``ccache`` is found, or ``OBJCACHE`` names a
