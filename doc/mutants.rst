@@ -22,8 +22,9 @@ Running them
 table is first run on an unmutated copy. A test that fails there leaves its
 mutants unjudged, and the run fails. The mutants then run ``JOBS`` at a time
 (``nproc`` by default), each with one compile job. Once a mutant is judged, its copy of
-the sources and its compiled bench are removed and only its logs are kept, so the run needs
-about 0.2 GB of disk for the unmutated copy and a few MB per mutant.
+the sources and its compiled bench are removed and only its logs are kept. The run then needs
+disk for the unmutated copy and for the mutants that run at the same time, up to about 0.2 GB
+each (a unit bench of ``unit/fft`` and ``unit/vit`` came to 174 MB together).
 
 The mutant builds are compiled at ``-O0``, because each bench runs for seconds
 and compiles for minutes. When ``ccache`` is found, or ``OBJCACHE`` names a
