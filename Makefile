@@ -86,11 +86,15 @@ PNR_DIR = $(abspath $(BUILD)/pnr)
 PNR_OVERSIZE ?=
 PNR_FLOW_ARGS ?=
 
-# pnr-status says which blocks were last laid out on other sources than the current ones
-.PHONY: pnr-status
+# pnr-status says which blocks were last laid out on other sources than the current ones, and
+# pnr-summary prints the summary of make pnr over the last runs without running anything
+.PHONY: pnr-status pnr-summary
 
 pnr-status:
 	@$(PYTHON) syn/pnr_summary.py --status $(PNR_DIR) $(PNR_SELECTED)
+
+pnr-summary:
+	@$(PYTHON) syn/pnr_summary.py --table $(addprefix $(PNR_DIR)/,$(PNR_SELECTED))
 
 pnr:
 	@$(if $(filter-out $(PNR_BLOCKS),$(PNR_SELECTED)),echo "pnr: unknown block $(filter-out $(PNR_BLOCKS),$(PNR_SELECTED))"; exit 1,true)

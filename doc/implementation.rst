@@ -297,6 +297,9 @@ To see which layouts in ``build/pnr`` were made on the current sources, run::
 It prints one line per block, with the commit and hash of its last run and ``current``,
 ``stale`` or ``not laid out``, and fails unless every block is current.
 
+``make pnr-summary`` prints the summary of ``make pnr`` over the last runs in ``build/pnr``,
+without running anything.
+
 ``syn/config.mk`` takes the two corners ``WC`` (slow) and ``BC`` (fast). The macros have one
 Liberty view, which is used at both. Macros get a 2 um halo. The core is placed at 30%
 utilization and 55% placement density.
@@ -1063,6 +1066,31 @@ script now sets the pin edge of each column at a fixed offset to the M3 and M5 t
 offsets of the columns that routed clean. The third and fourth attempts on
 ``kd_chest_ap_pnr`` placed the macros at the same spots and gave the same figures. The last two
 rows are the whole-unit rows of the table above.
+
+Hold at the macro ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Attempts at the hold of ``kd_eq_buffer_sta_pnr`` (``make pnr-kd_eq_buffer_sta_pnr``)
+   :header-rows: 1
+
+   * - Attempt
+     - Settings
+     - WC hold (ps)
+     - BC hold (ps)
+     - Result
+   * - First
+     - ``syn/config.mk`` without the hold repair hook
+     - -97.6
+     - -76.7
+     - missed on hold, from ``write_re[0]`` to a ``wdata_in`` pin of a ``fakeregfile_128x64``
+   * - Second
+     - ``PNR_FLOW_ARGS="POST_CTS_TCL=.../syn/hold_repair.tcl"``
+     - 86.1
+     - 32.7
+     - every check met, proven equivalent
+
+The hook then went into ``syn/config.mk``, and every block was laid out again with it. The
+table of layout blocks above holds those runs.
 
 Equivalence of the full builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
