@@ -462,17 +462,12 @@ than the access point's, because its hold memories of 2,048 bits stay in flip-fl
 Layout
 ~~~~~~
 
-Each block was run by ``make pnr-<block> PNR_CORES=2``, two blocks at a time. The table is the
-summary that ``make pnr`` prints at its end, with the commit and source hash of each run
-(Sources of a layout above). The slack columns are the worst over all paths at that corner,
-and the reset column is the least of the setup and hold slacks of the paths from ``rst_n`` at
-both corners. Runs on two commits share a hash where only documents changed between them.
-
-The blocks of the gain loop, the detector, the synchronizer, the SIG parser and the station
-channel estimation were not laid out again, because their RTL is still being changed. Their
-rows are from earlier runs, made before the last changes to their RTL and before the macro
-placement of ``syn/macro_place.tcl``, and carry no stamp. ``make pnr-status`` lists them as
-not laid out.
+Each block was run by ``make pnr-<block> PNR_CORES=2``, two blocks at a time, on the final RTL of
+every unit. The table is the summary that ``make pnr`` prints at its end, with the commit and
+source hash of each run (Sources of a layout above). The slack columns are the worst over all
+paths at that corner, and the reset column is the least of the setup and hold slacks of the
+paths from ``rst_n`` at both corners. Runs on several commits share a hash where only documents,
+scripts or other units changed between them.
 
 .. list-table:: Layout blocks (``make pnr``)
    :header-rows: 1
@@ -494,49 +489,79 @@ not laid out.
      - Sources
    * - ``kd_ctl_ap_pnr``
      - 8,788
-     - 14,896
+     - 14,944
      - 6
      - 5,946
-     - 4,685
-     - 64
-     - 5,346
-     - 10
-     - 37
+     - 4,702
+     - 62
+     - 5,352
+     - 12
+     - 34
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``2a021231b906``
+     - ``c4952bdf1``
+     - ``85ebd59d6a76``
    * - ``kd_ctl_sta_pnr``
      - 8,716
-     - 13,911
+     - 13,909
      - 6
      - 5,909
-     - 4,922
-     - 60
-     - 5,449
-     - 12
-     - 52
+     - 4,925
+     - 62
+     - 5,450
+     - 17
+     - 49
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``b7859ad3b757``
+     - ``c4952bdf1``
+     - ``fcd4b77cab31``
+   * - ``kd_agc_ap_pnr``
+     - 5,890
+     - 6,928
+     - 0
+     - 2,889
+     - 5,870
+     - 50
+     - 5,913
+     - 11
+     - 34
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``5b5d9df0ce0d``
+   * - ``kd_agc_sta_pnr``
+     - 3,210
+     - 3,834
+     - 0
+     - 1,655
+     - 5,873
+     - 55
+     - 5,915
+     - 16
+     - 33
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``6df46c3ed7d3``
    * - ``kd_ring_ap_pnr``
      - 1,703
-     - 4,868
+     - 4,991
      - 6
      - 8,514
      - 5,488
-     - 58
+     - 60
      - 5,735
      - 21
-     - 50
+     - 58
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``cf35b4bfc5ad``
+     - ``c4952bdf1``
+     - ``8e0b7ceee561``
    * - ``kd_ring_sta_pnr``
      - 918
      - 1,982
@@ -550,8 +575,68 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``c72eee16096f``
+     - ``c4952bdf1``
+     - ``56c18ca4dc2c``
+   * - ``kd_det_ap_pnr``
+     - 18,877
+     - 23,728
+     - 0
+     - 9,677
+     - 5,668
+     - 50
+     - 5,815
+     - 11
+     - 36
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``d968ec9f9b21``
+   * - ``kd_det_sta_pnr``
+     - 14,452
+     - 17,842
+     - 0
+     - 7,550
+     - 5,710
+     - 52
+     - 5,837
+     - 13
+     - 42
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``b9c7cde9260a``
+   * - ``kd_sync_ap_pnr``
+     - 24,090
+     - 31,116
+     - 0
+     - 12,360
+     - 5,343
+     - 57
+     - 5,655
+     - 15
+     - 46
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``262bc8297a1b``
+   * - ``kd_sync_sta_pnr``
+     - 16,634
+     - 21,103
+     - 0
+     - 8,614
+     - 5,542
+     - 55
+     - 5,752
+     - 14
+     - 33
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``4ff6851f61aa``
    * - ``kd_fft_frame_ap_pnr``
      - 1,429
      - 2,367
@@ -565,8 +650,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``03652031b020``
+     - ``19f783958``
+     - ``5e3392344349``
    * - ``kd_fft_frame_sta_pnr``
      - 1,008
      - 1,650
@@ -580,8 +665,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``8e3132ae9cc8``
+     - ``19f783958``
+     - ``53bbb001f46c``
    * - ``kd_fft_first_stages_ap_pnr``
      - 7,792
      - 10,867
@@ -595,8 +680,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``0f2cb66cfa73``
+     - ``c4952bdf1``
+     - ``e9547bdf2452``
    * - ``kd_fft_first_stages_sta_pnr``
      - 15,141
      - 17,726
@@ -610,8 +695,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``451b0c32d42b``
+     - ``c4952bdf1``
+     - ``e633972be504``
    * - ``kd_fft_middle_stages_ap_pnr``
      - 24,509
      - 32,083
@@ -625,8 +710,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``fee4a73fa41a``
+     - ``c4952bdf1``
+     - ``2915fc69833f``
    * - ``kd_fft_middle_stages_sta_pnr``
      - 12,329
      - 14,993
@@ -640,8 +725,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``25d5c8610544``
+     - ``c4952bdf1``
+     - ``b8c5150f848c``
    * - ``kd_fft_last_stages_ap_pnr``
      - 13,610
      - 17,582
@@ -655,8 +740,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``3caaecb10415``
+     - ``c4952bdf1``
+     - ``07cd3f62e534``
    * - ``kd_fft_last_stages_sta_pnr``
      - 6,761
      - 8,196
@@ -670,8 +755,278 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``394999f06efb``
+     - ``c4952bdf1``
+     - ``a65444cc4dcd``
+   * - ``kd_chest_front_ap_pnr``
+     - 12,724
+     - 16,800
+     - 2
+     - 8,486
+     - 5,843
+     - 58
+     - 5,899
+     - 16
+     - 50
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``370b4e54d650``
+   * - ``kd_chest_front_sta_pnr``
+     - 24,576
+     - 28,646
+     - 0
+     - 12,663
+     - 5,846
+     - 55
+     - 5,900
+     - 14
+     - 57
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``f54d49f2536f``
+   * - ``kd_chest_weights_ap_pnr``
+     - 33,067
+     - 39,088
+     - 3
+     - 20,364
+     - 5,713
+     - 55
+     - 5,832
+     - 14
+     - 60
+     - 0
+     - 0
+     - proven
+     - ``d702b5dd7``
+     - ``d570a38d280e``
+   * - ``kd_chest_weights_sta_pnr``
+     - 15,288
+     - 19,147
+     - 1
+     - 9,136
+     - 5,679
+     - 57
+     - 5,820
+     - 15
+     - 61
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``27f8c63acbb2``
+   * - ``kd_eq_combine_ap_pnr``
+     - 5,277
+     - 6,906
+     - 0
+     - 2,825
+     - 5,666
+     - 53
+     - 5,817
+     - 13
+     - 23
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``cbc72ac92ddf``
+   * - ``kd_eq_combine_sta_pnr``
+     - 3,429
+     - 4,532
+     - 0
+     - 1,861
+     - 5,803
+     - 41
+     - 5,879
+     - 16
+     - 16
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``a89649613059``
+   * - ``kd_eq_buffer_ap_pnr``
+     - 308
+     - 2,236
+     - 4
+     - 4,374
+     - 17,393
+     - 105
+     - 17,843
+     - 40
+     - none
+     - 0
+     - 0
+     - proven
+     - ``19f783958``
+     - ``e580f8bdf7fb``
+   * - ``kd_eq_buffer_sta_pnr``
+     - 197
+     - 1,438
+     - 2
+     - 2,314
+     - 17,402
+     - 86
+     - 17,869
+     - 33
+     - none
+     - 0
+     - 0
+     - proven
+     - ``e5a60863e``
+     - ``5d95f5c3d9db``
+   * - ``kd_eq_rotation_ap_pnr``
+     - 3,877
+     - 4,547
+     - 0
+     - 2,158
+     - 13,992
+     - 60
+     - 16,311
+     - 14
+     - 36
+     - 0
+     - 0
+     - proven
+     - ``19f783958``
+     - ``13c566b39ac7``
+   * - ``kd_eq_rotation_sta_pnr``
+     - 3,877
+     - 4,547
+     - 0
+     - 2,158
+     - 13,992
+     - 60
+     - 16,311
+     - 14
+     - 36
+     - 0
+     - 0
+     - proven
+     - ``19f783958``
+     - ``82b82cda78b2``
+   * - ``kd_eq_schedule_ap_pnr``
+     - 1,384
+     - 2,778
+     - 0
+     - 833
+     - 5,434
+     - 28
+     - 5,704
+     - 11
+     - 32
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``3143804bb919``
+   * - ``kd_eq_schedule_sta_pnr``
+     - 1,208
+     - 2,317
+     - 0
+     - 731
+     - 5,462
+     - 36
+     - 5,718
+     - 12
+     - 26
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``7ec042eb2952``
+   * - ``kd_eq_pilot_ap_pnr``
+     - 26,381
+     - 31,644
+     - 0
+     - 13,405
+     - 5,673
+     - 55
+     - 5,821
+     - 14
+     - 59
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``0b617555a953``
+   * - ``kd_eq_pilot_sta_pnr``
+     - 25,711
+     - 30,562
+     - 0
+     - 13,103
+     - 5,682
+     - 55
+     - 5,825
+     - 13
+     - 51
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``4b28658ec128``
+   * - ``kd_eq_reorder_ap_pnr``
+     - 20,733
+     - 26,066
+     - 0
+     - 10,863
+     - 5,821
+     - 53
+     - 5,885
+     - 13
+     - 38
+     - 0
+     - 0
+     - proven
+     - ``d702b5dd7``
+     - ``bea7f35dd7b7``
+   * - ``kd_eq_reorder_sta_pnr``
+     - 21,034
+     - 26,242
+     - 0
+     - 10,963
+     - 5,701
+     - 54
+     - 5,830
+     - 13
+     - 35
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``6e82d0f47d4d``
+   * - ``kd_eq_quality_ap_pnr``
+     - 1,375
+     - 1,821
+     - 0
+     - 780
+     - 14,756
+     - 40
+     - 16,690
+     - 15
+     - 15
+     - 0
+     - 0
+     - proven
+     - ``19f783958``
+     - ``68bcbdb07f87``
+   * - ``kd_eq_quality_sta_pnr``
+     - 1,375
+     - 1,821
+     - 0
+     - 780
+     - 14,756
+     - 40
+     - 16,690
+     - 15
+     - 15
+     - 0
+     - 0
+     - proven
+     - ``19f783958``
+     - ``6d69c7a1b60c``
    * - ``kd_demap_pnr``
      - 6,614
      - 7,955
@@ -685,8 +1040,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``c100bb869f7f``
+     - ``19f783958``
+     - ``a1b3927b6e08``
    * - ``kd_dint_ap_pnr``
      - 11,859
      - 14,787
@@ -700,8 +1055,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``3cd66debff96``
+     - ``c4952bdf1``
+     - ``693829aeb716``
    * - ``kd_dint_sta_pnr``
      - 7,767
      - 9,979
@@ -715,8 +1070,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``0614e1362328``
+     - ``c4952bdf1``
+     - ``20a73b591345``
    * - ``kd_vit_ap_pnr``
      - 32,436
      - 40,849
@@ -730,8 +1085,8 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``b882aceab836``
+     - ``e5a60863e``
+     - ``e0e933c9ca04``
    * - ``kd_vit_sta_pnr``
      - 20,579
      - 27,827
@@ -745,8 +1100,38 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``e090a08cd``
-     - ``def9e3f8d442``
+     - ``c4952bdf1``
+     - ``f642d55cdb36``
+   * - ``kd_sig_ap_pnr``
+     - 5,799
+     - 7,395
+     - 0
+     - 2,756
+     - 16,332
+     - 53
+     - 17,449
+     - 19
+     - 26
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``b286ca1301bd``
+   * - ``kd_sig_sta_pnr``
+     - 5,778
+     - 7,339
+     - 0
+     - 2,753
+     - 16,486
+     - 48
+     - 17,506
+     - 14
+     - 19
+     - 0
+     - 0
+     - proven
+     - ``c4952bdf1``
+     - ``d4205ca89221``
    * - ``kd_mpdu_pnr``
      - 2,777
      - 5,159
@@ -760,148 +1145,15 @@ not laid out.
      - 0
      - 0
      - proven
-     - ``c0405b746``
-     - ``4076546fcba8``
-   * - ``kd_agc_ap_pnr``
-     - 5,662
-     - 6,621
-     - 0
-     - 2,792
-     - 5,874
-     - 47
-     - 5,915
-     - 11
-     - 35
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_agc_sta_pnr``
-     - 3,048
-     - 3,638
-     - 0
-     - 1,582
-     - 5,874
-     - 60
-     - 5,915
-     - 17
-     - 30
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_det_ap_pnr``
-     - 18,877
-     - 23,384
-     - 0
-     - 9,662
-     - 5,373
-     - 50
-     - 5,683
-     - 11
-     - 48
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_det_sta_pnr``
-     - 14,467
-     - 17,993
-     - 0
-     - 7,552
-     - 5,707
-     - 50
-     - 5,837
-     - 10
-     - 35
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_sync_ap_pnr``
-     - 24,035
-     - 30,895
-     - 0
-     - 12,339
-     - 5,451
-     - 58
-     - 5,707
-     - 15
-     - 39
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_sync_sta_pnr``
-     - 16,553
-     - 21,037
-     - 0
-     - 8,583
-     - 5,551
-     - 56
-     - 5,764
-     - 13
-     - 35
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_sig_ap_pnr``
-     - 5,700
-     - 7,219
-     - 0
-     - 2,714
-     - 16,375
-     - 52
-     - 17,458
-     - 16
-     - 28
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_sig_sta_pnr``
-     - 5,729
-     - 7,263
-     - 0
-     - 2,716
-     - 16,350
-     - 49
-     - 17,453
-     - 15
-     - 19
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
-   * - ``kd_chest_sta_pnr``
-     - 39,442
-     - 50,033
-     - 1
-     - 21,253
-     - 17,233
-     - 57
-     - 17,887
-     - 15
-     - 103
-     - 0
-     - 0
-     - proven
-     - earlier RTL
-     - none
+     - ``19f783958``
+     - ``b9acd84db0fb``
 
-The 18 blocks with a stamp meet every check. The equalizer of both builds and the access-point
-channel estimation are past the 40,000 cells of one layout run after synthesis, and they will
-be laid out as sub-blocks once their RTL is split into modules. Until then they stay a miss on
-size. Each was laid out whole with ``PNR_OVERSIZE=1``, for its figures:
+All 44 blocks meet every check, and ``make pnr-status`` reports each of them as laid out
+on the current sources. Every unit of both builds is covered exactly once, the FFT, the channel
+estimation and the equalizer by their sub-blocks. Before the split, the equalizer of both
+builds and the access-point channel estimation were past 40,000 cells. They were laid out whole
+with ``PNR_OVERSIZE=1`` for their figures, which are kept only as a record. The two
+access-point runs had the macro placement but not yet the hold repair hook:
 
 .. list-table:: Whole units past 40,000 cells (``make pnr-<block> PNR_OVERSIZE=1``)
    :header-rows: 1

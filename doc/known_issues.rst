@@ -44,14 +44,11 @@ Missed targets and checks not run
        the four-state simulator shows in one of the other tests is found only
        then.
    * - Layout
-     - ``make pnr`` does not pass for every block on one RTL yet. The blocks
-       of the gain loop, detector, synchronizer, SIG parser and station
-       channel estimation were laid out on earlier RTL and before the macro
-       placement, and ``make pnr-status`` lists them as not laid out. The
-       equalizer of both builds and the access-point channel estimation are
-       past 40,000 cells and wait for their split into modules. The other 18
-       blocks, the FFT's eight sub-blocks among them, meet every check on the
-       current sources (``doc/implementation.rst``).
+     - All 44 layout blocks meet every check of ``make pnr`` on the final RTL,
+       and ``make pnr-status`` reports every one as laid out on the current
+       sources. The runs were made block by block (``make pnr-<block>``), two
+       at a time, and their summary was printed with ``make pnr-summary``. One
+       call of ``make pnr`` over every block was not run.
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
@@ -189,13 +186,6 @@ Features not yet built or not shown
 
    * - Feature
      - State
-   * - Layout of every block
-     - Eighteen layout blocks meet every check of ``make pnr`` on the current
-       sources. The equalizer of both builds and the access-point channel
-       estimation are past 40,000 cells and are laid out as sub-blocks once
-       their RTL is split into modules. The blocks of the gain loop, detector,
-       synchronizer, SIG parser and station channel estimation wait for their
-       final RTL. ``doc/implementation.rst`` gives every figure.
    * - Traveling pilots at 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).
