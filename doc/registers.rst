@@ -453,6 +453,12 @@ until you write them.
 Addresses 0x448 to 0x47F, 0x4C8 to 0x4FF, 0x504 to 0x5FF, 0x60C to 0x7FF and 0xE00 up are
 unmapped. Unused bits read as 0.
 
+The boot table shipped in ``dv/tables/kd_tables.txt`` holds stand-in traveling-pilot patterns
+for 4 and 8 MHz (widths 1 and 2 at 0xA00 and 0xC00). They were built by a rule, not taken from
+the standard, and must be replaced by the standard's patterns before you use the receiver at
+those widths with traveling pilots. ``doc/model.rst`` lists which rows of the file were checked
+against a statement of the standard.
+
 Concurrent requests
 -------------------
 
