@@ -87,7 +87,8 @@ instance, is above zero, so a line that only a unit bench reaches counts as reac
        (``cg_ap_modes``, ``cg_sta_modes``).
 
 Packages (``kd_pkg``, ``kd_sig_rate_pkg``, ``kd_mpdu_pkg``), interfaces, the purely structural
-modules (``kd_rx_ap``, ``kd_rx_sta``, ``kd_rx_core``, ``kd_mpdu``) and the generated twiddle ROM
+modules (``kd_rx_ap``, ``kd_rx_sta``, ``kd_rx_core``, ``kd_mpdu``, ``kd_chest``, ``kd_eq``) and the
+generated twiddle ROM
 carry no point, so they are not in the figures. The functions of the packages are therefore not
 measured at all. The script lists every RTL file without a point in each run.
 
@@ -99,8 +100,9 @@ written with a result variable and one final ``return`` is counted correctly.
 Results
 -------
 
-The figures below were measured by ``make coverage`` with ``JOBS=6`` on the final RTL, on a
-shared machine with other runs beside it. The run took 1,297 s, almost all of it in the tests.
+The figures below were measured by the coverage step of ``.ci/run`` (``make coverage`` with
+``JOBS=8``) on the RTL of the 1.0 release, on a shared machine with other runs beside it. The
+step took 278 s, almost all of it in the tests, and 135 benches and tests passed.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -109,11 +111,11 @@ shared machine with other runs beside it. The run took 1,297 s, almost all of it
      - Lines
      - Branches
    * - agc
-     - 154/188 (81.9 %)
-     - 92/94 (97.9 %)
+     - 165/199 (82.9 %)
+     - 98/100 (98.0 %)
    * - chest
-     - 290/296 (98.0 %)
-     - 177/182 (97.3 %)
+     - 292/296 (98.6 %)
+     - 176/182 (96.7 %)
    * - common
      - 99/101 (98.0 %)
      - 72/74 (97.3 %)
@@ -130,8 +132,8 @@ shared machine with other runs beside it. The run took 1,297 s, almost all of it
      - 121/133 (91.0 %)
      - 93/96 (96.9 %)
    * - eq
-     - 425/448 (94.9 %)
-     - 287/306 (93.8 %)
+     - 431/454 (94.9 %)
+     - 292/310 (94.2 %)
    * - fft
      - 67/67 (100 %)
      - 59/64 (92.2 %)
@@ -142,20 +144,20 @@ shared machine with other runs beside it. The run took 1,297 s, almost all of it
      - 24/24 (100 %)
      - 20/20 (100 %)
    * - sig
-     - 85/85 (100 %)
-     - 66/66 (100 %)
+     - 93/93 (100 %)
+     - 70/70 (100 %)
    * - sync
-     - 226/226 (100 %)
-     - 142/144 (98.6 %)
+     - 231/231 (100 %)
+     - 144/146 (98.6 %)
    * - vit
      - 213/213 (100 %)
      - 108/108 (100 %)
    * - Total
-     - 2413/2500 (96.5 %)
-     - 1494/1542 (96.9 %)
+     - 2445/2530 (96.6 %)
+     - 1510/1558 (96.9 %)
 
-``verilator_coverage`` counted 985 of 1,055 line points (93.4 %) and the same 1,494 of 1,542
-branch points. Both totals meet the 90 % target. Of the 87 lines and 48 branches never
+``verilator_coverage`` counted 1,001 of 1,070 line points (93.6 %) and the same 1,510 of 1,558
+branch points. Both totals meet the 90 % target. Of the 85 lines and 48 branches never
 reached, 61 lines and 19 branches open on a ``return``, which this Verilator never counts as
 reached.
 
@@ -188,13 +190,12 @@ reached.
 The run passed: every bench and test passed and wrote its database, every bin was hit, and
 both totals are over 90 %.
 
-The coverage step of the ``.ci/run`` measured in ``doc/test_plan.rst`` gave the same figures,
-with 125 tests passed and none failed, in 332 s and 1,399 s of CPU time on 8 cores.
+The step's CPU time is given with the other steps of ``.ci/run`` in ``doc/test_plan.rst``.
 
 Holes of the gain loop
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The gain loop (``kd_agc``) is the only unit under 90 % of its lines (81.9 % in the run above),
+The gain loop (``kd_agc``) is the only unit under 90 % of its lines (82.9 % in the run above),
 although its unit bench now passes and writes its database. The table below was written for an
 earlier run and was not rebuilt for the run above, so some of its lines may now be reached.
 
@@ -226,28 +227,26 @@ earlier run and was not rebuilt for the run above, so some of its lines may now 
 Other holes
 ~~~~~~~~~~~
 
-These holes lie in units above 90 %, but each marks stimulus that no test gives.
+These holes lie in units above 90 %. The first two mark stimulus that no test gives.
 
 .. list-table::
    :header-rows: 1
 
    * - Lines
      - What is not reached
-   * - ``kd_det_peak.sv`` 190-191
+   * - ``kd_det_peak.sv`` 215
      - The blocked peak state (the ``default`` arm), which no run entered
-   * - ``kd_mpdu_deagg.sv`` 185-186
-     - A delimiter with a zero length
-   * - ``kd_chest.sv`` 460-461
-     - The timing offset clamped at its maximum
-   * - ``kd_recip.sv`` 101-102
-     - The arm for an input narrower than the normalized width, which the instance's
+   * - ``kd_mpdu_deagg.sv`` 180-181
+     - An unaggregated PPDU with a zero length
+   * - ``kd_recip.sv`` 102-103
+     - The arm for an input at least as wide as the normalized width, which the instance's
        parameters select. Whether any instance can take it was not checked.
-   * - ``kd_eq.sv``, ``kd_eq_pilot.sv``, ``kd_eq_reorder.sv``
-     - Saturation of the equalized tones, the pilot error, the energy and the SFO estimate
 
-The other missed lines, in ``kd_ctl_ppdu.sv``, ``kd_dint.sv``, ``kd_chest_ltf.sv`` and
-``kd_eq.sv``, are ``return`` arms. The other missed branches are single arms spread over most
-units. ``build/coverage/holes.txt`` lists every hole of a run with its source text.
+The other missed lines, in ``kd_ctl_ppdu.sv``, ``kd_dint.sv``, ``kd_chest_ltf.sv``,
+``kd_eq_rotation.sv``, ``kd_eq_schedule.sv`` and ``kd_power_db.sv``, are ``return`` arms of
+functions. The missed branches are single arms spread over most units, among them the
+saturation of the equalized tones, the pilot error, the energy and the SFO estimate.
+``build/coverage/holes.txt`` lists every hole of a run with its source text.
 
 Exclusions
 ----------

@@ -482,15 +482,15 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
 reads every register back or toggles the receive enable, because an unknown value shows
 there first, and one test of each group of ``dv/tests/tests.txt`` on each build.
 
-The figures below were measured by ``.ci/run`` at the commit that added the per-test progress
-of ``dv/run_tests.py``, in one piece from a fresh clone with an empty home folder::
+The figures below were measured by ``.ci/run`` on the RTL and tests of the 1.0 release, in one
+piece from a fresh clone with an empty home folder::
 
    git clone <repository> ci-clone && cd ci-clone
    time env HOME=$(mktemp -d) CI=true bash .ci/run
 
-The machine has 8 cores and was shared with other runs. The one-minute load average, which
-includes this run's own jobs, was 2.8 at the start, 29 at the end of test-sim and 7 at the
-end. The packages were already installed, so the install took seconds.
+The machine has 8 cores and was shared with two layout runs and two target simulations. The
+one-minute load average, which includes this run's own jobs, was 3 at the start, 15 at the end
+of test-sim and 6 at the end. The packages were already installed, so the install took seconds.
 
 .. list-table:: ``.ci/run`` on 8 cores
    :header-rows: 1
@@ -499,35 +499,35 @@ end. The packages were already installed, so the install took seconds.
      - Wall time (s)
      - CPU time (s)
    * - lint
-     - 5
+     - 4
      - 10
    * - elab
-     - 0
+     - 1
      - 1
    * - formal
-     - 27
-     - 63
+     - 26
+     - 72
    * - test-sim
-     - 66
-     - 214
+     - 42
+     - 259
    * - mutants
-     - 433
-     - 1,262
-   * - targets
-     - 176
-     - 265
-   * - coverage
-     - 332
+     - 257
      - 1,399
+   * - targets
+     - 156
+     - 232
+   * - coverage
+     - 278
+     - 1,533
    * - Whole run
-     - 1,046 (17.4 min)
-     - 3,220 (53.7 min)
+     - 770 (12.8 min)
+     - 3,511 (58.5 min)
 
 The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time. CPU time
 is user plus system time of every process of the run, and hardly depends on the load. The run
-passed, and the test runner's closing line read ``125 passed, 0 failed``. A run one commit
-earlier, under a load average of 28 to 62, took 38.5 minutes and 55.5 minutes of CPU time.
+passed, and the test runner's closing line read ``135 passed, 0 failed``. An earlier run of
+the same checks with 125 tests took 17.4 minutes and 53.7 minutes of CPU time.
 
-A run on two cores was not measured. Its CPU time bounds it at about 27 minutes of compute
+A run on two cores was not measured. Its CPU time bounds it at about 30 minutes of compute
 plus the serial parts. ``make targets-ci`` builds its two benches one after the other, so its
 wall time hardly shrinks with more cores.
