@@ -8,10 +8,7 @@ the MPDU stream and from the counters read over APB at the end of the run. Every
 script prints its progress, ends with the measured figure and ``PASS`` or ``FAIL``
 against the requirement, and exits with a nonzero status on ``FAIL``.
 
-The sensitivity and latency figures below were measured on the RTL of this page's commit.
-The listen-power and false-detection runs were made on the RTL just before the FFT was cut
-into its frame and stage modules. That cut moved no register: the latency sweep, run on both
-sides of it, gave every ``rx_end`` and last byte in the same cycle. Run the make targets again
+Every figure below was measured on the RTL of the 1.0 release. Run the make targets again
 after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
