@@ -517,6 +517,24 @@ def sensitivity_snr(mcs):
     return SENSITIVITY_POINT_DB[mcs] + sensitivity.MARGIN_DB
 
 
+def sensitivity_case(name, seed, mcs, index, history=0, suffix="", **options):
+    """PPDUs index - history to index of the make sensitivity stimulus at 2 MHz, as it draws them."""
+    if history:
+        stretch, them = f"PPDUs {index - history} to {index}", "them"
+    else:
+        stretch, them = f"PPDU {index}", "it"
+    return Case(
+        name, seed,
+        f"{stretch} of the make sensitivity stimulus at 2 MHz MCS {mcs}, as it draws {them}, "
+        f"with the noise around {them}{suffix}",
+        builds=("sta", "ap"), segments=[Recorded(mcs, index, history)], drawn=True,
+        snr_db=sensitivity_snr(mcs),
+        channel_note=f"SNR {sensitivity_snr(mcs):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
+                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
+                     "dv/targets/sensitivity.py draws them",
+        **options)
+
+
 def sensitivity_window(mcs, index, history):
     """PPDU index of the make sensitivity stimulus and those before it, with their noise."""
     sys.path.insert(0, TARGETS_DIR)
@@ -600,39 +618,15 @@ def directed_cases():
     # PPDU 80, which the model loses as well, so its case keeps the short history.
     for name, seed, mcs, index, history in (("agc_sens_mcs4_ppdu106", 144, 4, 106, 1),
                                             ("agc_sens_mcs7_ppdu33", 145, 7, 33, 2)):
-        out.append(Case(
-            name, seed,
-            f"PPDUs {index - history} to {index} of the make sensitivity stimulus at 2 MHz MCS "
-            f"{mcs}, as it draws them, with the noise around them",
-            builds=("sta", "ap"), segments=[Recorded(mcs, index, history)], drawn=True,
-            snr_db=sensitivity_snr(mcs),
-            channel_note=f"SNR {sensitivity_snr(mcs):.2f} dB, +50 kHz or -50 kHz CFO drawn per "
-                         "PPDU, 25 ppm SFO, a second tap at -10 dB one sample late with a drawn "
-                         "phase, as dv/targets/sensitivity.py draws them"))
+        out.append(sensitivity_case(name, seed, mcs, index, history))
 
     # The first PPDU at MCS 0, whose SIG2 the receiver once took for S1G_LONG because its
     # rotation test ran before the pilot phase was fitted. Energy detect sits 8 dB over the
     # noise of 47.4 dB, as the sensitivity run sets it.
-    out.append(Case(
-        "sig_sens_mcs0_ppdu0", 146,
-        "PPDU 0 of the make sensitivity stimulus at 2 MHz MCS 0, as it draws it, with the noise "
-        "around it",
-        builds=("sta", "ap"), segments=[Recorded(0, 0, 0)], drawn=True,
-        snr_db=sensitivity_snr(0), energy_threshold_db=56,
-        channel_note=f"SNR {sensitivity_snr(0):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
-                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
-                     "dv/targets/sensitivity.py draws them"))
+    out.append(sensitivity_case("sig_sens_mcs0_ppdu0", 146, 0, 0, energy_threshold_db=56))
 
     # PPDU 122 at MCS 0, whose SIG the receiver lost in make sensitivity
-    out.append(Case(
-        "sig_sens_mcs0_ppdu122", 147,
-        "PPDU 122 of the make sensitivity stimulus at 2 MHz MCS 0, as it draws it, with the noise "
-        "around it",
-        builds=("sta", "ap"), segments=[Recorded(0, 122, 0)], drawn=True,
-        snr_db=sensitivity_snr(0), energy_threshold_db=56,
-        channel_note=f"SNR {sensitivity_snr(0):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
-                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
-                     "dv/targets/sensitivity.py draws them"))
+    out.append(sensitivity_case("sig_sens_mcs0_ppdu122", 147, 0, 122, energy_threshold_db=56))
     return out
 
 
@@ -841,15 +835,8 @@ def end_and_smoothing_cases():
     out = []
 
     # The computed end of a low-SNR PPDU, seen as the fall of cca_busy with energy detect idle
-    out.append(Case(
-        f"cca_end_sens_mcs0_ppdu{CCA_END_PPDU}", 154,
-        f"PPDU {CCA_END_PPDU} of the make sensitivity stimulus at 2 MHz MCS 0, as it draws it, "
-        "with the noise around it, and energy detect idle",
-        builds=("sta", "ap"), segments=[Recorded(0, CCA_END_PPDU, 0)], drawn=True,
-        snr_db=sensitivity_snr(0), energy_threshold_db=127,
-        channel_note=f"SNR {sensitivity_snr(0):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
-                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
-                     "dv/targets/sensitivity.py draws them"))
+    out.append(sensitivity_case(f"cca_end_sens_mcs0_ppdu{CCA_END_PPDU}", 154, 0, CCA_END_PPDU,
+                                suffix=", and energy detect idle", energy_threshold_db=127))
 
     # rxv_snr with traveling pilots and the SIG smoothing bit set while CTRL.SMOOTHING is clear,
     # so the estimate is not smoothed and its error is half the LTF noise
