@@ -285,7 +285,8 @@ Weaknesses found by reasoning or by probes
        ``doc/ldpc.rst``).
    * - LDPC decoder core checks
      - The assertions of ``kd_ldpc_core_check`` run in simulation only, in
-       ``unit/ldpc_core`` and ``unit/ldpc``. No formal proof covers the core.
+       ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``
+       takes the core's banks but not its decoder.
 
 Features not yet built or not shown
 -----------------------------------
@@ -306,8 +307,11 @@ Features not yet built or not shown
        cycles (597 cycles at most seen, in ``top/ldpc_two_codewords``), but none of
        them is the worst case of every width and MCS.
    * - LDPC proof, mutants and cover points
-     - The bank handoff of ``kd_ldpc`` is asserted in simulation
-       (``kd_ldpc_check``, ``kd_ldpc_core_check``) but not proven. No mutant row
+     - The bank handoff of ``kd_ldpc`` is proven by ``make formal`` with the
+       assembly, the decoder and the output replaced by environments that keep
+       the rules of their ports, and with the decoder's job bounded at 4 cycles
+       and a drain at 6 beats. The progress bounds at the real 4,096 cycles and
+       51 beats are checked in simulation only (``doc/ldpc.rst``). No mutant row
        lies in ``kd_ldpc`` or in the new ``kd_mpdu`` logic, and the test plan has no
        cover point for the LDPC codes, shortening, puncturing, repetition,
        the extra symbol, early stop, the cap or both banks busy.

@@ -1060,3 +1060,100 @@ the output's last beat of a codeword), and checks the following:
 Every property is one clocked boolean expression, with the previous cycle
 kept in registers of the checker, so that a formal tool can take the file
 unchanged.
+
+``kd_ldpc_handoff_check`` is bound to the unit by ``kd_ldpc_handoff_bind``. It
+follows the banks with its own fill, decode and drain pointers, built from
+``codeword_complete``, ``start``, ``done`` and ``drained`` alone, and checks the
+handoff against the three units that use the banks and the line ports of the
+core:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Properties
+   * - Ownership
+     - ``bank_free`` shows the bank at the fill pointer and no other, and the
+       line port writes only a bank that assembly owns. The decoder starts
+       only the bank at the decode pointer, full or completing in that cycle,
+       and while ``busy`` the core's ``decode_bank`` is the bank that it was
+       given. ``drain_ready`` is high exactly when the bank at the drain
+       pointer is decoded, and the output reads only that bank.
+   * - One unit per bank
+     - The fill port never names the bank being decoded, written or not, the
+       output never reads it, and the fill port never writes the bank that the
+       output reads.
+   * - Line ports
+     - The fill port and a slot never write the same (bank, column group) in
+       one cycle, and no slot writes outside a job. A group of lines takes the
+       slot's write while its bank is being decoded and drops any other, so
+       either case would lose a write.
+   * - Order
+     - Codewords are started, decoded and drained in the order in which they
+       complete, each exactly once, with at most one in the decoder and at most
+       two between assembly and the end of their output. The counters are 4
+       bits wide and compared modulo 16, which is exact with two in flight.
+   * - Progress
+     - A full bank starts within ``DECODE_CYCLES - 1`` enabled cycles and a
+       decoded bank is drained within ``2 DRAIN_CYCLES - 4`` enabled cycles.
+       ``DECODE_CYCLES`` bounds the enabled cycles from ``start`` to ``done``
+       and ``DRAIN_CYCLES`` the beats of one codeword, and the checker asserts
+       both.
+
+In simulation ``DECODE_CYCLES`` is 4,096, the job bound of
+``kd_ldpc_core_check``, and ``DRAIN_CYCLES`` is 51, the beats of a 1,620-bit
+codeword, so a full bank starts within 4,095 enabled cycles and a decoded bank
+is drained within 98. Cycles with ``unit.enable`` low are not counted, because
+every register of the unit holds in them.
+
+Proof
+~~~~~
+
+The SymbiYosys proof ``dv/formal/ldpc/ldpc_handoff.sby`` proves every property
+of ``kd_ldpc_handoff_check`` on ``kd_ldpc_handoff`` and ``kd_ldpc_banks`` as
+they are, with the ``abc pdr`` engine, which gives an unbounded proof. The
+harness ``kd_ldpc_handoff_formal`` replaces the assembly, the decoder and the
+output by free environments that keep the rules of their ports:
+
+* The assembly writes the line port, with any group, line and lanes, only in
+  an enabled cycle without a flush while ``bank_free`` is high, raises
+  ``codeword_complete`` only with a write, and opens a PPDU only while
+  ``start_allowed`` is high and no PPDU is open. Codewords complete in any
+  number and at any rate.
+* The decoder is busy from the cycle after ``start`` until the cycle before
+  ``done``, which comes 2 to ``DECODE_CYCLES`` enabled cycles after
+  ``start``. It keeps the start bank in ``decode_bank``, may write any group in
+  any busy cycle and drops its job on a flush, as ``kd_ldpc_decode`` does.
+* The output reads the bank at the drain pointer in every enabled cycle
+  without a flush in which ``drain_ready`` is high, and raises ``drained``
+  with read 1 to ``DRAIN_CYCLES`` of the codeword, as ``kd_ldpc_output`` does.
+
+Reset, flush and ``enable`` are free in every cycle, and the posteriors are
+held at zero, which no property reads. The harness also asserts, for each
+(bank, column group), that every write of the fill port and of a slot reaches
+the group of lines that it names, through the select of ``kd_ldpc_lines``.
+
+The proof runs with ``DECODE_CYCLES`` 4, ``DRAIN_CYCLES`` 6, four column groups
+and 3-bit codeword counters. The handoff holds only the state of each bank,
+three pointers and a decoding flag, and no count or width that depends on these
+sizes, which decide only how the events of the units interleave. A second
+bank can reach the output three cycles after the first, so with a drain of 6
+beats a decoded bank also waits behind another, which a drain of 3 would not
+show. The cover run ``ldpc_handoff_cover.sby`` (28
+steps, ``smtbmc``) shows that the environment reaches a start in the cycle of
+completion, a full bank behind a busy decoder, both banks decoded, a decode
+and a drain together, a fill write and a slot write in the same cycle, a flush
+during a job, each progress bound exactly and a wrap of the codeword counters.
+``make formal`` runs both, which take about 25 s of CPU time together.
+
+The progress bounds were also proven with the decode and drain lengths 5 and
+8, 3 and 9, and 8 and 3, by editing the parameters of the harness, and at each
+of these sizes and at 4 and 6 a bound one cycle shorter failed. That the
+formulas hold at 4,096 and 51 is checked in simulation by the same checker,
+not proven.
+
+The proof takes the rules of the assembly, the decoder and the output as
+given. Simulation checks them on the real units: ``a_write_free_bank`` of
+``kd_ldpc_assemble_check``, the job and line-writer properties of
+``kd_ldpc_core_check``, and ``a_decode_within``, ``a_drain_within`` and
+``a_slot_in_job`` of this checker.

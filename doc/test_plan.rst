@@ -322,6 +322,10 @@ expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and wri
    * - Random sequences that mix BCC and LDPC
      - ``random_ldpc_ap_w2_s1``, ``random_ldpc_ap_w4_s1``, ``random_ldpc_ap_w8_s1``,
        ``random_ldpc_sta_w2_s1``, ``random_ldpc_sta_w4_s1``
+   * - Bank handoff: one unit per bank, one writer per line port, every codeword decoded
+       once and delivered in order, and a full or decoded bank passed on within its bound
+     - ``kd_ldpc_handoff_check`` in every test above; ``make formal``
+       (``ldpc_handoff``, ``ldpc_handoff_cover``)
 
 The reset lines put the reset shortly after a codeword has arrived, when the decoder is
 expected to be busy with it. They were chosen from the model's layout and the receiver's
@@ -718,7 +722,7 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
      - The synthesis front end's structural checks on both builds
    * - formal
      - ``make -j formal``
-     - The four proofs, side by side
+     - Every proof of ``dv/formal``, side by side
    * - test-sim
      - ``make test-sim-ci``
      - The top-level tests of ``dv/tests/sim4_ci.txt`` in the four-state simulator, with
