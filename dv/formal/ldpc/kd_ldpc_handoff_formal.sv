@@ -52,34 +52,36 @@ module kd_ldpc_handoff_formal
   assign sig_result.ctx = ctx;
 
   // Handoff
-  logic                  ppdu_open;
-  logic                  ppdu_start;
-  logic                  start_allowed;
-  logic                  bank_free;
-  logic                  fill_bank;
-  logic                  fill_write;
-  logic                  codeword_complete;
-  logic                  start;
-  logic                  start_bank;
-  logic                  drain_ready;
-  logic                  drain_bank;
-  logic [LDPC_BIT_W-1:0] drain_bits;
-  logic                  drain_final;
+  kd_ldpc_len_e                  length;
+  kd_rate_e                      rate;
+  logic                          ppdu_open;
+  logic                          ppdu_start;
+  logic                          start_allowed;
+  logic                          bank_free;
+  logic                          fill_bank;
+  logic                          fill_write;
+  logic                          codeword_complete;
+  logic                          start;
+  logic                          start_bank;
+  logic                          drain_ready;
+  logic                          drain_bank;
+  logic         [LDPC_BIT_W-1:0] drain_bits;
+  logic                          drain_final;
 
   // Decoder
-  logic                  running;
-  logic                  done;
-  logic                  decode_bank;
-  logic [     JOB_W-1:0] job_cycles;
-  logic                  stop;
-  logic [   COLUMNS-1:0] slot_write;
+  logic                          running;
+  logic                          done;
+  logic                          decode_bank;
+  logic         [     JOB_W-1:0] job_cycles;
+  logic                          stop;
+  logic         [   COLUMNS-1:0] slot_write;
 
   // Output
-  logic                  load;
-  logic [    BEAT_W-1:0] beats;
-  logic                  drained;
-  logic                  ppdu_end;
-  logic                  beat_pending;
+  logic                          load;
+  logic         [    BEAT_W-1:0] beats;
+  logic                          drained;
+  logic                          ppdu_end;
+  logic                          beat_pending;
 
   kd_ldpc_handoff u_handoff (
       .clk(clk),
@@ -88,8 +90,8 @@ module kd_ldpc_handoff_formal
       .cfg(cfg),
       .sig_result(sig_result),
       .ppdu_open(ppdu_open),
-      .length(),
-      .rate(),
+      .length(length),
+      .rate(rate),
       .n_cw(),
       .shorten_base(),
       .shorten_extra(),
@@ -171,6 +173,68 @@ module kd_ldpc_handoff_formal
     end
   end
 
+`ifdef KD_HANDOFF_OUTPUT
+  // Output as it is, on the code of the PPDU context and with at most SHORT_BITS information
+  // bits a codeword, so that a codeword leaves in a few beats
+  localparam int unsigned SHORT_BITS = 100;
+
+  logic                          finished;
+  int unsigned                   info_most;
+  logic        [LDPC_SLOT_W-1:0] output_group;
+  logic        [LDPC_LINE_W-1:0] output_line;
+  logic        [ LDPC_Z_MAX-1:0] output_hard;
+  kd_bit_if out ();
+
+  assign load = u_output.load;
+  assign output_hard = '0;
+
+  kd_ldpc_output #(
+      .COLUMNS(COLUMNS)
+  ) u_output (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .flush(flush),
+      .bank_ready(drain_ready),
+      .info_bits(drain_bits),
+      .final_codeword(drain_final),
+      .length(length),
+      .rate(rate),
+      .tag('0),
+      .drain_group(output_group),
+      .drain_line(output_line),
+      .drain_hard(output_hard),
+      .drained(drained),
+      .ppdu_end(ppdu_end),
+      .beat_pending(beat_pending),
+      .out(out)
+  );
+
+  // Complete codewords only inside a PPDU and up to its final one, as the assembly does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished <= 1'b0;
+    end else if (enable) begin
+      if (flush || ppdu_start) begin
+        finished <= 1'b0;
+      end else if (codeword_complete && codeword_final) begin
+        finished <= 1'b1;
+      end
+    end
+  end
+
+  assign info_most = ldpc_z(length) * ldpc_info_columns(rate);
+
+  always_comb begin
+    if (ppdu_start) assume (ctx.ldpc_params.length != 2'd3);
+    if (close_request) begin
+      assume (ppdu_open && !finished);
+      assume (codeword_bits != '0 && 32'(codeword_bits) <= SHORT_BITS &&
+              32'(codeword_bits) <= info_most);
+    end
+  end
+
+`else
   // Output: read the decoded bank in every enabled cycle and leave it after 1 to DRAIN_CYCLES
   // beats
   assign load = enable && !flush && drain_ready;
@@ -190,6 +254,8 @@ module kd_ldpc_handoff_formal
       end
     end
   end
+
+`endif
 
 `ifndef KD_HANDOFF_COVER
   // Banks as they are, with every posterior at zero, which the properties do not read
