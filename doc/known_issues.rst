@@ -310,8 +310,10 @@ Features not yet built or not shown
      - The bank handoff of ``kd_ldpc`` is proven by ``make formal`` with the
        assembly, the decoder and the output replaced by environments that keep
        the rules of their ports, and with the decoder's job bounded at 4 cycles
-       and a drain at 6 beats. The progress bounds at the real 4,096 cycles and
-       51 beats are checked in simulation only (``doc/ldpc.rst``). No mutant row
+       and a drain at 6 beats, and again with the real output on codewords of
+       at most 100 information bits. The progress bounds at the real 4,096
+       cycles and 51 beats are checked in simulation only (``doc/ldpc.rst``).
+       The assembly and the decoder take part in no proof. No mutant row
        lies in ``kd_ldpc`` or in the new ``kd_mpdu`` logic, and the test plan has no
        cover point for the LDPC codes, shortening, puncturing, repetition,
        the extra symbol, early stop, the cap or both banks busy.

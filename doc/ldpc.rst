@@ -1144,7 +1144,14 @@ steps, ``smtbmc``) shows that the environment reaches a start in the cycle of
 completion, a full bank behind a busy decoder, both banks decoded, a decode
 and a drain together, a fill write and a slot write in the same cycle, a flush
 during a job, each progress bound exactly and a wrap of the codeword counters.
-``make formal`` runs both, which take about 25 s of CPU time together.
+
+A second proof, ``ldpc_handoff_output.sby``, puts ``kd_ldpc_output`` as it is
+in place of the output's environment, with ``DRAIN_CYCLES`` 4. The assembly
+then completes codewords only inside an open PPDU and up to its final one, of 1
+to 100 information bits within the ``K`` of the code in the PPDU context. It
+proves the same properties, among them that the output drains each of these
+codewords in at most four beats, in order and only from a decoded bank.
+``make formal`` runs the three, which take about a minute of CPU time together.
 
 The progress bounds were also proven with the decode and drain lengths 5 and
 8, 3 and 9, and 8 and 3, by editing the parameters of the harness, and at each
