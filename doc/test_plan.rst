@@ -325,7 +325,7 @@ expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and wri
    * - Bank handoff: one unit per bank, one writer per line port, every codeword decoded
        once and delivered in order, and a full or decoded bank passed on within its bound
      - ``kd_ldpc_handoff_check`` in every test above; ``make formal``
-       (``ldpc_handoff``, ``ldpc_handoff_cover``)
+       (``ldpc_handoff``, ``ldpc_handoff_cover``, ``ldpc_handoff_output``)
 
 The reset lines put the reset shortly after a codeword has arrived, when the decoder is
 expected to be busy with it. They were chosen from the model's layout and the receiver's
