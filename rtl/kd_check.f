@@ -1,3 +1,4 @@
+-f rtl/common/kd_common_check.f
 -f rtl/ctl/kd_ctl_check.f
 -f rtl/agc/kd_agc_check.f
 -f rtl/ring/kd_ring_check.f

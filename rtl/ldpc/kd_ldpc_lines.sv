@@ -7,7 +7,8 @@ module kd_ldpc_lines
     parameter int unsigned BANK  = 0,
     parameter int unsigned GROUP = 0,
     parameter int unsigned LINES = 6,
-    localparam int unsigned LINE_INDEX_W = $clog2(LINES)
+    localparam int unsigned LINE_INDEX_W = $clog2(LINES),
+    localparam int unsigned LINE_SLOTS = 2 ** LINE_INDEX_W
 ) (
     input logic clk,
     input logic enable,
@@ -33,12 +34,13 @@ module kd_ldpc_lines
     input logic        [LDPC_LINE_W-1:0] drain_line
 );
 
-  logic signed [ LDPC_LLR_W-1:0] stored_view [     LINES] [LDPC_Z_MAX];
+  logic signed [ LDPC_LLR_W-1:0] stored_view [LINE_SLOTS] [LDPC_Z_MAX];
   logic                          decoding;
   logic                          write;
   logic        [LDPC_LINE_W-1:0] write_line;
   logic        [ LDPC_Z_MAX-1:0] write_lanes;
   logic signed [ LDPC_LLR_W-1:0] write_data  [LDPC_Z_MAX];
+  logic signed [ LDPC_LLR_W-1:0] merged_data [LDPC_Z_MAX];
   logic        [LDPC_LINE_W-1:0] line_a;
   logic        [LDPC_LINE_W-1:0] line_b;
 
@@ -62,21 +64,44 @@ module kd_ldpc_lines
     end
   end
 
+  // Merge the lanes that the write leaves out with the line as it stands, which the port
+  // of its writer reads in the same cycle, so each line is loaded whole behind its clock gate
+  always_comb begin
+    for (int lane = 0; lane < LDPC_Z_MAX; lane++) begin
+      if (write_lanes[lane]) begin
+        merged_data[lane] = write_data[lane];
+      end else if (decoding) begin
+        merged_data[lane] = read_b[lane];
+      end else begin
+        merged_data[lane] = read_a[lane];
+      end
+    end
+  end
+
   // Keep each line in registers of its own, so that no array is inferred as a memory
   for (genvar line = 0; line < LINES; line++) begin : g_line
-    logic signed [LDPC_LLR_W-1:0] stored[LDPC_Z_MAX];
+    logic signed [LDPC_LLR_W-1:0] stored     [LDPC_Z_MAX];
+    logic                         line_write;
+    logic                         line_clk;
 
-    always_ff @(posedge clk) begin
-      if (enable && write && write_line == LDPC_LINE_W'(line)) begin
-        for (int lane = 0; lane < LDPC_Z_MAX; lane++) begin
-          if (write_lanes[lane]) begin
-            stored[lane] <= write_data[lane];
-          end
-        end
-      end
+    assign line_write = enable && write && write_line == LDPC_LINE_W'(line);
+
+    kd_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (line_write),
+        .gated_clk(line_clk)
+    );
+
+    always_ff @(posedge line_clk) begin
+      stored <= merged_data;
     end
 
     assign stored_view[line] = stored;
+  end
+
+  // Read spare line numbers as zero, so no read passes the end of the lines
+  for (genvar spare = LINES; spare < LINE_SLOTS; spare++) begin : g_spare
+    assign stored_view[spare] = '{default: '0};
   end
 
   // Read two lines; a line past the group reads zero

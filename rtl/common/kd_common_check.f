@@ -1,0 +1,2 @@
+rtl/common/kd_clock_gate_check.sv
+rtl/common/kd_clock_gate_bind.sv
