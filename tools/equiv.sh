@@ -26,7 +26,7 @@ lib_args=()
 for file in "${liberty[@]}"; do
   lib_args+=(--lib "$file")
 done
-gatesyn ref --top "$top" "${lib_args[@]}" -D KD_RAM_MACROS -f "$file_list" \
+gatesyn ref --top "$top" "${lib_args[@]}" -D KD_RAM_MACROS -D KD_GATE_CELLS -f "$file_list" \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" > "$work/ref.log" 2>&1 || {
   tail -20 "$work/ref.log"
   exit 1

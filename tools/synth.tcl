@@ -32,11 +32,12 @@ proc expand_file_list {path} {
   return $files
 }
 
-# Read the libraries and bar the cells that the layout flow bars.
+# Read the libraries and bar the cells that the layout flow bars, but for the clock gates that
+# the clock gate wrapper places. No clock gating of gatesyn's own is asked for.
 # The first file sets the time unit, so the caller gives the standard cells ahead of the macros.
 puts "synth: reading [llength $liberty_files] Liberty files"
 read_liberty {*}$liberty_files
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 
 # Keep every module as a group of cells when counting by instance. Logic is still optimized
 # across the borders, so the netlist and its figures are those of a flat run.
@@ -44,10 +45,11 @@ if {$by_instance} {
   set_keep_hierarchy -all -across
 }
 
-# Name the sources, with the RAM wrappers mapped to macros
+# Name the sources, with the RAM wrappers mapped to macros and the clock gate wrapper to the
+# library's clock gate
 set sources [expand_file_list $file_list]
 puts "synth: $top from [llength $sources] source files"
-read_rtl -top $top -define KD_RAM_MACROS {*}$sources
+read_rtl -top $top -define KD_RAM_MACROS -define KD_GATE_CELLS {*}$sources
 set_reset_inputs rst_n
 
 # Keep every register in its written polarity, so an equivalence check can pair them

@@ -1,6 +1,6 @@
 # Vendor tool commands used by the top-level Makefile
 
-SYNTH_LINT = gatesyn lint --rules chip --no-latches
+SYNTH_LINT = gatesyn lint --rules chip --no-latches --blackbox kd_clock_gate
 SIM4 = poppy sim
 SIM4_TESTS = bash tools/sim4.sh
 
