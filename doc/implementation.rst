@@ -142,6 +142,23 @@ would not be under test. To run it by hand::
      -f rtl/kd_rx_ap.f -f rtl/kd_check.f dv/unit/ram/tb_ram.sv -f dv/unit/ram/tb_ram.f
    build/ram/obj/Vtb_ram
 
+Clock gates
+-----------
+
+Every clock gate sits behind ``kd_clock_gate`` in ``rtl/common``. Simulation uses its
+behavioural model, a latch that takes the enable while the clock is low and an AND of the clock
+and the latched enable. The synthesis flow defines ``KD_GATE_CELLS``, and the wrapper then places
+the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R`` with its test enable tied low. The
+structural check of ``make elab`` reads the wrapper as a black box, because it refuses every
+latch, and the wrapper's latch is the only one intended.
+
+The gates are used only in the posterior banks of ``kd_ldpc``, one for each of the 48 lines
+(``kd_ldpc_lines``). A gate opens in the cycles that write its line, and the line is then loaded
+whole (``doc/ldpc.rst``, Storage). The checker ``kd_clock_gate_check`` asserts that the enable
+is known at every rising clock edge once it has been known, which only a four-state simulator
+can fail. The layout flow builds the clock tree through the gates and times their enables as
+clock gating checks.
+
 Synthesis
 ---------
 
@@ -150,10 +167,10 @@ To synthesize both builds, run::
    make synth
 
 Each build is read from its file list (``rtl/kd_rx_ap.f``, ``rtl/kd_rx_sta.f``) with
-``KD_RAM_MACROS`` defined, constrained by ``syn/kd_rx.sdc`` and mapped to the slow corner of
-the ASAP7 RVT cells and the macros. The netlist, the reports and the inner stages that guide an
-equivalence check are written to ``build/synth/ap`` and ``build/synth/sta`` and are never
-committed.
+``KD_RAM_MACROS`` and ``KD_GATE_CELLS`` defined, constrained by ``syn/kd_rx.sdc`` and mapped to
+the slow corner of the ASAP7 RVT cells and the macros. The netlist, the reports and the inner
+stages that guide an equivalence check are written to ``build/synth/ap`` and
+``build/synth/sta`` and are never committed.
 
 The target prints, for each build, the cell count, register count, macros and area, then the
 worst setup slack three times: over all paths, over the paths that start or end at a port, and
@@ -683,7 +700,8 @@ figures of the next table; the tables after it are those of ``96b9a70``.
      - 77,987
 
 The budget of ``kd_ldpc`` is 300,000 cells in the access point build and 220,000 in the station
-build. Both builds miss it, by 25,390 cells (8%) and 42,183 cells (19%). The largest
+build. At that commit both builds missed it, by 25,390 cells (8%) and 42,183 cells (19%),
+until the bank lines were clock-gated (Clock-gated bank lines below). The largest
 contributors, as ``make synth`` groups the cells, are listed below. The bank lines hold the
 31,104 posterior bits in flip-flops in both builds, because no line of a column group is
 behind a RAM wrapper yet. The ``own logic`` of ``kd_ldpc_core``, which is written as instances
@@ -803,6 +821,125 @@ before) and 741 ps of port slack. The other blocks were not synthesized alone ag
      - 19,007
      - 19,007
      - 17,744
+
+Clock-gated bank lines
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each of the 48 bank lines of ``kd_ldpc`` is now clocked through a clock gate of its own (Clock
+gates above), and the lanes that a write leaves out are loaded with their own value from the
+writer's read port (``doc/ldpc.rst``, Storage). Before, each of the 31,104 posterior bits had a
+hold multiplexer as well as its flip-flop. The decoder's cycle behaviour is unchanged. Only the
+bank lines changed, so ``kd_ldpc_write`` and the slots still hold their enables as multiplexers.
+
+``make synth SYNTH_THREADS=2`` at commit ``594666d`` gave the figures below. Both builds are
+within the budget of ``kd_ldpc`` (300,000 cells in the access point build, 220,000 in the
+station build), and no path misses the clock.
+
+.. list-table:: Synthesis with clock-gated bank lines (``make synth``, ``594666d``)
+   :header-rows: 1
+
+   * - Figure
+     - Access point
+     - Station
+   * - Cells
+     - 556,548
+     - 426,456
+   * - Registers
+     - 80,100
+     - 77,660
+   * - Area (um2), macros included
+     - 95,773 (15,993 in macros)
+     - 74,435 (11,819 in macros)
+   * - Worst setup slack of port paths (ps)
+     - 4,420 (``pslverr``)
+     - 4,722 (``pslverr``)
+   * - Worst setup slack of internal paths (ps)
+     - 16,224 (``u_ldpc.u_core.u_write.held_new_row``)
+     - 16,908 (``u_ldpc.u_core.u_write.held_new_row``)
+   * - ``kd_ldpc`` cells
+     - 262,562
+     - 194,218
+   * - ``kd_ldpc`` cells at ``de9e705``, before the gates
+     - 324,525
+     - 262,220
+   * - ``u_core.u_banks`` cells
+     - 50,475
+     - 43,072
+   * - ``u_core.u_banks`` cells at ``96b9a70``, before the gates
+     - 111,155
+     - 112,054
+
+An earlier run of the same target on the same bank lines, before the spare line numbers were
+read as zero (below), gave 260,942 and 193,997 cells for ``kd_ldpc``. Units that neither run
+changed differed by up to 464 cells between the two runs, so a figure varies by up to about one
+percent from run to run.
+
+Each line's registers are now a flip-flop per bit and one ``ICGx1_ASAP7_75t_R`` per line. The
+merge adds one two-way select per lane and column group, shared by the lines of the group.
+Synthesized alone (the synthesis step of ``make pnr-<block>`` and ``make synth-<block>``), a
+column group of bank lines took 9,403 cells in the access point build and 17,277 in the station
+build, against 17,342 and 33,986 before. The other blocks of ``kd_ldpc`` were not synthesized
+alone again.
+
+The first lines block of each build was laid out by ``make pnr-<block>`` (``PNR_CORES=4`` for
+the access point block, ``PNR_CORES=2`` for the station block), on sources that ``make
+pnr-status`` shows as those of commit ``f278f97``. Both passed every check of ``make pnr``.
+Clock tree synthesis built the tree of ``clk`` through the gates, with each gate at a leaf of
+the tree driving a buffer that feeds its line, and the enables were timed as clock gating
+checks. The tree's latency was 237 to 262 ps in the access point block and 258 to 286 ps in the
+station block at the end of the flow. The hold repair of ``syn/hold_repair.tcl`` was needed, as
+in other blocks, for the paths from the input ports, whose minimum delay of 20 ps is far below
+that latency. No setting of ``syn/config.mk`` was changed for the gates. The platform's
+``DONT_USE_CELLS`` still bars ``ICG*``, which only keeps the repairs from choosing or resizing
+a gate.
+
+.. list-table:: Layout of a bank lines block (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Figure
+     - ``kd_ldpc_lines_bank0_group0_ap_pnr``
+     - ``kd_ldpc_lines_bank0_group0_sta_pnr``
+   * - Cells after synthesis
+     - 9,403
+     - 17,277
+   * - Cells after layout
+     - 21,208
+     - 30,898
+   * - Clock gates
+     - 6
+     - 12
+   * - Die area (um2)
+     - 6,870
+     - 12,549
+   * - WC setup, hold (ps)
+     - 5,039, 40
+     - 4,883, 91
+   * - BC setup, hold (ps)
+     - 5,502, 16
+     - 5,436, 37
+   * - DRC errors, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Equivalence
+     - proven
+     - proven
+   * - Sources
+     - ``e078d98742d2``
+     - ``9a040419de8e``
+
+The gated clocks cost simulation time in Verilator. Each binary was run alone on a loaded
+machine, and user CPU time was taken from ``/usr/bin/time``. ``ldpc_codes_w4`` took 11.3 to
+13.7 s in five runs, against 8.1 to 11.2 s in five runs of the build before the gates, about 27%
+more on average. ``sta_mcs0_clean`` took 2.9 and 3.3 s (3.0 and 3.2 s before), and
+``ldpc_w8_ampdu`` and ``sta_ldpc_w4_ampdu`` showed no change beyond the spread of the runs. A
+simulation model that took the enable at the falling edge in place of the latch was no faster
+(11.4 to 12.6 s), so the latch is not the cause. A profile of the gated build showed the decoder
+slots' logic among the functions that the simulator runs to find its clock edges.
+
+Before the gates, the reference of a lines block held an ``x Index`` finding, because a line
+number past the group was read from the array of lines under a range test. The equivalence
+check refuses that finding, so no lines block could have been proven. The lines now read spare
+line numbers from zero entries, and the finding is gone.
 
 Layout
 ~~~~~~

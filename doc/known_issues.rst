@@ -31,25 +31,12 @@ Missed targets and checks not run
        (budget 260), because pass 2 waits about 25 cycles after the phase fit
        for its noise scale and the fit starts only after the last tone. The
        second attempt moved the window burst 13 to 16 cycles earlier.
-   * - LDPC decoder cells
-     - ``kd_ldpc`` must stay within 300,000 cells in the access-point build and
-       220,000 in the station build. ``make synth`` at commit ``de9e705`` gave
-       324,525 and 262,220, timing met with 16.3 ns of internal slack. Two
-       attempts were made after the rebuild on line ports. The first moved the
-       check messages into a one-read one-write RAM (69 macros) and kept each
-       bank line in its own registers. The second cut the decoder slots from
-       31,759 to 24,923 cells each by a base-3 cyclic shifter and
-       sign-and-magnitude messages. The largest contributors are the bank lines
-       (114,839 and 112,016 cells, because each of the 31,104 posterior bits
-       costs a flop, an inverter on its inverted output and a hold mux, and
-       the synthesis flow bars clock-gating cells), the decoder slots (26,084
-       cells each in the access-point build, 25,971 in the station build, 381
-       of them spent to hold an idle slot at zero so that simulation skips it),
-       the held message rows of the write stage (12,695) and 60,000 to 67,000
-       cells that synthesis moved across the borders inside
-       ``kd_ldpc_core`` (``doc/implementation.rst``). Keeping a station column
-       group in a register file behind ``kd_ram_1r1w``, which needs the decoder
-       to keep its read values for the write-back, was not tried.
+   * - Simulation time of the gated bank lines
+     - The clock gates of the 48 LDPC bank lines make LDPC-heavy top-level
+       tests slower in Verilator. ``ldpc_codes_w4`` took about 27% more CPU
+       time than before the gates, while the BCC test ``sta_mcs0_clean`` did
+       not change (``doc/implementation.rst``, Clock-gated bank lines). The
+       CPU time of a whole CI run was not measured with the gates.
    * - Targets in CI
      - ``make targets-ci`` runs the latency sweep at 2 MHz and 20,000 samples
        of noise on both builds. ``make sensitivity``, ``make listen-power``,
@@ -314,7 +301,10 @@ Features not yet built or not shown
    * - LDPC layout
      - ``kd_ldpc`` is split into 17 layout blocks in the access point build and 13 in
        the station build, each under 40,000 cells when synthesized alone
-       (``make synth-blocks PNR_BLOCK=kd_ldpc_%``), and none has been laid out. The
+       (``make synth-blocks PNR_BLOCK=kd_ldpc_%``). Only the first bank lines
+       block of each build (``kd_ldpc_lines_bank0_group0_ap_pnr`` and
+       ``kd_ldpc_lines_bank0_group0_sta_pnr``) has been laid out, and both met
+       every check. The
        ``kd_ldpc_assemble`` blocks miss the block constraints at their ``fill_data``
        outputs by 165 ps and 191 ps, and ``kd_ldpc_slot`` holds no register, so its
        paths run from port to port with 673 ps of slack in synthesis, which the wires

@@ -424,6 +424,16 @@ bank is the one being decoded. Every line is kept in registers of its own,
 so that no column group is inferred as a memory (a station group holds
 7,776 bits, above the 4,096-bit limit of synthesis for register arrays).
 
+Each line is clocked through a clock gate of its own (``kd_clock_gate``),
+which opens only in a cycle that writes the line, so the lines of an idle
+bank take no clock edge. The line is then loaded whole. The lanes outside the
+write's lane mask are loaded with their own value, which the port of the
+writer reads in the same cycle (port B while the slot writes, port A while
+the fill port writes). The registers therefore hold no multiplexer of their
+own, and the values they hold are those of a write of the masked lanes alone.
+The bound checker ``kd_ldpc_lines_check`` asserts that the merging port names
+the written line in every write cycle.
+
 The check messages are kept in a one-read one-write RAM behind
 ``kd_ram_1r1w``, one word per layer index. The read stage fetches the row of
 the next layer in the cycle of a layer's last read group, in which it also
