@@ -1849,6 +1849,12 @@ whole. Each routed block was checked against its RTL instead.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
+The first table was measured before ``kd_ldpc`` was added. The second was measured on the
+netlists that ``make synth`` wrote at commit ``594666d``, with ``kd_ldpc`` and the clock gates of
+its bank lines, which run as the PDK's cell models. The LDPC tests were run by calling
+``GATE_SIM`` (``tools/gate_sim.sh``) with the test name, as ``make gate-sim`` does for its own
+test.
+
 .. list-table:: Gate-level runs (``make gate-sim``)
    :header-rows: 1
 
@@ -1869,6 +1875,35 @@ Gate-level runs
      - 793
      - 0
      - none fired
+     - pass
+
+.. list-table:: Gate-level runs with the gated bank lines (``594666d``)
+   :header-rows: 1
+
+   * - Build
+     - Test
+     - Checks passed
+     - Checks failed
+     - Result
+   * - Access point
+     - ``mcs0_clean`` (``make gate-sim-ap``)
+     - 809
+     - 0
+     - pass
+   * - Access point
+     - ``ldpc_w8_ampdu``
+     - 1,109
+     - 0
+     - pass
+   * - Station
+     - ``sta_mcs0_clean`` (``make gate-sim-sta``)
+     - 793
+     - 0
+     - pass
+   * - Station
+     - ``sta_ldpc_w4_ampdu``
+     - 1,093
+     - 0
      - pass
 
 Two causes of earlier failures were removed. The macro models checked their enables on the

@@ -56,8 +56,9 @@ Missed targets and checks not run
        of ``make pnr`` over every block was not run. Since then the ``kd_sig``
        blocks were laid out again and met every check, the blocks of
        ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and ``kd_eq_pilot``
-       changed and were not laid out again, and the ``kd_ldpc`` blocks were
-       synthesized alone but not laid out (LDPC layout, below).
+       changed and were not laid out again, and of the ``kd_ldpc`` blocks only
+       the first bank lines block of each build was laid out (LDPC layout,
+       below).
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
@@ -304,11 +305,10 @@ Features not yet built or not shown
        (``make synth-blocks PNR_BLOCK=kd_ldpc_%``). Only the first bank lines
        block of each build (``kd_ldpc_lines_bank0_group0_ap_pnr`` and
        ``kd_ldpc_lines_bank0_group0_sta_pnr``) has been laid out, and both met
-       every check. The
-       ``kd_ldpc_assemble`` blocks miss the block constraints at their ``fill_data``
+       every check. The ``kd_ldpc_assemble`` blocks miss the block constraints
+       at their ``fill_data``
        outputs by 165 ps and 191 ps, and ``kd_ldpc_slot`` holds no register, so its
        paths run from port to port with 673 ps of slack in synthesis, which the wires
        between blocks may use up. The blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and
        the ``kd_eq_pilot`` module changed after release 1.0 and have not been laid
-       out again (``make pnr-status``). ``make gate-sim`` has not been run with
-       ``kd_ldpc``.
+       out again (``make pnr-status``).
