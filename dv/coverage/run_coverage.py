@@ -17,9 +17,12 @@ TARGET_PERCENT = 90.0
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 
-# Covergroups of the top-level testbench, dv/tb/tb_cover.sv; the modes have one group per build
+# Covergroups of the top-level testbench, dv/tb/tb_cover.sv (the modes have one group per build),
+# and of the cover module bound into the LDPC decoder, rtl/ldpc/kd_ldpc_cover.sv
 COVERGROUPS = ("cg_ap_modes", "cg_sta_modes", "cg_ends", "cg_subframes", "cg_stalls", "cg_writes",
-               "cg_read_back", "cg_reads", "cg_resets", "cg_overflows", "cg_pilots")
+               "cg_read_back", "cg_reads", "cg_resets", "cg_overflows", "cg_pilots",
+               "cg_ldpc_codes", "cg_ldpc_layouts", "cg_ldpc_banks", "cg_ldpc_writes",
+               "cg_ldpc_write_backs", "cg_ldpc_outcomes")
 
 # Verilator 5.052 places the counter of an arm after its return, so such an arm never counts
 RETURN_ARM = re.compile(r"\breturn\b")
@@ -30,9 +33,9 @@ class CoverageError(Exception):
 
 
 def measured(path):
-    """True for a synthesizable RTL file: rtl/, without the checkers and binds."""
+    """True for a synthesizable RTL file: rtl/, without the checkers, cover modules and binds."""
     return (path.startswith("rtl/") and path.endswith(".sv")
-            and not path.endswith(("_check.sv", "_bind.sv")))
+            and not path.endswith(("_check.sv", "_cover.sv", "_bind.sv")))
 
 
 def unit_of(path):

@@ -3,3 +3,5 @@ rtl/ldpc/kd_ldpc_check.sv
 rtl/ldpc/kd_ldpc_bind.sv
 rtl/ldpc/kd_ldpc_assemble_check.sv
 rtl/ldpc/kd_ldpc_assemble_bind.sv
+rtl/ldpc/kd_ldpc_cover.sv
+rtl/ldpc/kd_ldpc_cover_bind.sv
