@@ -305,12 +305,20 @@ Features not yet built or not shown
        LDPC tests check the last byte and ``rx_end`` of every PPDU against 768
        cycles (597 cycles at most seen, in ``top/ldpc_two_codewords``), but none of
        them is the worst case of every width and MCS.
-   * - LDPC proof, mutants and cover points
+   * - LDPC proof and mutants
      - The bank handoff of ``kd_ldpc`` is asserted in simulation
        (``kd_ldpc_check``, ``kd_ldpc_core_check``) but not proven. No mutant row
-       lies in ``kd_ldpc`` or in the new ``kd_mpdu`` logic, and the test plan has no
-       cover point for the LDPC codes, shortening, puncturing, repetition,
-       the extra symbol, early stop, the cap or both banks busy.
+       lies in ``kd_ldpc`` or in the new ``kd_mpdu`` logic.
+   * - LDPC cover points reached only by the unit bench
+     - Both banks busy (``cg_ldpc_banks``), the iteration cap reached, the stop rule
+       in the iteration at the cap and the check pass (``cg_ldpc_outcomes``), and LLR
+       and repetition lines written from a line register (``cg_ldpc_writes``) are hit
+       only by ``unit/ldpc``. No top-level case runs a codeword to its cap. Both banks
+       busy cannot happen at the top level at any cap, by the reasoning in the test
+       plan's cover points, which was not checked by a top-level run. The
+       cover module reads ``kd_ldpc_assemble`` (``bypass``, ``write_constant``,
+       ``write_repeat``) and ``kd_ldpc_decode`` by name, so a rename there breaks its
+       bind.
    * - LDPC layout
      - ``kd_ldpc`` is split into 17 layout blocks in the access point build and 13 in
        the station build, each under 40,000 cells when synthesized alone

@@ -642,9 +642,11 @@ Cover points
 ------------
 
 The cover points are the covergroups of ``dv/tb/tb_cover.sv``, which the testbench document
-describes. ``make coverage`` merges their bins over the top-level tests and fails while a bin
-is unhit. The table gives the tests that hit each group of bins in the ``make coverage`` run
-recorded in the coverage document, read from each test's own database
+describes, and those of ``rtl/ldpc/kd_ldpc_cover.sv``, which ``kd_ldpc_cover_bind`` binds into
+every ``kd_ldpc`` instance (both builds at the top level, and both decoders of ``unit/ldpc``).
+``make coverage`` merges their bins over the unit benches and the top-level tests and fails
+while a bin is unhit. The table gives the tests that hit each group of bins in the
+``make coverage`` run recorded in the coverage document, read from each test's own database
 (``cover.txt`` of that run lists every bin).
 
 .. list-table::
@@ -695,6 +697,63 @@ recorded in the coverage document, read from each test's own database
        ``registers`` (receive vector), every test but ``overflow`` (event counters)
    * - Traveling-pilot pattern wrap, pilot polarity wrap (``cg_pilots``)
      - ``tp_wrap``
+   * - LDPC code of every decoded codeword, by decoder (access point with 4 slots, station
+       with 2) x length (648, 1,296, 1,944) x rate (1/2, 2/3, 3/4, 5/6), 24 bins
+       (``cg_ldpc_codes``). Both builds receive all twelve codes.
+     - ``ldpc_codes_w4`` (all twelve in the access-point build), ``sta_ldpc_codes_w4`` (all
+       twelve in the station build), the other ``ldpc_`` tests, and ``unit/ldpc``
+       (all 24)
+   * - LDPC layout of every PPDU: shortening, puncturing and repetition, each none, the same
+       in every codeword, or one more in the first codewords (``cg_ldpc_layouts``)
+     - Most ``ldpc_`` tests and ``unit/ldpc``. One more shortened bit in the first codewords
+       in ``ldpc_npld_w2``, ``sta_ldpc_npld_w2``, ``ldpc_two_codewords``,
+       ``random_ldpc_ap_w8_s1`` and ``random_ldpc_sta_w4_s1``; one more punctured bit in
+       ``ldpc_two_codewords`` and ``random_ldpc_sta_w4_s1``; one more repeated bit in
+       ``ldpc_two_codewords`` and ``random_ldpc_ap_w8_s1``
+   * - Every transmitted bit of a codeword repeated (the longest repetition). Under the
+       adopted N_pld reading (``doc/ldpc.rst``) a repetition never wraps, so no bin is kept
+       for a wrap.
+     - ``ldpc_w4_repeat``, ``sta_ldpc_w4_repeat``, ``unit/ldpc`` (``repeat_strong``)
+   * - LDPC extra symbol set and clear
+     - ``ldpc_extra_symbol``, ``sta_ldpc_extra_symbol`` and most ``ldpc_`` tests. The unit
+       bench gives no symbol count in the context, so it does not sample this point.
+   * - Stop rule before the cap (early stop), stop rule in the iteration at the cap, cap
+       reached without the stop rule, and the check pass after it finding the parity held or
+       failed (``cg_ldpc_outcomes``)
+     - Early stop in every ``ldpc_`` test that decodes. The other four only in ``unit/ldpc``
+       (``cap_reached``, ``cap_valid_codeword``, ``cap_invalid_codeword``, ``hopeless``,
+       ``threshold_*``, ``map_*`` and others), because every top-level case decodes its
+       codewords well within the cap of 16.
+   * - Both banks busy: the assembly holding LLRs while the bank it fills is not free, with
+       the beat taken into the line registers and with ``in.ready`` low, which at the top
+       level stalls pass 2 of the equalizer (``cg_ldpc_banks``)
+     - Only ``unit/ldpc`` (``backpressure``, ``cap_31``, ``port_busy`` and the full-rate
+       cases). See the note below.
+   * - Line-write port users: an LLR line and a repetition line, each from a line register
+       or from the beat that seals it, and a constant line (``cg_ldpc_writes``), and a
+       decoder slot's write-back, alone and in the same cycle as a fill-port write to the
+       other bank (``cg_ldpc_write_backs``)
+     - LLR and repetition lines from the beat, constant lines and write-backs in most
+       ``ldpc_`` tests. Write-backs beside a fill-port write in ``ldpc_two_codewords``, the
+       ``ldpc_npld_`` tests, ``ldpc_carrier_lost``, ``ldpc_ampdu_resync`` and the
+       ``random_ldpc_`` tests. LLR and repetition lines from a line register only in
+       ``unit/ldpc``, where a beat of 8 LLRs seals two lines or the bank is not free.
+
+Both banks busy cannot happen at the top level, so its bins are hit only by the unit bench,
+which sends 8 LLRs in every cycle. This was reasoned from the figures of ``doc/ldpc.rst`` and
+not shown by a test. The bank of codeword ``i`` is needed again only by codeword ``i + 2``,
+which starts when codeword ``i + 1`` is complete. With three codewords or more, N_CW is
+``ceil(N_pld / (1944 R))`` with N_pld above ``2 x 1944 R``, so every codeword sends more than
+1,296 bits. It also sends at least N_CBPS bits, because N_DBPS is below ``1944 R`` at every MCS,
+so N_CW is at most N_SYM_init. Codeword ``i + 1`` therefore takes at least one symbol period to
+arrive in the access-point build (1,152 cycles with the short GI) and at least two in the
+station build (N_CBPS is at most 648), as pass 2 gives every symbol its tones at the same
+pace. At the cap of 31 the access-point decoder is done about 780 cycles after its start
+(31 iterations of 24 cycles and a check pass) and the station decoder about 1,550 cycles
+after (48 cycles an iteration), and the bits of a codeword leave in about 55 more cycles. The
+decoder is then idle when each codeword completes, and the bank of codeword ``i`` is free
+before codeword ``i + 2`` starts, with a margin of about 300 cycles in the access-point build
+and 700 in the station build.
 
 Continuous integration
 ----------------------

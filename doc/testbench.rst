@@ -418,7 +418,9 @@ Cover points
 ``tb_cover`` holds the test plan's cover points as covergroups. Verilator writes their bins
 into each test's coverage database when the tests run with ``--coverage-user``, and
 ``make coverage`` merges and checks them (see the coverage document). The covergroups sample
-only what the ports and the testbench show.
+only what the ports and the testbench show. The cover points of the LDPC decoder need its
+internal signals, so they are kept in ``rtl/ldpc/kd_ldpc_cover.sv``, which is bound into
+``kd_ldpc`` with the checkers. The test plan lists their bins.
 
 .. list-table::
    :header-rows: 1
