@@ -31,8 +31,8 @@ which ``.ci/run`` repeats at its end. Every build has assertions on (``--assert`
 The script prints the runner's progress, then one line per unit and a total, then the bins hit
 in each covergroup of the top-level testbench and the name of every bin never hit. It fails
 when the total line or branch figure is under 90 %, when a bench or test wrote no database,
-when the runner reports a failure, when a covergroup of ``dv/tb/tb_cover.sv`` is missing from
-the databases or any of its bins was never hit, or when any step cannot run (a missing tool,
+when the runner reports a failure, when a covergroup of ``dv/tb/tb_cover.sv`` or
+``rtl/ldpc/kd_ldpc_cover.sv`` is missing from the databases or any of its bins was never hit, or when any step cannot run (a missing tool,
 an unparsed database line, a stale exclusion). A bench that the known-issues
 list names may fail without a database, and the script says so. It also prints the summary of
 ``verilator_coverage``, which counts line points (blocks of statements) rather than source
@@ -61,8 +61,8 @@ lines, and fails when that figure is under 90 % too.
 What is counted
 ---------------
 
-The measured files are the ``.sv`` files under ``rtl/`` except the checkers (``*_check.sv``)
-and the binds (``*_bind.sv``). Testbenches and the memory models in ``dv/models`` are not
+The measured files are the ``.sv`` files under ``rtl/`` except the checkers (``*_check.sv``),
+the cover modules (``*_cover.sv``) and the binds (``*_bind.sv``). Testbenches and the memory models in ``dv/models`` are not
 measured. A point is reached when its count, summed over every bench, both builds and every
 instance, is above zero, so a line that only a unit bench reaches counts as reached.
 
@@ -81,10 +81,12 @@ instance, is above zero, so a line that only a unit bench reaches counts as reac
        arm) and both arms of every ``?:``, in continuous assignments too. ``case`` items are
        counted as lines, not branches.
    * - Cover points
-     - Covergroup bins of ``tb_cover`` (``--coverage-user``), summed over the tests. A bin is
-       named by its covergroup, coverpoint or cross and bin, and Verilator keeps no instance
-       in the name, so the width and MCS covergroup has one type per build
-       (``cg_ap_modes``, ``cg_sta_modes``).
+     - Covergroup bins of ``tb_cover`` and of ``kd_ldpc_cover`` (``--coverage-user``), summed
+       over the unit benches and the tests. A bin is named by its covergroup, coverpoint or
+       cross and bin, and Verilator keeps no instance in the name, so the width and MCS
+       covergroup has one type per build (``cg_ap_modes``, ``cg_sta_modes``), and the LDPC
+       code covergroup crosses the decoder width (4 slots in the access-point build, 2 in the
+       station build) with the code.
 
 Packages (``kd_pkg``, ``kd_sig_rate_pkg``, ``kd_mpdu_pkg``), interfaces, the purely structural
 modules (``kd_rx_ap``, ``kd_rx_sta``, ``kd_rx_core``, ``kd_mpdu``, ``kd_chest``, ``kd_eq``) and the
@@ -100,9 +102,12 @@ written with a result variable and one final ``return`` is counted correctly.
 Results
 -------
 
-The figures below were measured by the coverage step of ``.ci/run`` (``make coverage`` with
-``JOBS=8``) at commit ``f39920e``, the final RTL with the rebuilt LDPC decoder, on a shared
-machine. The step took 504 s, almost all of it in the tests, and 180 benches and tests passed.
+The figures below were measured by ``make coverage JOBS=2`` at commit ``ee49e82``, the final
+RTL with the LDPC cover module bound in, on a shared machine (one-minute load average 21 to 30).
+The step took 4,724 s of wall time and 4,468 s of CPU time (user and system time of ``make`` and
+every process it started), almost all of it in the tests, and 180 benches and tests passed.
+The RTL and the tests are those of the run at commit ``f39920e`` that CI measured in 504 s on 8
+jobs, and the line and branch figures are the same.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -162,7 +167,7 @@ machine. The step took 504 s, almost all of it in the tests, and 180 benches and
 ``verilator_coverage`` counted 1,244 of 1,321 line points (94.2 %) and the same 1,825 of 1,878
 branch points. Both totals meet the 90 % target. Of the 96 lines and 53 branches never
 reached, 67 lines and 20 branches open on a ``return``, which this Verilator never counts as
-reached. The test plan has no cover point of its own for LDPC yet (``doc/known_issues.rst``).
+reached.
 
 .. list-table:: Cover points, ``make coverage``
    :header-rows: 1
@@ -187,13 +192,29 @@ reached. The test plan has no cover point of its own for LDPC yet (``doc/known_i
      - 5/5
    * - ``cg_pilots``
      - 2/2
+   * - ``cg_ldpc_codes``
+     - 33/33 (24 in the cross of decoder, length and rate)
+   * - ``cg_ldpc_layouts``
+     - 12/12
+   * - ``cg_ldpc_outcomes``
+     - 5/5
+   * - ``cg_ldpc_banks``
+     - 2/2
+   * - ``cg_ldpc_writes``, ``cg_ldpc_write_backs``
+     - 5/5, 2/2
    * - Total
-     - 328/328
+     - 387/387
 
 The run passed: every bench and test passed and wrote its database, every bin was hit, and
 both totals are over 90 %.
 
 The step's CPU time is given with the other steps of ``.ci/run`` in ``doc/test_plan.rst``.
+The LDPC cover points add no test. Their sampling did not change the simulation time by more
+than the scatter between runs. The coverage simulation of ``unit/ldpc``, the bench with the
+most LDPC activity, took 169.9 s and 165.4 s of CPU time with the cover module and 172.1 s and
+167.4 s without it, run in turn on the same stimulus. The CPU time of
+the whole step above is not comparable with the CI figure, because it was taken on 2 jobs at a
+far higher machine load.
 
 Holes of the gain loop
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -279,5 +300,9 @@ Not run
 
 * A test that fails writes no database, so a bin that only a failing test reaches is missing.
 * Toggle, expression and FSM coverage were not collected.
+* The bins of the LDPC cover module are summed over ``unit/ldpc`` as well as the top-level
+  tests, so a decoder width's code bin can be hit by the unit bench alone. In the run above the
+  top-level tests hit all 24 code bins too. Both banks busy, the cap outcomes and the lines
+  written from a line register are hit only by ``unit/ldpc`` (``doc/known_issues.rst``).
 * Without ``--output-split-cfuncs 2000``, compiling the equalizer bench with coverage took more
   than 17 minutes, against about 4 minutes with it and about 3 minutes without coverage.

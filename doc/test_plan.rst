@@ -851,6 +851,9 @@ seconds. The run passed, with ``180 passed, 0 failed`` as the test runner's clos
      - 979 (16.3 min)
      - 5,620 (93.7 min)
 
+The LDPC cover points came after this run. They add no test, and their sampling changed
+the simulation time of ``unit/ldpc`` by less than the scatter between runs (``doc/coverage.rst``).
+
 The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time. CPU time is
 user plus system time of every process of the run, and hardly depends on the load. A run on two
 cores was not measured; its CPU time bounds it at about 47 minutes of compute plus the serial
