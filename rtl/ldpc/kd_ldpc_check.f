@@ -5,3 +5,5 @@ rtl/ldpc/kd_ldpc_handoff_check.sv
 rtl/ldpc/kd_ldpc_handoff_bind.sv
 rtl/ldpc/kd_ldpc_assemble_check.sv
 rtl/ldpc/kd_ldpc_assemble_bind.sv
+rtl/ldpc/kd_ldpc_cover.sv
+rtl/ldpc/kd_ldpc_cover_bind.sv
