@@ -83,6 +83,17 @@ module kd_ldpc_assemble
     logic                     closing;
   } segment_t;
 
+  // Range lengths of the codeword being placed, and the information bits of the one after it
+  typedef struct packed {
+    logic                     final_codeword;
+    logic [LDPC_BIT_W-1:0]    info;
+    logic [LDPC_BIT_W-1:0]    next_info;
+    logic [LDPC_BIT_W-1:0]    parity;
+    logic [LDPC_REPEAT_W-1:0] repeats;
+    logic [LDPC_BIT_W-1:0]    repeat_info;
+    logic [LDPC_BIT_W-1:0]    repeat_parity;
+  } counts_t;
+
   // Code sizes
   logic           [  LDPC_LANE_W-1:0] lift;
   logic           [LDPC_COLUMN_W-1:0] info_columns;
@@ -97,18 +108,15 @@ module kd_ldpc_assemble
   // Placement side
   cursor_t                            cursor;
   logic           [    LDPC_CW_W-1:0] place_index;
-  logic                               place_final;
-  logic           [   LDPC_BIT_W-1:0] place_info;
-  logic           [   LDPC_BIT_W-1:0] place_parity;
-  logic           [LDPC_REPEAT_W-1:0] place_repeat;
-  logic           [   LDPC_BIT_W-1:0] repeat_info;
-  logic           [   LDPC_BIT_W-1:0] repeat_parity;
-  logic           [   LDPC_BIT_W-1:0] next_info;
+  counts_t                            counts;
   cursor_t                            chain_start;
   cursor_t                            chain           [SEGMENTS+1];
   logic           [       BEAT_W-1:0] chain_used      [SEGMENTS+1];
   segment_t                           segment         [  SEGMENTS];
   logic           [     SEALED_W-1:0] seal_count;
+  cursor_t                            cursor_ahead;
+  logic           [    LDPC_CW_W-1:0] index_ahead;
+  logic           [     SEALED_W-1:0] seal_ahead;
   logic           [     SEALED_W-1:0] seal_most;
   logic                               tail_open;
   logic                               any_segment;
@@ -186,26 +194,31 @@ module kd_ldpc_assemble
     code = {length, rate};
   end
 
-  // Count the ranges of the codeword being placed
-  always_comb begin
-    place_final  = place_index == n_cw - 1'b1;
-    place_info   = info_full - shorten_base - LDPC_BIT_W'(place_index < shorten_extra);
-    place_parity = parity_full - puncture_base - LDPC_BIT_W'(place_index < puncture_extra);
-    place_repeat = repeat_base + LDPC_REPEAT_W'(place_index < repeat_extra);
-    if (place_repeat > LDPC_REPEAT_W'(place_info)) begin
-      repeat_info   = place_info;
-      repeat_parity = LDPC_BIT_W'(place_repeat - LDPC_REPEAT_W'(place_info));
+  // Count the ranges of codeword index
+  function automatic counts_t count_ranges(input logic [LDPC_CW_W-1:0] index);
+    counts_t ranges;
+    ranges.final_codeword = index == n_cw - 1'b1;
+    ranges.info = info_full - shorten_base - LDPC_BIT_W'(index < shorten_extra);
+    ranges.parity = parity_full - puncture_base - LDPC_BIT_W'(index < puncture_extra);
+    ranges.repeats = repeat_base + LDPC_REPEAT_W'(index < repeat_extra);
+    if (ranges.repeats > LDPC_REPEAT_W'(ranges.info)) begin
+      ranges.repeat_info   = ranges.info;
+      ranges.repeat_parity = LDPC_BIT_W'(ranges.repeats - LDPC_REPEAT_W'(ranges.info));
     end else begin
-      repeat_info   = LDPC_BIT_W'(place_repeat);
-      repeat_parity = '0;
+      ranges.repeat_info   = LDPC_BIT_W'(ranges.repeats);
+      ranges.repeat_parity = '0;
     end
-    next_info = info_full - shorten_base - LDPC_BIT_W'((place_index + 1'b1) < shorten_extra);
-  end
+    ranges.next_info = info_full - shorten_base - LDPC_BIT_W'((index + 1'b1) < shorten_extra);
+    return ranges;
+  endfunction
+
+  // Count the ranges of the codeword being placed
+  assign counts = count_ranges(place_index);
 
   // Cut one run from the cursor, ending where its line, its range or the beat ends
-  function automatic void cut(input cursor_t start, input logic [BEAT_W-1:0] offset,
-                              input logic [BEAT_W-1:0] beat_left, output segment_t run,
-                              output cursor_t after);
+  function automatic void cut(input cursor_t start, input counts_t ranges, input logic open,
+                              input logic [BEAT_W-1:0] offset, input logic [BEAT_W-1:0] beat_left,
+                              output segment_t run, output cursor_t after);
     logic [LDPC_BIT_W-1:0] range_length;
     logic [LDPC_BIT_W-1:0] range_left;
     logic [LDPC_BIT_W-1:0] line_left;
@@ -216,13 +229,13 @@ module kd_ldpc_assemble
 
     // The first beat of a PPDU comes before its context, and ends neither a line nor a range
     case (start.range)
-      RANGE_INFO:        range_length = start.next ? next_info : place_info;
-      RANGE_PARITY:      range_length = place_parity;
-      RANGE_REPEAT_INFO: range_length = repeat_info;
-      default:           range_length = repeat_parity;
+      RANGE_INFO:        range_length = start.next ? ranges.next_info : ranges.info;
+      RANGE_PARITY:      range_length = ranges.parity;
+      RANGE_REPEAT_INFO: range_length = ranges.repeat_info;
+      default:           range_length = ranges.repeat_parity;
     endcase
-    range_left = ppdu_open ? range_length - start.taken : '1;
-    line_left = ppdu_open ? LDPC_BIT_W'(lift - start.lane) : '1;
+    range_left = open ? range_length - start.taken : '1;
+    line_left = open ? LDPC_BIT_W'(lift - start.lane) : '1;
     size = LDPC_BIT_W'(beat_left);
     if (line_left < size) begin
       size = line_left;
@@ -247,20 +260,20 @@ module kd_ldpc_assemble
         end
         RANGE_PARITY: begin
           after.range  = RANGE_REPEAT_INFO;
-          codeword_end = place_repeat == '0;
+          codeword_end = ranges.repeats == '0;
         end
         RANGE_REPEAT_INFO: begin
           after.range  = RANGE_REPEAT_PARITY;
           after.column = info_columns;
-          codeword_end = repeat_parity == '0;
+          codeword_end = ranges.repeat_parity == '0;
         end
         default: codeword_end = 1'b1;
       endcase
       if (codeword_end) begin
         after.range  = RANGE_INFO;
         after.column = '0;
-        after.done   = place_final;
-        after.next   = !place_final;
+        after.done   = ranges.final_codeword;
+        after.next   = !ranges.final_codeword;
       end
     end else if (line_end) begin
       after.taken  = start.taken + size;
@@ -298,17 +311,40 @@ module kd_ldpc_assemble
     chain[0] = chain_start;
     chain_used[0] = '0;
     for (int index = 0; index < SEGMENTS; index++) begin
-      cut(chain[index], chain_used[index], beat_count - chain_used[index], segment[index],
-          chain[index+1]);
+      cut(chain[index], counts, ppdu_open, chain_used[index], beat_count - chain_used[index],
+          segment[index], chain[index+1]);
       chain_used[index+1] = chain_used[index] + segment[index].size;
     end
   end
 
-  // Count the lines that a beat of MAX_BPSCS LLRs would seal, which decides in.ready
+  // Find the cursor and codeword index of the next cycle
   always_comb begin
+    cursor_ahead = cursor;
+    index_ahead  = place_index;
+    if (flush) begin
+      cursor_ahead = '0;
+      index_ahead  = '0;
+    end else if (place) begin
+      cursor_ahead = chain[SEGMENTS];
+      cursor_ahead.next = 1'b0;
+      if (ppdu_start) begin
+        index_ahead = '0;
+      end else if (chain[SEGMENTS].next) begin
+        index_ahead = place_index + 1'b1;
+      end
+    end
+  end
+
+  // Count the lines that a beat of MAX_BPSCS LLRs would seal at the next cursor, one cycle
+  // ahead, because in.ready is timed from the block's ports and the four cuts do not fit there.
+  // The count is used only while a line is sealed, which is never so in the cycle after the
+  // first beat, when the context of the PPDU is not yet taken.
+  always_comb begin
+    counts_t ranges_ahead;
     cursor_t most;
     logic [BEAT_W-1:0] used;
-    most = chain_start;
+    ranges_ahead = count_ranges(index_ahead);
+    most = cursor_ahead;
     used = '0;
     seal_most = '0;
     for (int index = 0; index < SEGMENTS; index++) begin
@@ -317,10 +353,18 @@ module kd_ldpc_assemble
       segment_t run;
       // verilator lint_on UNUSEDSIGNAL
       cursor_t  after;
-      cut(most, used, BEAT_W'(MAX_BPSCS) - used, run, after);
+      cut(most, ranges_ahead, 1'b1, used, BEAT_W'(MAX_BPSCS) - used, run, after);
       seal_most += SEALED_W'(run.seals);
       used += run.size;
       most = after;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seal_ahead <= '0;
+    end else if (enable) begin
+      seal_ahead <= seal_most;
     end
   end
 
@@ -343,7 +387,9 @@ module kd_ldpc_assemble
     writable = enable && !flush && ppdu_open && bank_free && !write_finished;
     head_ready = sealed != '0 && (!line_closing[head] || constants_done);
     write_line = writable && head_ready;
-    bypass = writable && sealed == '0 && place && segment[0].seals &&
+    // Take the first run without in.ready, which always holds while no sealed line waits, so
+    // the line port does not wait on the seal count of a full beat
+    bypass = writable && sealed == '0 && rst_n && in.valid && !cursor.done && segment[0].seals &&
         (!segment[0].closing || constants_done);
     write_constant = writable && !head_ready && !bypass && constant_valid;
     codeword_complete = (write_line && line_closing[head]) || (bypass && segment[0].closing);
@@ -351,7 +397,7 @@ module kd_ldpc_assemble
 
   // Take a beat when the line registers can hold every line that a full beat would seal
   always_comb begin
-    room = sealed == '0 || sealed - SEALED_W'(write_line) + seal_most <= SEALED_W'(LINES - 1);
+    room = sealed == '0 || sealed - SEALED_W'(write_line) + seal_ahead <= SEALED_W'(LINES - 1);
     if (!rst_n || !enable || flush) begin
       in.ready = 1'b0;
     end else if (ppdu_open) begin
@@ -390,18 +436,8 @@ module kd_ldpc_assemble
       cursor <= '0;
       place_index <= '0;
     end else if (enable) begin
-      if (flush) begin
-        cursor <= '0;
-        place_index <= '0;
-      end else if (place) begin
-        cursor <= chain[SEGMENTS];
-        cursor.next <= 1'b0;
-        if (ppdu_start) begin
-          place_index <= '0;
-        end else if (chain[SEGMENTS].next) begin
-          place_index <= place_index + 1'b1;
-        end
-      end
+      cursor <= cursor_ahead;
+      place_index <= index_ahead;
     end
   end
 

@@ -16,9 +16,9 @@ bind kd_ldpc_assemble kd_ldpc_assemble_check #(
     .later_runs_at_lane_zero((!segment[1].valid || segment[1].lane == '0) &&
                              (!segment[2].valid || segment[2].lane == '0) &&
                              (!segment[3].valid || segment[3].lane == '0)),
-    .place_info(place_info),
-    .place_parity(place_parity),
-    .place_repeat(place_repeat),
+    .place_info(counts.info),
+    .place_parity(counts.parity),
+    .place_repeat(counts.repeats),
     .bank_free(bank_free),
     .sealed(sealed),
     .fill_write(fill_write),
