@@ -53,6 +53,7 @@ module kd_ldpc_assemble
   localparam int unsigned BEAT_W = $clog2(MAX_BPSCS + 1);
   localparam int unsigned SELECT_W = $clog2(MAX_BPSCS);
   localparam int unsigned CODE_W = 4;
+  localparam int unsigned COLUMN_SLOTS = 2 ** LDPC_COLUMN_W;
 
   typedef enum logic [1:0] {
     RANGE_INFO          = 2'd0,
@@ -103,16 +104,16 @@ module kd_ldpc_assemble
 
   // Beat, negated
   logic           [       BEAT_W-1:0] beat_count;
-  logic signed    [   LDPC_LLR_W-1:0] beat_llr        [ MAX_BPSCS];
+  logic signed    [   LDPC_LLR_W-1:0] beat_llr        [   MAX_BPSCS];
 
   // Placement side
   cursor_t                            cursor;
   logic           [    LDPC_CW_W-1:0] place_index;
   counts_t                            counts;
   cursor_t                            chain_start;
-  cursor_t                            chain           [SEGMENTS+1];
-  logic           [       BEAT_W-1:0] chain_used      [SEGMENTS+1];
-  segment_t                           segment         [  SEGMENTS];
+  cursor_t                            chain           [  SEGMENTS+1];
+  logic           [       BEAT_W-1:0] chain_used      [  SEGMENTS+1];
+  segment_t                           segment         [    SEGMENTS];
   logic           [     SEALED_W-1:0] seal_count;
   cursor_t                            cursor_ahead;
   logic           [    LDPC_CW_W-1:0] index_ahead;
@@ -126,15 +127,15 @@ module kd_ldpc_assemble
   logic                               accept;
 
   // Beat LLRs in lane order for each segment, and the lanes each segment covers
-  logic signed    [   LDPC_LLR_W-1:0] rotated         [  SEGMENTS] [ MAX_BPSCS];
-  logic           [   LDPC_Z_MAX-1:0] segment_lanes   [  SEGMENTS];
+  logic signed    [   LDPC_LLR_W-1:0] rotated         [    SEGMENTS] [ MAX_BPSCS];
+  logic           [   LDPC_Z_MAX-1:0] segment_lanes   [    SEGMENTS];
 
   // Line registers
-  logic signed    [   LDPC_LLR_W-1:0] line_data       [     LINES] [LDPC_Z_MAX];
-  logic           [LDPC_COLUMN_W-1:0] line_column     [     LINES];
-  logic           [  LDPC_LANE_W-1:0] line_last       [     LINES];
-  logic                               line_repeated   [     LINES];
-  logic                               line_closing    [     LINES];
+  logic signed    [   LDPC_LLR_W-1:0] line_data       [       LINES] [LDPC_Z_MAX];
+  logic           [LDPC_COLUMN_W-1:0] line_column     [       LINES];
+  logic           [  LDPC_LANE_W-1:0] line_last       [       LINES];
+  logic                               line_repeated   [       LINES];
+  logic                               line_closing    [       LINES];
   logic           [ LINE_INDEX_W-1:0] head;
   logic           [ LINE_INDEX_W-1:0] tail;
   logic           [     SEALED_W-1:0] sealed;
@@ -158,7 +159,8 @@ module kd_ldpc_assemble
   logic           [  LDPC_LANE_W-1:0] write_first;
   logic           [  LDPC_LANE_W-1:0] write_last;
   logic                               write_repeat;
-  logic signed    [   LDPC_LLR_W-1:0] write_value     [LDPC_Z_MAX];
+  logic signed    [   LDPC_LLR_W-1:0] write_value     [  LDPC_Z_MAX];
+  kd_ldpc_place_t                     place_row       [COLUMN_SLOTS];
   kd_ldpc_place_t                     write_place;
 
   // Information bits of a full codeword
@@ -213,7 +215,9 @@ module kd_ldpc_assemble
   endfunction
 
   // Count the ranges of the codeword being placed
-  assign counts = count_ranges(place_index);
+  always_comb begin
+    counts = count_ranges(place_index);
+  end
 
   // Cut one run from the cursor, ending where its line, its range or the beat ends
   function automatic void cut(input cursor_t start, input counts_t ranges, input logic open,
@@ -568,14 +572,22 @@ module kd_ldpc_assemble
     end
   end
 
-  if (COLUMNS == 4) begin : g_place_4
-    assign write_place = kd_ldpc_rom_pkg::LDPC_PLACE_4[code][write_column];
-  end else begin : g_place_2
-    assign write_place = kd_ldpc_rom_pkg::LDPC_PLACE_2[code][write_column];
+  // Pad the code's places to every column index, so that no read passes the table's end
+  always_comb begin
+    place_row = '{default: '0};
+    for (int column = 0; column < LDPC_BLOCK_COLUMNS; column++) begin
+      if (COLUMNS == 4) begin
+        place_row[column] = kd_ldpc_rom_pkg::LDPC_PLACE_4[code][column];
+      end else begin
+        place_row[column] = kd_ldpc_rom_pkg::LDPC_PLACE_2[code][column];
+      end
+    end
   end
 
-  assign fill_group = write_place.group;
-  assign fill_line  = write_place.line;
+  assign write_place = place_row[write_column];
+
+  assign fill_group  = write_place.group;
+  assign fill_line   = write_place.line;
 
   // Merge a first run into its line when the port takes it in the same cycle
   always_comb begin

@@ -35,6 +35,7 @@ module kd_ldpc_output
 
   localparam int unsigned WINDOW_W = 2 * LDPC_Z_MAX;
   localparam int unsigned SPAN_W = LDPC_LANE_W + 1;
+  localparam int unsigned COLUMN_SLOTS = 2 ** LDPC_COLUMN_W;
 
   // Pointer to the next bit, and the hard decisions of its column once read
   logic [LDPC_COLUMN_W-1:0] column;
@@ -48,6 +49,7 @@ module kd_ldpc_output
   logic [LDPC_LANE_W-1:0] lift;
   logic [LDPC_Z_MAX-1:0] lane_mask;
   logic [LDPC_COLUMN_W-1:0] read_column;
+  kd_ldpc_place_t place_row[COLUMN_SLOTS];
   kd_ldpc_place_t place;
   logic [LDPC_BIT_W-1:0] left;
   logic [SPAN_W-1:0] span;
@@ -70,14 +72,22 @@ module kd_ldpc_output
   // Read the column after the held one, or the pointer's own column when none is held
   assign read_column = held_valid ? column + 1'b1 : column;
 
-  if (COLUMNS == 4) begin : g_place_4
-    assign place = LDPC_PLACE_4[{length, rate}][read_column];
-  end else begin : g_place_2
-    assign place = LDPC_PLACE_2[{length, rate}][read_column];
+  // Pad the code's places to every column index, because the column after the last one is read
+  always_comb begin
+    place_row = '{default: '0};
+    for (int entry = 0; entry < LDPC_BLOCK_COLUMNS; entry++) begin
+      if (COLUMNS == 4) begin
+        place_row[entry] = LDPC_PLACE_4[{length, rate}][entry];
+      end else begin
+        place_row[entry] = LDPC_PLACE_2[{length, rate}][entry];
+      end
+    end
   end
 
+  assign place = place_row[read_column];
+
   assign drain_group = place.group;
-  assign drain_line  = place.line;
+  assign drain_line = place.line;
 
   // Size the beat to 32 bits, the rest of the codeword, or what the window still holds
   always_comb begin
