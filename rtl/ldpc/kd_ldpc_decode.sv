@@ -54,6 +54,7 @@ module kd_ldpc_decode
 
   localparam int unsigned CODE_W = 4;
   localparam int unsigned COLUMN_SHIFT = $clog2(COLUMNS);
+  localparam int unsigned PENDING_SLOTS = 2 ** LINE_INDEX_W;
 
   // Job
   logic                    running;
@@ -120,13 +121,16 @@ module kd_ldpc_decode
   end
 
   // Hold a read group while one of its lines waits for a write-back in a later cycle. A line
-  // written in this cycle is bypassed to the read within its slot.
+  // written in this cycle is bypassed to the read within its slot. The pending lines are read
+  // padded to a power of two, so that no read passes their end.
   always_comb begin
     for (int slot = 0; slot < COLUMNS; slot++) begin
+      logic [PENDING_SLOTS-1:0] pending_row;
+      pending_row = PENDING_SLOTS'(pending[slot]);
       slot_bypass[slot] = write_active && write_entry[slot].valid && read_entry[slot].valid &&
           write_entry[slot].line == read_entry[slot].line;
       slot_hazard[slot] = read_entry[slot].valid && read_entry[slot].line < LDPC_LINE_W'(LINES) &&
-          pending[slot][LINE_INDEX_W'(read_entry[slot].line)] && !slot_bypass[slot];
+          pending_row[LINE_INDEX_W'(read_entry[slot].line)] && !slot_bypass[slot];
     end
   end
 
