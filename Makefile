@@ -66,15 +66,18 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 	@$(SYNTH_BY_INSTANCE) kd_rx_$* rtl/kd_rx_$*.f syn/kd_rx.sdc $(BUILD)/synth/$* > $(BUILD)/synth/$*.log 2>&1 || { tail -20 $(BUILD)/synth/$*.log; exit 1; }
 	@$(SYNTH_REPORT) --by-instance $(addprefix --detail ,$(SYNTH_DETAIL)) $(BUILD)/synth/$*
 
-# Top-level test of each build's synthesized netlist in four states, outside CI
-GATE_TEST_ap := mcs0_clean
-GATE_TEST_sta := sta_mcs0_clean
+# Top-level tests of each build's synthesized netlist in four states, outside CI: one LDPC test
+# with repetition and one BCC test
+GATE_TEST_ap := ldpc_w4_repeat mcs0_clean
+GATE_TEST_sta := sta_ldpc_w4_repeat sta_mcs0_clean
 
 gate-sim: $(addprefix gate-sim-,$(VARIANTS))
 
 $(addprefix gate-sim-,$(VARIANTS)): gate-sim-%:
 	@$(if $(GATE_SIM),true,echo "gate-sim: tools/tools.mk defines no GATE_SIM"; exit 1)
-	@$(GATE_SIM) $* $(BUILD)/synth/$*/kd_rx_$*.v $(GATE_TEST_$*) $(BUILD)/gate/$*
+	@failed=0; for test in $(GATE_TEST_$*); do \
+		$(GATE_SIM) $* $(BUILD)/synth/$*/kd_rx_$*.v $$test $(BUILD)/gate/$*/$$test || failed=1; \
+	done; exit $$failed
 
 # Layout and equivalence of each unit on its own, outside CI.
 # PNR_BLOCK picks one block; the blocks are written by syn/gen_blocks.py. The flow runs
