@@ -831,6 +831,15 @@ Each lane of a line register chooses among the 8 LLRs of the beat and among
 no other values. ``in.ready`` is high while the line registers can take every
 line that a beat of 8 LLRs would seal at the cursor, counting the line that
 the port writes in the same cycle, so it does not depend on the beat itself.
+The number of lines that such a beat would seal is counted a cycle early, at
+the cursor and codeword that the current beat leaves, and kept in a register,
+because counting it from the PPDU's context within the cycle misses the port
+budget of the assembly's layout block. The count is needed only while a line
+is sealed. That is never the case in the cycle after a PPDU's first beat, in
+which the context is taken and the early count is still that of the last
+PPDU. With no sealed line, the port decides on writing the first run of a beat
+(item 2 below) from ``in.valid`` and the cursor alone, because ``in.ready`` is
+then high whenever the cursor has LLRs left to place.
 A beat that ends one codeword and starts the next one is placed in one cycle.
 The lines of the next codeword wait in the line registers until the codeword
 before them is complete and its bank is free, and the input stalls only when
