@@ -399,8 +399,12 @@ To run one top-level test on each build's synthesized netlist, run ``make synth`
 
    make gate-sim
 
-The access point build runs ``mcs0_clean`` and the station build ``sta_mcs0_clean``, in four
-states with the PDK's cell models and without timing. Every register and macro word starts at x.
+Each build runs two tests of ``dv/tests/tests.txt``, one with BCC and one with LDPC and
+repetition: ``mcs0_clean`` and ``ldpc_w4_repeat`` on the access point build,
+``sta_mcs0_clean`` and ``sta_ldpc_w4_repeat`` on the station build (``GATE_TEST_ap`` and
+``GATE_TEST_sta`` in the Makefile). They run in four states with the PDK's cell models and
+without timing, and each writes its log to ``build/gate/<build>/<test>``. Every register and
+macro word starts at x.
 The testbench checks from the second reset cycle on that ``rx_start``, ``rx_end``, ``cca_busy``,
 ``irq``, ``pready`` and ``pslverr`` are 0 and the gain index 64, and the stream sink fails on an
 unknown ``tvalid``. The macro models assert that their enables are known on every clock edge
@@ -526,6 +530,59 @@ than the access point's, because its hold memories of 2,048 bits stay in flip-fl
 
 Rebuilt LDPC decoder
 ^^^^^^^^^^^^^^^^^^^^
+
+The assembly now counts the lines that a full beat would seal a cycle early (``doc/ldpc.rst``,
+Assembly), and the place table and the decoder's pending lines are read through rows padded to a
+power of two. ``make synth`` at commit ``f6e2f9f``, which holds these changes, gave the figures
+below. The worst internal path of both builds now ends at that early count
+(``u_ldpc/u_assemble/seal_ahead``), with 14 ns of slack to spare. The assembly is about 1,900
+cells larger than at ``de9e705``. The decrease of ``kd_ldpc`` as a whole comes from the bank
+lines, whose RTL did not change between the two commits, so it is a difference between two
+synthesis runs rather than a result of these changes. This run used two threads
+(``SYNTH_THREADS=2``). Whether the thread count changes the result was not tried.
+
+.. list-table:: Synthesis with the assembly's timing fix (``make synth``, ``f6e2f9f``)
+   :header-rows: 1
+
+   * - Figure
+     - Access point
+     - Station
+   * - Cells
+     - 605,181
+     - 481,059
+   * - Of them in ``kd_ldpc``
+     - 314,869
+     - 251,328
+   * - Bank lines (``u_core/u_banks``)
+     - 102,857
+     - 98,351
+   * - Each decoder slot
+     - 26,008
+     - 26,074
+   * - ``kd_ldpc_core`` (``u_core``), own logic
+     - 66,357
+     - 60,241
+   * - Assembly, output and handoff
+     - 11,824, 1,454 and 328
+     - 11,621, 1,110 and 332
+   * - Registers
+     - 80,164
+     - 77,983
+   * - Macros
+     - 126
+     - 112
+   * - Area (um2), macros included
+     - 100,448 (15,993 in macros)
+     - 79,672 (11,819 in macros)
+   * - Worst setup slack of port paths (ps)
+     - 4,344 (``pslverr``)
+     - 4,397 (``pslverr``)
+   * - Worst setup slack of internal paths (ps)
+     - 14,191 (``u_ldpc/u_assemble/seal_ahead[1]``)
+     - 14,494 (``u_ldpc/u_assemble/seal_ahead[1]``)
+
+Both builds still miss the cell budget of ``kd_ldpc`` (300,000 and 220,000), by 14,869 and
+31,328 cells.
 
 The tables below were measured by ``make synth`` at commit ``96b9a70``, with the LDPC decoder
 rebuilt on column groups of line-wide ports. No path misses the 32 MHz clock in either build.
@@ -1493,9 +1550,11 @@ scripts or other units changed between them.
      - ``19f783958``
      - ``b9acd84db0fb``
 
-All 44 blocks meet every check, and ``make pnr-status`` reports each of them as laid out
-on the current sources. Every unit of both builds is covered exactly once, the FFT, the channel
-estimation and the equalizer by their sub-blocks. Before the split, the equalizer of both
+On the release 1.0 RTL all 44 blocks met every check, and ``make pnr-status`` reported each
+of them as laid out on the current sources. The rows of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``,
+``kd_vit`` and ``kd_eq_pilot`` above are that record, and their later runs are listed under
+Blocks after release 1.0 below. Every unit of both builds is covered exactly once, the FFT,
+the channel estimation and the equalizer by their sub-blocks. Before the split, the equalizer of both
 builds and the access-point channel estimation were past 40,000 cells. They were laid out whole
 with ``PNR_OVERSIZE=1`` for their figures, which are kept only as a record. The two
 access-point runs had the macro placement but not yet the hold repair hook:
@@ -1591,6 +1650,256 @@ Two reduced forms of the channel estimation were synthesized as layout blocks ea
 out larger than the whole unit: one receive chain of two gave 54,072 cells, and FFTs of up to
 128 points gave 74,711. Both halve the hold and weight memories, which then fall under the
 4,096 bits of a macro and go to flip-flops. A unit is therefore split into modules, not reduced.
+
+Blocks after release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks of ``kd_ldpc`` and those of the units that changed after release 1.0 were laid out by
+``make pnr-<block> PNR_CORES=2``, two blocks at a time. The ``kd_ldpc_lines`` blocks and the
+``kd_ldpc_slot`` and ``kd_ldpc_write`` blocks were left out, because their RTL was being
+changed to cut the unit's cells. The table is the summary of ``make pnr-summary`` over these
+runs. Each block's commit is the one its run started on, and the source hash shows that the
+later commits did not change its sources.
+
+.. list-table:: Layout blocks after release 1.0 (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Reset paths, worst (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - Commit
+     - Sources
+   * - ``kd_ldpc_assemble_ap_pnr``
+     - 17,385
+     - 20,978
+     - 0
+     - 8,098
+     - 2,307
+     - 56
+     - 4,193
+     - 15
+     - 42
+     - 0
+     - 0
+     - proven
+     - ``8b7885ea7``
+     - ``86bc7328a2c0``
+   * - ``kd_ldpc_assemble_sta_pnr``
+     - 17,607
+     - 21,543
+     - 0
+     - 8,097
+     - 2,375
+     - 58
+     - 4,218
+     - 16
+     - 63
+     - 0
+     - 0
+     - proven
+     - ``8b7885ea7``
+     - ``dfc2506bf482``
+   * - ``kd_ldpc_handoff_ap_pnr``
+     - 472
+     - 1,292
+     - 0
+     - 361
+     - 5,700
+     - 31
+     - 5,829
+     - 10
+     - 12
+     - 0
+     - 0
+     - proven
+     - ``c6bb2a6ef``
+     - ``e084c28e7e9b``
+   * - ``kd_ldpc_handoff_sta_pnr``
+     - 472
+     - 1,292
+     - 0
+     - 361
+     - 5,700
+     - 31
+     - 5,829
+     - 10
+     - 12
+     - 0
+     - 0
+     - proven
+     - ``c6bb2a6ef``
+     - ``3003c6cacaa0``
+   * - ``kd_ldpc_output_ap_pnr``
+     - 1,331
+     - 1,981
+     - 0
+     - 751
+     - 4,565
+     - 38
+     - 5,275
+     - 13
+     - 15
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``50d6d50a1a40``
+   * - ``kd_ldpc_output_sta_pnr``
+     - 1,318
+     - 1,960
+     - 0
+     - 741
+     - 4,155
+     - 34
+     - 5,080
+     - 13
+     - 18
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``1b93626e6a5d``
+   * - ``kd_ldpc_decode_ap_pnr``
+     - 4,218
+     - 4,836
+     - 0
+     - 1,645
+     - 5,702
+     - 53
+     - 5,829
+     - 23
+     - 27
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``34955a78a36b``
+   * - ``kd_ldpc_decode_sta_pnr``
+     - 8,172
+     - 8,682
+     - 0
+     - 3,005
+     - 5,731
+     - 68
+     - 5,843
+     - 27
+     - 28
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``247c1ec6ce1e``
+   * - ``kd_ldpc_line_select_ap_pnr``
+     - 2,951
+     - 13,771
+     - 0
+     - 40,361
+     - 5,116
+     - 107
+     - 5,529
+     - 63
+     - none
+     - 0
+     - 0
+     - proven
+     - ``f021aacc9``
+     - ``fcbe3bfba073``
+   * - ``kd_ldpc_line_select_sta_pnr``
+     - 1,476
+     - 7,539
+     - 0
+     - 20,451
+     - 5,277
+     - 92
+     - 5,621
+     - 56
+     - none
+     - 0
+     - 0
+     - proven
+     - ``f021aacc9``
+     - ``0eb49c041a43``
+   * - ``kd_ldpc_read_ap_pnr``
+     - 34,285
+     - 57,184
+     - 0
+     - 15,335
+     - 3,350
+     - 65
+     - 4,683
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``99ffd0cc796d``
+   * - ``kd_ldpc_read_sta_pnr``
+     - 24,824
+     - 45,111
+     - 0
+     - 11,578
+     - 3,833
+     - 22
+     - 4,921
+     - 4
+     - none
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``a32bb427e2cf``
+
+The blocks of ``kd_ldpc_read`` and ``kd_ldpc_line_select`` hold no register with a reset, so
+their reset column is ``none``. Three kinds of findings had to be removed from the RTL before
+the equivalence check would start on the LDPC blocks. The place table of the assembly and the
+output was read at a 5-bit column past its 24 entries, and the decoder's pending lines at a
+3-bit or 4-bit line past their 6 or 12 bits, which gave ``x Index``. Both are now read through
+rows padded with zeros to a power of two. The range counts of the assembly, a function of the
+context ports, were first called from a continuous assignment, which gave ``timing``, and are now
+counted in a process.
+
+Two kinds of block had more pins than the die's edge holds at 30% utilization, and stopped at pin
+placement (``PPL-0024``). Their second attempts took other pin and floorplan settings:
+
+.. list-table:: Second attempts at pin placement (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Pins
+     - Positions at the first attempt
+     - Settings of the second attempt
+   * - ``kd_ldpc_line_select_ap_pnr``
+     - 11,105
+     - 1,600
+     - ``PNR_FLOW_ARGS="CORE_UTILIZATION=1 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'"``
+   * - ``kd_ldpc_line_select_sta_pnr``
+     - 5,921
+     - 1,160
+     - as the access point block
+   * - ``kd_ldpc_read_ap_pnr``
+     - 5,827
+     - 5,096
+     - ``PNR_FLOW_ARGS="PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'"``
+   * - ``kd_ldpc_read_sta_pnr``
+     - 4,497
+     - 4,420
+     - as the access point block
+
+The second settings put a pin on every track instead of every second one, and the line select,
+which has 2,951 or 1,476 cells and no register, is placed at 1% utilization so that its edge is
+long enough. Its die is therefore mostly empty, and its figures say more about the pins than
+about the logic.
 
 Router faults at the register-file pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1712,7 +2021,14 @@ whole. Each routed block was checked against its RTL instead.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-.. list-table:: Gate-level runs (``make gate-sim``)
+The table below was measured on the netlists that ``make synth`` wrote at commit ``f6e2f9f``
+(Synthesis above), which hold ``kd_ldpc``. The four runs took 6 to 17 minutes each, two at a
+time, on a shared machine. The last byte and ``rx_end`` of each PPDU of the two LDPC tests came
+the same number of cycles after its last sample as in the RTL run of the same test (300 and
+303, then 309 and 310 cycles in ``ldpc_w4_repeat``, and 327 and 330, then 334 and 335 in
+``sta_ldpc_w4_repeat``).
+
+.. list-table:: Gate-level runs (``make gate-sim``, ``f6e2f9f``)
    :header-rows: 1
 
    * - Build
@@ -1722,8 +2038,20 @@ Gate-level runs
      - Macro assertions
      - Result
    * - Access point
+     - ``ldpc_w4_repeat``
+     - 860
+     - 0
+     - none fired
+     - pass
+   * - Access point
      - ``mcs0_clean``
      - 809
+     - 0
+     - none fired
+     - pass
+   * - Station
+     - ``sta_ldpc_w4_repeat``
+     - 844
      - 0
      - none fired
      - pass
