@@ -116,9 +116,12 @@ Memories of the two builds
    * - Viterbi survivors (``kd_vit``), per bank of four
      - 24 x 256, 6 ``fakeregfile_32x46``
      - 24 x 256, 6 ``fakeregfile_32x46``
-   * - Output buffer (``kd_mpdu``)
-     - 1024 x 51, 4 ``fakeram_256x64``
-     - 1024 x 51, 4 ``fakeram_256x64``
+   * - LDPC check messages (``kd_ldpc_messages``)
+     - 12 x 3,159, 69 ``fakeregfile_32x46``
+     - 12 x 3,159, 69 ``fakeregfile_32x46``
+   * - Output buffer (``kd_mpdu``), one read and one write port
+     - 1024 x 51, 8 ``fakeregfile_128x64``
+     - 1024 x 51, 8 ``fakeregfile_128x64``
 
 The station build pairs two groups of survivors in a holding register, so that its banks have
 the access point's shape and go to macros as well.
@@ -395,7 +398,7 @@ and ``x MemRead``, and the check stopped on both (``tools/README.rst``).
 Gate-level runs
 ---------------
 
-To run one top-level test on each build's synthesized netlist, run ``make synth`` first, then::
+To run the top-level tests of each build's synthesized netlist, run ``make synth`` first, then::
 
    make gate-sim
 
@@ -533,7 +536,11 @@ Rebuilt LDPC decoder
 
 The assembly now counts the lines that a full beat would seal a cycle early (``doc/ldpc.rst``,
 Assembly), and the place table and the decoder's pending lines are read through rows padded to a
-power of two. ``make synth`` at commit ``f6e2f9f``, which holds these changes, gave the figures
+power of two. None of these changes moves a cycle. The early count was compared with the count
+at the current cursor in a copy of the RTL: in ``unit/ldpc`` they agreed in all 3,927 cycles in
+which a sealed line waited, and in ``top/ldpc_backpressure``, ``top/ldpc_overflow``,
+``top/random_ldpc_ap_w8_s1`` and ``top/random_ldpc_sta_w4_s1`` no line ever waited, so the count
+was not used there. ``make synth`` at commit ``f6e2f9f``, which holds these changes, gave the figures
 below. The worst internal path of both builds now ends at that early count
 (``u_ldpc/u_assemble/seal_ahead``), with 14 ns of slack to spare. The assembly is about 1,900
 cells larger than at ``de9e705``. The decrease of ``kd_ldpc`` as a whole comes from the bank
@@ -807,7 +814,11 @@ Every block is under the 40,000 cells of one layout run. The blocks add up to 31
 the access point build and 258,900 in the station build, close to the figures above. Two
 blocks miss the block constraints, which give 40% of the period to the logic outside each port:
 ``kd_ldpc_assemble`` by 165 ps (access point) and 191 ps (station) on paths that end at its
-``fill_data`` outputs. ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so every
+``fill_data`` outputs. These paths ran from the context ports through the count of lines that a
+full beat would seal, ``in.ready`` and the first run's write to ``fill_data``. With the first run
+taken without ``in.ready`` alone, ``make synth-kd_ldpc_assemble_ap_pnr`` and ``_sta_pnr`` still
+missed, by 141 ps and 202 ps at ``in.ready``. With the count also made a cycle early, they gave
+17,318 and 17,707 cells and 1,150 ps and 1,287 ps of slack at commit ``7642fdb``. ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so every
 path through them runs from port to port, with 673 ps and 5,364 ps of slack at worst over both
 builds. After the slot was made to hold its stages at zero while idle, ``make
 synth-kd_ldpc_slot_ap_pnr`` at commit ``de9e705`` gave 25,294 cells for the slot block (24,913
@@ -1658,8 +1669,10 @@ The blocks of ``kd_ldpc`` and those of the units that changed after release 1.0 
 ``make pnr-<block> PNR_CORES=2``, two blocks at a time. The ``kd_ldpc_lines`` blocks and the
 ``kd_ldpc_slot`` and ``kd_ldpc_write`` blocks were left out, because their RTL was being
 changed to cut the unit's cells. The table is the summary of ``make pnr-summary`` over these
-runs. Each block's commit is the one its run started on, and the source hash shows that the
-later commits did not change its sources.
+runs. Each block's commit is the one its run started on, and ``make pnr-status`` reported every
+one of them as laid out on the current sources at commit ``df8b34b``. Every block but the two of
+``kd_ldpc_messages`` met every check. Those two stopped after clock tree synthesis (Hold at the
+message store below), so they have no layout figures.
 
 .. list-table:: Layout blocks after release 1.0 (``make pnr-<block>``)
    :header-rows: 1
@@ -1859,6 +1872,156 @@ later commits did not change its sources.
      - proven
      - ``c73d44cf8``
      - ``a32bb427e2cf``
+   * - ``kd_ldpc_messages_ap_pnr``
+     - 71
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - ``f021aacc9``
+     - ``d98f1373df19``
+   * - ``kd_ldpc_messages_sta_pnr``
+     - 71
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - ``f021aacc9``
+     - ``bc1d97a7f50f``
+   * - ``kd_ctl_ap_pnr``
+     - 9,820
+     - 15,686
+     - 6
+     - 6,395
+     - 4,799
+     - 59
+     - 5,411
+     - 16
+     - 36
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``2b60765b5788``
+   * - ``kd_ctl_sta_pnr``
+     - 9,741
+     - 15,365
+     - 6
+     - 6,349
+     - 4,743
+     - 67
+     - 5,375
+     - 15
+     - 57
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``aa171c5f41fd``
+   * - ``kd_demap_pnr``
+     - 6,776
+     - 8,141
+     - 0
+     - 3,499
+     - 5,626
+     - 49
+     - 5,794
+     - 15
+     - 27
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``b3de3c8126e2``
+   * - ``kd_mpdu_pnr``
+     - 3,731
+     - 7,490
+     - 8
+     - 13,445
+     - 15,017
+     - 65
+     - 16,789
+     - 12
+     - 61
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``b9adf75c200a``
+   * - ``kd_vit_ap_pnr``
+     - 32,384
+     - 41,380
+     - 24
+     - 22,487
+     - 5,128
+     - 55
+     - 5,557
+     - 14
+     - 45
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``31c4a94b651a``
+   * - ``kd_vit_sta_pnr``
+     - 20,694
+     - 28,705
+     - 24
+     - 17,855
+     - 4,985
+     - 65
+     - 5,494
+     - 19
+     - 86
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``3c7c1e28a86c``
+   * - ``kd_eq_pilot_ap_pnr``
+     - 28,032
+     - 33,410
+     - 0
+     - 14,192
+     - 5,683
+     - 56
+     - 5,825
+     - 15
+     - 54
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``dc42813ad2b9``
+   * - ``kd_eq_pilot_sta_pnr``
+     - 27,491
+     - 32,642
+     - 0
+     - 13,902
+     - 5,689
+     - 56
+     - 5,828
+     - 14
+     - 60
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``83a5ee80bfed``
 
 The blocks of ``kd_ldpc_read`` and ``kd_ldpc_line_select`` hold no register with a reset, so
 their reset column is ``none``. Three kinds of findings had to be removed from the RTL before
@@ -1900,6 +2063,34 @@ The second settings put a pin on every track instead of every second one, and th
 which has 2,951 or 1,476 cells and no register, is placed at 1% utilization so that its edge is
 long enough. Its die is therefore mostly empty, and its figures say more about the pins than
 about the logic.
+
+The output buffer of ``kd_mpdu`` is now built from eight ``fakeregfile_128x64``, which did not fit
+in the two edge columns of a square core at 30% utilization (four macros of 33.6 um and three
+gaps need 146 um, and the core was 95 um high). The macro placer placed them, and the router left
+1,349 faults, most of them spacing faults and shorts to the supply on M4 at the macros' pins, so
+that parasitic extraction stopped (``RCX-0577``). The second attempt,
+``make pnr-kd_mpdu_pnr PNR_FLOW_ARGS="CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2"``, gave a core
+tall enough for the edge columns and routed clean. It is the row of the table.
+
+Hold at the message store
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``kd_ldpc_messages`` holds 71 cells and the 69 ``fakeregfile_32x46`` of the check message store,
+whose pins are driven straight from the block's ports. After clock tree synthesis the clock
+reached the macros' clock pins 274 ps after the port, through four levels of buffers, and with
+the 50 ps hold time of the macro and the 20 ps hold uncertainty a write data pin needed its data
+344 ps after the edge. The ports deliver it at 20 ps plus a buffer, so 3,436 pins missed hold by
+up to 282 ps at ``WC``. The flow's repair stopped at its limit of 2,890 buffers, and the repair
+of ``syn/hold_repair.tcl`` stopped with ``RSZ-0060`` after 17,332 more, with the worst pin still
+266 ps short. The flow then ends, in both builds alike. An attempt with a higher buffer limit in
+the hook was refused, because ``-max_buffer_percent`` takes at most 100.
+
+The violation comes from timing the block alone, with its inputs from an ideal clock at the port.
+In the core these pins are driven from registers of the decoder, whose clock is delayed by a
+tree of its own, and no run times that path across the blocks. Making the block meet hold alone
+would take either thousands more hold buffers, after the first 20,216 left the worst pin 266 ps
+short, or a register on each of the RAM's 3,169 input bits, which would write each row a cycle
+later and add as many flip-flops to a unit that is over its cell budget. Neither was done.
 
 Router faults at the register-file pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -33,8 +33,9 @@ Missed targets and checks not run
        second attempt moved the window burst 13 to 16 cycles earlier.
    * - LDPC decoder cells
      - ``kd_ldpc`` must stay within 300,000 cells in the access-point build and
-       220,000 in the station build. ``make synth`` at commit ``de9e705`` gave
-       324,525 and 262,220, timing met with 16.3 ns of internal slack. Two
+       220,000 in the station build. ``make synth`` at commit ``f6e2f9f`` gave
+       314,869 and 251,328, timing met with 14.2 ns of internal slack (324,525
+       and 262,220 at ``de9e705``, whose bank lines had the same RTL). Two
        attempts were made after the rebuild on line ports. The first moved the
        check messages into a one-read one-write RAM (69 macros) and kept each
        bank line in its own registers. The second cut the decoder slots from
@@ -67,10 +68,12 @@ Missed targets and checks not run
        RTL. The runs were made block by block (``make pnr-<block>``), two at a
        time, and their summary was printed with ``make pnr-summary``. One call
        of ``make pnr`` over every block was not run. Since then the ``kd_sig``
-       blocks were laid out again and met every check, the blocks of
-       ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and ``kd_eq_pilot``
-       changed and were not laid out again, and the ``kd_ldpc`` blocks were
-       synthesized alone but not laid out (LDPC layout, below).
+       blocks, and the blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``,
+       ``kd_vit`` and ``kd_eq_pilot``, were laid out again and met every check
+       (``doc/implementation.rst``, Blocks after release 1.0). ``kd_mpdu_pnr``
+       needed a second attempt with a taller core, because its eight register
+       files no longer fitted in the edge columns and the macro placer's
+       placement left 1,349 router faults at their pins.
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
@@ -313,12 +316,15 @@ Features not yet built or not shown
        the extra symbol, early stop, the cap or both banks busy.
    * - LDPC layout
      - ``kd_ldpc`` is split into 17 layout blocks in the access point build and 13 in
-       the station build, each under 40,000 cells when synthesized alone
-       (``make synth-blocks PNR_BLOCK=kd_ldpc_%``), and none has been laid out. The
-       ``kd_ldpc_assemble`` blocks miss the block constraints at their ``fill_data``
-       outputs by 165 ps and 191 ps, and ``kd_ldpc_slot`` holds no register, so its
-       paths run from port to port with 673 ps of slack in synthesis, which the wires
-       between blocks may use up. The blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and
-       the ``kd_eq_pilot`` module changed after release 1.0 and have not been laid
-       out again (``make pnr-status``). ``make gate-sim`` has not been run with
-       ``kd_ldpc``.
+       the station build. The blocks of the assembly, handoff, output, decoder
+       control, line select and row read met every check of ``make pnr-<block>``
+       in both builds, the line select and the row read at the second attempt with
+       more pin positions (``doc/implementation.rst``, Blocks after release 1.0).
+       The two ``kd_ldpc_messages`` blocks miss hold by up to 282 ps at the pins of
+       their 69 register files, which their ports drive directly while the clock
+       reaches the macros 274 ps late, and the repair stops at its buffer limit.
+       The ``kd_ldpc_lines``, ``kd_ldpc_slot`` and ``kd_ldpc_write`` blocks were
+       not laid out, because their RTL is being changed to cut the unit's cells.
+       ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so their
+       paths run from port to port (673 ps of slack in synthesis for the slot),
+       which the wires between blocks may use up.
