@@ -2033,7 +2033,7 @@ context ports, were first called from a continuous assignment, which gave ``timi
 counted in a process.
 
 Two kinds of block had more pins than the die's edge holds at 30% utilization, and stopped at pin
-placement (``PPL-0024``). Their second attempts took other pin and floorplan settings:
+placement. Their second attempts took other pin and floorplan settings:
 
 .. list-table:: Second attempts at pin placement (``make pnr-<block>``)
    :header-rows: 1
@@ -2068,7 +2068,7 @@ The output buffer of ``kd_mpdu`` is now built from eight ``fakeregfile_128x64``,
 in the two edge columns of a square core at 30% utilization (four macros of 33.6 um and three
 gaps need 146 um, and the core was 95 um high). The macro placer placed them, and the router left
 1,349 faults, most of them spacing faults and shorts to the supply on M4 at the macros' pins, so
-that parasitic extraction stopped (``RCX-0577``). The second attempt,
+that parasitic extraction stopped. The second attempt,
 ``make pnr-kd_mpdu_pnr PNR_FLOW_ARGS="CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2"``, gave a core
 tall enough for the edge columns and routed clean. It is the row of the table.
 
@@ -2081,9 +2081,9 @@ reached the macros' clock pins 274 ps after the port, through four levels of buf
 the 50 ps hold time of the macro and the 20 ps hold uncertainty a write data pin needed its data
 344 ps after the edge. The ports deliver it at 20 ps plus a buffer, so 3,436 pins missed hold by
 up to 282 ps at ``WC``. The flow's repair stopped at its limit of 2,890 buffers, and the repair
-of ``syn/hold_repair.tcl`` stopped with ``RSZ-0060`` after 17,332 more, with the worst pin still
-266 ps short. The flow then ends, in both builds alike. An attempt with a higher buffer limit in
-the hook was refused, because ``-max_buffer_percent`` takes at most 100.
+of ``syn/hold_repair.tcl`` stopped with an error at its own limit after 17,332 more, with the
+worst pin still 266 ps short. The flow ends there, in both builds alike. The limit of the hook is
+already the highest that the router takes (``tools/README.rst``).
 
 The violation comes from timing the block alone, with its inputs from an ideal clock at the port.
 In the core these pins are driven from registers of the decoder, whose clock is delayed by a
