@@ -536,7 +536,9 @@ Rebuilt LDPC decoder
 
 The assembly now counts the lines that a full beat would seal a cycle early (``doc/ldpc.rst``,
 Assembly), and the place table and the decoder's pending lines are read through rows padded to a
-power of two. None of these changes moves a cycle. The early count was compared with the count
+power of two. None of these changes moves a cycle: ``top/ldpc_two_codewords``,
+``top/ldpc_w4_repeat`` and ``top/ldpc_w8_mcs9`` gave the same detection, last-byte and ``rx_end``
+cycles for every PPDU before and after them. The early count was compared with the count
 at the current cursor in a copy of the RTL: in ``unit/ldpc`` they agreed in all 3,927 cycles in
 which a sealed line waited, and in ``top/ldpc_backpressure``, ``top/ldpc_overflow``,
 ``top/random_ldpc_ap_w8_s1`` and ``top/random_ldpc_sta_w4_s1`` no line ever waited, so the count
