@@ -116,9 +116,12 @@ Memories of the two builds
    * - Viterbi survivors (``kd_vit``), per bank of four
      - 24 x 256, 6 ``fakeregfile_32x46``
      - 24 x 256, 6 ``fakeregfile_32x46``
-   * - Output buffer (``kd_mpdu``)
-     - 1024 x 51, 4 ``fakeram_256x64``
-     - 1024 x 51, 4 ``fakeram_256x64``
+   * - LDPC check messages (``kd_ldpc_messages``)
+     - 12 x 3,159, 69 ``fakeregfile_32x46``
+     - 12 x 3,159, 69 ``fakeregfile_32x46``
+   * - Output buffer (``kd_mpdu``), one read and one write port
+     - 1024 x 51, 8 ``fakeregfile_128x64``
+     - 1024 x 51, 8 ``fakeregfile_128x64``
 
 The station build pairs two groups of survivors in a holding register, so that its banks have
 the access point's shape and go to macros as well.
@@ -412,12 +415,16 @@ and ``x MemRead``, and the check stopped on both (``tools/README.rst``).
 Gate-level runs
 ---------------
 
-To run one top-level test on each build's synthesized netlist, run ``make synth`` first, then::
+To run the top-level tests of each build's synthesized netlist, run ``make synth`` first, then::
 
    make gate-sim
 
-The access point build runs ``mcs0_clean`` and the station build ``sta_mcs0_clean``, in four
-states with the PDK's cell models and without timing. Every register and macro word starts at x.
+Each build runs two tests of ``dv/tests/tests.txt``, one with BCC and one with LDPC and
+repetition: ``mcs0_clean`` and ``ldpc_w4_repeat`` on the access point build,
+``sta_mcs0_clean`` and ``sta_ldpc_w4_repeat`` on the station build (``GATE_TEST_ap`` and
+``GATE_TEST_sta`` in the Makefile). They run in four states with the PDK's cell models and
+without timing, and each writes its log to ``build/gate/<build>/<test>``. Every register and
+macro word starts at x.
 The testbench checks from the second reset cycle on that ``rx_start``, ``rx_end``, ``cca_busy``,
 ``irq``, ``pready`` and ``pslverr`` are 0 and the gain index 64, and the stream sink fails on an
 unknown ``tvalid``. The macro models assert that their enables are known on every clock edge
@@ -543,6 +550,65 @@ than the access point's, because its hold memories of 2,048 bits stay in flip-fl
 
 Rebuilt LDPC decoder
 ^^^^^^^^^^^^^^^^^^^^
+
+The assembly now counts the lines that a full beat would seal a cycle early (``doc/ldpc.rst``,
+Assembly), and the place table and the decoder's pending lines are read through rows padded to a
+power of two. None of these changes moves a cycle: ``top/ldpc_two_codewords``,
+``top/ldpc_w4_repeat`` and ``top/ldpc_w8_mcs9`` gave the same detection, last-byte and ``rx_end``
+cycles for every PPDU before and after them. The early count was compared with the count
+at the current cursor in a copy of the RTL: in ``unit/ldpc`` they agreed in all 3,927 cycles in
+which a sealed line waited, and in ``top/ldpc_backpressure``, ``top/ldpc_overflow``,
+``top/random_ldpc_ap_w8_s1`` and ``top/random_ldpc_sta_w4_s1`` no line ever waited, so the count
+was not used there. ``make synth`` at commit ``f6e2f9f``, which holds these changes, gave the figures
+below. The worst internal path of both builds now ends at that early count
+(``u_ldpc/u_assemble/seal_ahead``), with 14 ns of slack to spare. The assembly is about 1,900
+cells larger than at ``de9e705``. The decrease of ``kd_ldpc`` as a whole comes from the bank
+lines, whose RTL did not change between the two commits, so it is a difference between two
+synthesis runs rather than a result of these changes. This run used two threads
+(``SYNTH_THREADS=2``). Whether the thread count changes the result was not tried.
+
+.. list-table:: Synthesis with the assembly's timing fix (``make synth``, ``f6e2f9f``)
+   :header-rows: 1
+
+   * - Figure
+     - Access point
+     - Station
+   * - Cells
+     - 605,181
+     - 481,059
+   * - Of them in ``kd_ldpc``
+     - 314,869
+     - 251,328
+   * - Bank lines (``u_core/u_banks``)
+     - 102,857
+     - 98,351
+   * - Each decoder slot
+     - 26,008
+     - 26,074
+   * - ``kd_ldpc_core`` (``u_core``), own logic
+     - 66,357
+     - 60,241
+   * - Assembly, output and handoff
+     - 11,824, 1,454 and 328
+     - 11,621, 1,110 and 332
+   * - Registers
+     - 80,164
+     - 77,983
+   * - Macros
+     - 126
+     - 112
+   * - Area (um2), macros included
+     - 100,448 (15,993 in macros)
+     - 79,672 (11,819 in macros)
+   * - Worst setup slack of port paths (ps)
+     - 4,344 (``pslverr``)
+     - 4,397 (``pslverr``)
+   * - Worst setup slack of internal paths (ps)
+     - 14,191 (``u_ldpc/u_assemble/seal_ahead[1]``)
+     - 14,494 (``u_ldpc/u_assemble/seal_ahead[1]``)
+
+Both builds still miss the cell budget of ``kd_ldpc`` (300,000 and 220,000), by 14,869 and
+31,328 cells.
 
 The tables below were measured by ``make synth`` at commit ``96b9a70``, with the LDPC decoder
 rebuilt on column groups of line-wide ports. No path misses the 32 MHz clock in either build.
@@ -768,7 +834,11 @@ Every block is under the 40,000 cells of one layout run. The blocks add up to 31
 the access point build and 258,900 in the station build, close to the figures above. Two
 blocks miss the block constraints, which give 40% of the period to the logic outside each port:
 ``kd_ldpc_assemble`` by 165 ps (access point) and 191 ps (station) on paths that end at its
-``fill_data`` outputs. ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so every
+``fill_data`` outputs. These paths ran from the context ports through the count of lines that a
+full beat would seal, ``in.ready`` and the first run's write to ``fill_data``. With the first run
+taken without ``in.ready`` alone, ``make synth-kd_ldpc_assemble_ap_pnr`` and ``_sta_pnr`` still
+missed, by 141 ps and 202 ps at ``in.ready``. With the count also made a cycle early, they gave
+17,318 and 17,707 cells and 1,150 ps and 1,287 ps of slack at commit ``7642fdb``. ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so every
 path through them runs from port to port, with 673 ps and 5,364 ps of slack at worst over both
 builds. After the slot was made to hold its stages at zero while idle, ``make
 synth-kd_ldpc_slot_ap_pnr`` at commit ``de9e705`` gave 25,294 cells for the slot block (24,913
@@ -1630,9 +1700,11 @@ scripts or other units changed between them.
      - ``19f783958``
      - ``b9acd84db0fb``
 
-All 44 blocks meet every check, and ``make pnr-status`` reports each of them as laid out
-on the current sources. Every unit of both builds is covered exactly once, the FFT, the channel
-estimation and the equalizer by their sub-blocks. Before the split, the equalizer of both
+On the release 1.0 RTL all 44 blocks met every check, and ``make pnr-status`` reported each
+of them as laid out on the current sources. The rows of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``,
+``kd_vit`` and ``kd_eq_pilot`` above are that record, and their later runs are listed under
+Blocks after release 1.0 below. Every unit of both builds is covered exactly once, the FFT,
+the channel estimation and the equalizer by their sub-blocks. Before the split, the equalizer of both
 builds and the access-point channel estimation were past 40,000 cells. They were laid out whole
 with ``PNR_OVERSIZE=1`` for their figures, which are kept only as a record. The two
 access-point runs had the macro placement but not yet the hold repair hook:
@@ -1728,6 +1800,436 @@ Two reduced forms of the channel estimation were synthesized as layout blocks ea
 out larger than the whole unit: one receive chain of two gave 54,072 cells, and FFTs of up to
 128 points gave 74,711. Both halve the hold and weight memories, which then fall under the
 4,096 bits of a macro and go to flip-flops. A unit is therefore split into modules, not reduced.
+
+Blocks after release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks of ``kd_ldpc`` and those of the units that changed after release 1.0 were laid out by
+``make pnr-<block> PNR_CORES=2``, two blocks at a time. The ``kd_ldpc_lines`` blocks and the
+``kd_ldpc_slot`` and ``kd_ldpc_write`` blocks were left out, because their RTL was being
+changed to cut the unit's cells. The table is the summary of ``make pnr-summary`` over these
+runs. Each block's commit is the one its run started on, and ``make pnr-status`` reported every
+one of them as laid out on the current sources at commit ``df8b34b``. Every block but the two of
+``kd_ldpc_messages`` met every check. Those two stopped after clock tree synthesis (Hold at the
+message store below), so they have no layout figures.
+
+.. list-table:: Layout blocks after release 1.0 (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Reset paths, worst (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - Commit
+     - Sources
+   * - ``kd_ldpc_assemble_ap_pnr``
+     - 17,385
+     - 20,978
+     - 0
+     - 8,098
+     - 2,307
+     - 56
+     - 4,193
+     - 15
+     - 42
+     - 0
+     - 0
+     - proven
+     - ``8b7885ea7``
+     - ``86bc7328a2c0``
+   * - ``kd_ldpc_assemble_sta_pnr``
+     - 17,607
+     - 21,543
+     - 0
+     - 8,097
+     - 2,375
+     - 58
+     - 4,218
+     - 16
+     - 63
+     - 0
+     - 0
+     - proven
+     - ``8b7885ea7``
+     - ``dfc2506bf482``
+   * - ``kd_ldpc_handoff_ap_pnr``
+     - 472
+     - 1,292
+     - 0
+     - 361
+     - 5,700
+     - 31
+     - 5,829
+     - 10
+     - 12
+     - 0
+     - 0
+     - proven
+     - ``c6bb2a6ef``
+     - ``e084c28e7e9b``
+   * - ``kd_ldpc_handoff_sta_pnr``
+     - 472
+     - 1,292
+     - 0
+     - 361
+     - 5,700
+     - 31
+     - 5,829
+     - 10
+     - 12
+     - 0
+     - 0
+     - proven
+     - ``c6bb2a6ef``
+     - ``3003c6cacaa0``
+   * - ``kd_ldpc_output_ap_pnr``
+     - 1,331
+     - 1,981
+     - 0
+     - 751
+     - 4,565
+     - 38
+     - 5,275
+     - 13
+     - 15
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``50d6d50a1a40``
+   * - ``kd_ldpc_output_sta_pnr``
+     - 1,318
+     - 1,960
+     - 0
+     - 741
+     - 4,155
+     - 34
+     - 5,080
+     - 13
+     - 18
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``1b93626e6a5d``
+   * - ``kd_ldpc_decode_ap_pnr``
+     - 4,218
+     - 4,836
+     - 0
+     - 1,645
+     - 5,702
+     - 53
+     - 5,829
+     - 23
+     - 27
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``34955a78a36b``
+   * - ``kd_ldpc_decode_sta_pnr``
+     - 8,172
+     - 8,682
+     - 0
+     - 3,005
+     - 5,731
+     - 68
+     - 5,843
+     - 27
+     - 28
+     - 0
+     - 0
+     - proven
+     - ``f6e2f9ffa``
+     - ``247c1ec6ce1e``
+   * - ``kd_ldpc_line_select_ap_pnr``
+     - 2,951
+     - 13,771
+     - 0
+     - 40,361
+     - 5,116
+     - 107
+     - 5,529
+     - 63
+     - none
+     - 0
+     - 0
+     - proven
+     - ``f021aacc9``
+     - ``fcbe3bfba073``
+   * - ``kd_ldpc_line_select_sta_pnr``
+     - 1,476
+     - 7,539
+     - 0
+     - 20,451
+     - 5,277
+     - 92
+     - 5,621
+     - 56
+     - none
+     - 0
+     - 0
+     - proven
+     - ``f021aacc9``
+     - ``0eb49c041a43``
+   * - ``kd_ldpc_read_ap_pnr``
+     - 34,285
+     - 57,184
+     - 0
+     - 15,335
+     - 3,350
+     - 65
+     - 4,683
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``99ffd0cc796d``
+   * - ``kd_ldpc_read_sta_pnr``
+     - 24,824
+     - 45,111
+     - 0
+     - 11,578
+     - 3,833
+     - 22
+     - 4,921
+     - 4
+     - none
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``a32bb427e2cf``
+   * - ``kd_ldpc_messages_ap_pnr``
+     - 71
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - ``f021aacc9``
+     - ``d98f1373df19``
+   * - ``kd_ldpc_messages_sta_pnr``
+     - 71
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - ``f021aacc9``
+     - ``bc1d97a7f50f``
+   * - ``kd_ctl_ap_pnr``
+     - 9,820
+     - 15,686
+     - 6
+     - 6,395
+     - 4,799
+     - 59
+     - 5,411
+     - 16
+     - 36
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``2b60765b5788``
+   * - ``kd_ctl_sta_pnr``
+     - 9,741
+     - 15,365
+     - 6
+     - 6,349
+     - 4,743
+     - 67
+     - 5,375
+     - 15
+     - 57
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``aa171c5f41fd``
+   * - ``kd_demap_pnr``
+     - 6,776
+     - 8,141
+     - 0
+     - 3,499
+     - 5,626
+     - 49
+     - 5,794
+     - 15
+     - 27
+     - 0
+     - 0
+     - proven
+     - ``c73d44cf8``
+     - ``b3de3c8126e2``
+   * - ``kd_mpdu_pnr``
+     - 3,731
+     - 7,490
+     - 8
+     - 13,445
+     - 15,017
+     - 65
+     - 16,789
+     - 12
+     - 61
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``b9adf75c200a``
+   * - ``kd_vit_ap_pnr``
+     - 32,384
+     - 41,380
+     - 24
+     - 22,487
+     - 5,128
+     - 55
+     - 5,557
+     - 14
+     - 45
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``31c4a94b651a``
+   * - ``kd_vit_sta_pnr``
+     - 20,694
+     - 28,705
+     - 24
+     - 17,855
+     - 4,985
+     - 65
+     - 5,494
+     - 19
+     - 86
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``3c7c1e28a86c``
+   * - ``kd_eq_pilot_ap_pnr``
+     - 28,032
+     - 33,410
+     - 0
+     - 14,192
+     - 5,683
+     - 56
+     - 5,825
+     - 15
+     - 54
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``dc42813ad2b9``
+   * - ``kd_eq_pilot_sta_pnr``
+     - 27,491
+     - 32,642
+     - 0
+     - 13,902
+     - 5,689
+     - 56
+     - 5,828
+     - 14
+     - 60
+     - 0
+     - 0
+     - proven
+     - ``df8b34bc2``
+     - ``83a5ee80bfed``
+
+The blocks of ``kd_ldpc_read`` and ``kd_ldpc_line_select`` hold no register with a reset, so
+their reset column is ``none``. Three kinds of findings had to be removed from the RTL before
+the equivalence check would start on the LDPC blocks. The place table of the assembly and the
+output was read at a 5-bit column past its 24 entries, and the decoder's pending lines at a
+3-bit or 4-bit line past their 6 or 12 bits, which gave ``x Index``. Both are now read through
+rows padded with zeros to a power of two. The range counts of the assembly, a function of the
+context ports, were first called from a continuous assignment, which gave ``timing``, and are now
+counted in a process.
+
+Two kinds of block had more pins than the die's edge holds at 30% utilization, and stopped at pin
+placement. Their second attempts took other pin and floorplan settings:
+
+.. list-table:: Second attempts at pin placement (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Pins
+     - Positions at the first attempt
+     - Settings of the second attempt
+   * - ``kd_ldpc_line_select_ap_pnr``
+     - 11,105
+     - 1,600
+     - ``PNR_FLOW_ARGS="CORE_UTILIZATION=1 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'"``
+   * - ``kd_ldpc_line_select_sta_pnr``
+     - 5,921
+     - 1,160
+     - as the access point block
+   * - ``kd_ldpc_read_ap_pnr``
+     - 5,827
+     - 5,096
+     - ``PNR_FLOW_ARGS="PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'"``
+   * - ``kd_ldpc_read_sta_pnr``
+     - 4,497
+     - 4,420
+     - as the access point block
+
+The second settings put a pin on every track instead of every second one, and the line select,
+which has 2,951 or 1,476 cells and no register, is placed at 1% utilization so that its edge is
+long enough. Its die is therefore mostly empty, and its figures say more about the pins than
+about the logic.
+
+The output buffer of ``kd_mpdu`` is now built from eight ``fakeregfile_128x64``, which did not fit
+in the two edge columns of a square core at 30% utilization (four macros of 33.6 um and three
+gaps need 146 um, and the core was 95 um high). The macro placer placed them, and the router left
+1,349 faults, most of them spacing faults and shorts to the supply on M4 at the macros' pins, so
+that parasitic extraction stopped. The second attempt,
+``make pnr-kd_mpdu_pnr PNR_FLOW_ARGS="CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2"``, gave a core
+tall enough for the edge columns and routed clean. It is the row of the table.
+
+Hold at the message store
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``kd_ldpc_messages`` holds 71 cells and the 69 ``fakeregfile_32x46`` of the check message store,
+whose pins are driven straight from the block's ports. After clock tree synthesis the clock
+reached the macros' clock pins 274 ps after the port, through four levels of buffers, and with
+the 50 ps hold time of the macro and the 20 ps hold uncertainty a write data pin needed its data
+344 ps after the edge. The ports deliver it at 20 ps plus a buffer, so 3,436 pins missed hold by
+up to 282 ps at ``WC``. The flow's repair stopped at its limit of 2,890 buffers, and the repair
+of ``syn/hold_repair.tcl`` stopped with an error at its own limit after 17,332 more, with the
+worst pin still 266 ps short. The flow ends there, in both builds alike. The limit of the hook is
+already the highest that the router takes (``tools/README.rst``).
+
+The violation comes from timing the block alone, with its inputs from an ideal clock at the port.
+In the core these pins are driven from registers of the decoder, whose clock is delayed by a
+tree of its own, and no run times that path across the blocks. Making the block meet hold alone
+would take either thousands more hold buffers, after the first 20,216 left the worst pin 266 ps
+short, or a register on each of the RAM's 3,169 input bits, which would write each row a cycle
+later and add as many flip-flops to a unit that is over its cell budget. Neither was done.
 
 Router faults at the register-file pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1849,13 +2351,14 @@ whole. Each routed block was checked against its RTL instead.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The first table was measured before ``kd_ldpc`` was added. The second was measured on the
-netlists that ``make synth`` wrote at commit ``594666d``, with ``kd_ldpc`` and the clock gates of
-its bank lines, which run as the PDK's cell models. The LDPC tests were run by calling
-``GATE_SIM`` (``tools/gate_sim.sh``) with the test name, as ``make gate-sim`` does for its own
-test.
+The table below was measured on the netlists that ``make synth`` wrote at commit ``f6e2f9f``
+(Synthesis above), which hold ``kd_ldpc``. The four runs took 6 to 17 minutes each, two at a
+time, on a shared machine. The last byte and ``rx_end`` of each PPDU of the two LDPC tests came
+the same number of cycles after its last sample as in the RTL run of the same test (300 and
+303, then 309 and 310 cycles in ``ldpc_w4_repeat``, and 327 and 330, then 334 and 335 in
+``sta_ldpc_w4_repeat``).
 
-.. list-table:: Gate-level runs (``make gate-sim``)
+.. list-table:: Gate-level runs (``make gate-sim``, ``f6e2f9f``)
    :header-rows: 1
 
    * - Build
@@ -1865,8 +2368,20 @@ test.
      - Macro assertions
      - Result
    * - Access point
+     - ``ldpc_w4_repeat``
+     - 860
+     - 0
+     - none fired
+     - pass
+   * - Access point
      - ``mcs0_clean``
      - 809
+     - 0
+     - none fired
+     - pass
+   * - Station
+     - ``sta_ldpc_w4_repeat``
+     - 844
      - 0
      - none fired
      - pass

@@ -54,11 +54,12 @@ Missed targets and checks not run
        RTL. The runs were made block by block (``make pnr-<block>``), two at a
        time, and their summary was printed with ``make pnr-summary``. One call
        of ``make pnr`` over every block was not run. Since then the ``kd_sig``
-       blocks were laid out again and met every check, the blocks of
-       ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and ``kd_eq_pilot``
-       changed and were not laid out again, and of the ``kd_ldpc`` blocks only
-       the first bank lines block of each build was laid out (LDPC layout,
-       below).
+       blocks, and the blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``,
+       ``kd_vit`` and ``kd_eq_pilot``, were laid out again and met every check
+       (``doc/implementation.rst``, Blocks after release 1.0). ``kd_mpdu_pnr``
+       needed a second attempt with a taller core, because its eight register
+       files no longer fitted in the edge columns and the macro placer's
+       placement left 1,349 router faults at their pins.
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
@@ -315,14 +316,17 @@ Features not yet built or not shown
        bind.
    * - LDPC layout
      - ``kd_ldpc`` is split into 17 layout blocks in the access point build and 13 in
-       the station build, each under 40,000 cells when synthesized alone
-       (``make synth-blocks PNR_BLOCK=kd_ldpc_%``). Only the first bank lines
-       block of each build (``kd_ldpc_lines_bank0_group0_ap_pnr`` and
-       ``kd_ldpc_lines_bank0_group0_sta_pnr``) has been laid out, and both met
-       every check. The ``kd_ldpc_assemble`` blocks miss the block constraints
-       at their ``fill_data``
-       outputs by 165 ps and 191 ps, and ``kd_ldpc_slot`` holds no register, so its
-       paths run from port to port with 673 ps of slack in synthesis, which the wires
-       between blocks may use up. The blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and
-       the ``kd_eq_pilot`` module changed after release 1.0 and have not been laid
-       out again (``make pnr-status``).
+       the station build. The blocks of the assembly, handoff, output, decoder
+       control, line select and row read met every check of ``make pnr-<block>``
+       in both builds, the line select and the row read at the second attempt with
+       more pin positions (``doc/implementation.rst``, Blocks after release 1.0).
+       The two ``kd_ldpc_messages`` blocks miss hold by up to 282 ps at the pins of
+       their 69 register files, which their ports drive directly while the clock
+       reaches the macros 274 ps late, and the repair stops at its buffer limit.
+       Of the ``kd_ldpc_lines`` blocks only the first of each build
+       (``kd_ldpc_lines_bank0_group0_ap_pnr`` and ``_sta_pnr``) was laid out, with
+       its clock gates, and it met every check. The ``kd_ldpc_slot`` and
+       ``kd_ldpc_write`` blocks were not laid out.
+       ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so their
+       paths run from port to port (673 ps of slack in synthesis for the slot),
+       which the wires between blocks may use up.
