@@ -26,14 +26,15 @@ def impaired(rng, samples, width, snr_db, chains=1, cfo_hz=50e3, ppm=25.0):
 
 
 def packet_error_rate(width, mcs, snr_db, count, seed=1, chains=1, psdu_bytes=100, table=None,
-                      **options):
+                      ldpc=False, **options):
+    """PER of the floating-point receiver; an LDPC run decodes by belief propagation."""
     table = table or tables.load()
     frame = mac.frame_with_length(OWN_ADDRESS, PEER_ADDRESS, psdu_bytes, 1)
-    receiver = rx.Receiver(rx.RxConfig(width=width, **options), table)
+    receiver = rx.Receiver(rx.RxConfig(width=width, ldpc_enable=ldpc, **options), table)
     rng = np.random.default_rng(seed)
     errors = 0
     for trial in range(count):
-        ppdu = tx.Ppdu(width=width, mcs=mcs, psdu=frame, seed=1 + trial % 127)
+        ppdu = tx.Ppdu(width=width, mcs=mcs, psdu=frame, seed=1 + trial % 127, ldpc=ldpc)
         signal = impaired(rng, tx.transmit(ppdu, table).samples, width, snr_db, chains)
         found = receiver.receive(signal)
         good = (len(found) == 1 and found[0].reason == "good" and found[0].mpdus
@@ -50,15 +51,19 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=200)
     parser.add_argument("--chains", type=int, default=1, choices=(1, 2))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ldpc", action="store_true", help="LDPC-coded PPDUs")
+    parser.add_argument("--iterations", type=int, default=50,
+                        help="belief-propagation iterations of an LDPC codeword")
     parser.add_argument("--phase-gain", type=float, default=1.0)
     parser.add_argument("--slope-gain", type=float, default=1.0)
     args = parser.parse_args(argv)
     table = tables.load()
     for snr in args.snr:
         per = packet_error_rate(args.width, args.mcs, snr, args.count, args.seed, args.chains,
-                                table=table, phase_gain=args.phase_gain,
-                                slope_gain=args.slope_gain)
-        print(f"{args.width} MHz MCS {args.mcs} chains {args.chains} gains {args.phase_gain:g}/"
+                                table=table, ldpc=args.ldpc, phase_gain=args.phase_gain,
+                                slope_gain=args.slope_gain, ldpc_iterations=args.iterations)
+        coding = "LDPC" if args.ldpc else "BCC"
+        print(f"{args.width} MHz MCS {args.mcs} {coding} chains {args.chains} gains {args.phase_gain:g}/"
               f"{args.slope_gain:g} SNR {snr:5.1f} dB "
               f"PER {per:.3f} ({args.count} PPDUs)", flush=True)
 
