@@ -141,7 +141,7 @@ def search_all(wanted, build, fine_count, workers, again):
     return found
 
 
-def stimulus(width, mcs, chains, coding, snr, count, table, rng, kept=None):
+def stimulus(name, width, mcs, chains, snr, count, table, rng, kept=None, coding="bcc"):
     """PPDUs through the sensitivity channel of the PER tool, separated by noise."""
     stim = common.Stimulus(width, chains)
     noise_power = 10 ** (-snr / 10)
@@ -296,7 +296,7 @@ def main():
         seed = STIMULUS_SEED + width * 16 + mcs + (LDPC_SEED_OFFSET if coding == "ldpc" else 0)
         rng = np.random.default_rng(seed)
         kept = [] if args.float_sig or args.extract else None
-        stim = stimulus(width, mcs, chains, coding, snr, args.count, table, rng, kept)
+        stim = stimulus(name, width, mcs, chains, snr, args.count, table, rng, kept, coding)
         stem = build / f"gain_{args.gain}" / run_name
         header = [f"sensitivity {label}: {args.count} {coding.upper()} PPDUs of {PSDU_BYTES} bytes, "
                   f"SNR {snr:.2f} dB, +/-50 kHz CFO, 25 ppm SFO, two taps, {chain_words(chains)}"]
