@@ -8,10 +8,9 @@ the MPDU stream and from the counters read over APB at the end of the run. Every
 script prints its progress, ends with the measured figure and ``PASS`` or ``FAIL``
 against the requirement, and exits with a nonzero status on ``FAIL``.
 
-Every figure below was measured on the RTL of the 1.0 release, except the two 2 MHz MCS 0
-sensitivity rows. These were measured after the SIG common phase became the angle of the
-CSI-weighted pilot sum (``doc/eq.rst``), and the other sensitivity rows are from before that
-change. Run the make targets again after any RTL change.
+Every figure below was measured on the RTL of the 1.0 release, except the sensitivity
+figures, whose section names the commit they were measured on. Run the make targets again
+after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
@@ -60,8 +59,8 @@ the repository.
      - Run time (8 shared cores)
    * - ``make sensitivity``
      - ``dv/targets/sensitivity.py``
-     - About 15 minutes for the floating-point search, then four simulations of 3.3
-       to 12.7 million cycles (1.5 to 5 minutes each)
+     - About 30 minutes for the 14 floating-point searches, two at a time, then 14
+       simulations of 3.3 to 12.9 million cycles (8 to 30 minutes each on the shared machine)
    * - ``make listen-power``
      - ``dv/targets/listen_power.py``
      - Two simulations of 12.9 million cycles
@@ -116,99 +115,318 @@ from the same RTL.
 Sensitivity
 -----------
 
-The floating-point 10 % point is found with ``kdmodel.per`` on the channel of the
-PER tool (100-byte PSDU, CFO of +50 kHz or -50 kHz drawn per PPDU, 25 ppm SFO, a
-second tap at -10 dB one sample late with a random phase per chain, AWGN). The search
-steps 1 dB at a time with 100 PPDUs until the PER crosses 10 %, then measures
-400 PPDUs at 0.5 dB steps across that interval and interpolates log PER between the
-two points on either side of 10 %. The uncertainty given is the 95 % binomial
-interval of a 400-PPDU estimate at 10 % (7.1 % to 12.9 %) mapped through that
-interpolation. The receiver's settings are the model's defaults, including phase and
-slope gains of 1. The search does not depend on the RTL, and the points below were
-kept from the last search rather than searched again.
+A sensitivity point is a width and an MCS, coded with BCC or with LDPC and run on each build
+that has them: 2 MHz MCS 0, 4 and 7 on both builds and 8 MHz MCS 9 on the access-point build.
+The station build receives with one chain and the access-point build with two, so the two
+builds have their own floating-point 10 % point at 2 MHz.
 
-The RTL is then given 200 PPDUs at that SNR plus 1 dB, each through the same channel
-with its own draw, in one sample file per point, separated by four symbols of noise.
-Each PPDU carries its own frame (a different sequence number and payload), so every
-MPDU in the capture names its PPDU. A PPDU counts as received when its MPDU appears in
-the capture whole, with the FCS flag good and a CRC-32 that ``zlib`` confirms.
+Every PPDU goes through the channel of the PER tool (``kdmodel.per.impaired``): a 100-byte
+PSDU, a CFO of +50 kHz or -50 kHz drawn per PPDU, 25 ppm SFO, a second tap at -10 dB one
+sample late and AWGN. With two chains, each chain has its own draw of the second tap's phase
+and its own noise, while the CFO and the SFO come from the transmitter and are common to both.
+The SNR is given per chain.
+
+Floating-point search
+~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point 10 % point is searched for each point, coding and chain count on its own
+with ``kdmodel.per.packet_error_rate``, on the channel above with one or two chains. The
+receiver is ``kdmodel.rx`` with its defaults (phase and slope gains of 1). It combines two
+chains by maximal-ratio combining, each chain weighted by its measured noise
+(``doc/model.rst``). For LDPC it takes max-log LLRs weighted by
+the combined channel power over the pilot noise, and decodes every codeword by sum-product
+belief propagation (``kdmodel.ldpc.Code.decode``): flooding schedule, check messages by the
+exact tanh rule in the log domain, up to 50 iterations (``RxConfig.ldpc_iterations``), and a
+stop when every parity check holds.
+
+The search steps 1 dB at a time with 100 PPDUs until the PER crosses 10 %, then measures
+400 PPDUs at 0.5 dB steps across that interval and interpolates log PER between the two
+points on either side of 10 %. A coarse search starts 1 dB lower for LDPC than for BCC and
+3 dB lower for two chains, which only saves steps. The uncertainty given is the 95 %
+binomial interval of a 400-PPDU estimate at 10 % (7.1 % to 12.9 %) mapped through that
+interpolation. The search does not depend on the RTL. Its results are kept in
+``build/targets/sensitivity`` and read again by later runs, unless ``--search-again`` is
+given. All 14 searches below were run afresh on commit ``4b16a03``, two at a time
+in worker processes, in 28 minutes on the shared machine. The four BCC points that the
+earlier search had (one chain at 2 MHz, two chains at 8 MHz) came out as before.
+
+.. list-table:: Floating-point 10 % points, ``make sensitivity``
+   :header-rows: 1
+
+   * - Point
+     - Coding
+     - Chains
+     - 10 % point
+     - PER on the fine grid
+   * - 2 MHz MCS 0
+     - BCC
+     - 1
+     - 5.85 dB +/- 0.24 dB
+     - 0.260, 0.155, 0.083 at 5.0, 5.5, 6.0 dB
+   * - 2 MHz MCS 0
+     - BCC
+     - 2
+     - 3.02 dB +/- 0.28 dB
+     - 0.258, 0.163, 0.103, 0.060 at 2.0 to 3.5 dB
+   * - 2 MHz MCS 4
+     - BCC
+     - 1
+     - 15.18 dB +/- 0.22 dB
+     - 0.128, 0.065, 0.028 at 15.0, 15.5, 16.0 dB
+   * - 2 MHz MCS 4
+     - BCC
+     - 2
+     - 12.00 dB +/- 0.23 dB
+     - 0.193, 0.100, 0.058, 0.030 at 11.5 to 13.0 dB
+   * - 2 MHz MCS 7
+     - BCC
+     - 1
+     - 21.82 dB +/- 0.25 dB
+     - 0.225, 0.148, 0.080 at 21.0, 21.5, 22.0 dB
+   * - 2 MHz MCS 7
+     - BCC
+     - 2
+     - 18.45 dB +/- 0.27 dB
+     - 0.165, 0.095, 0.053 at 18.0, 18.5, 19.0 dB
+   * - 8 MHz MCS 9
+     - BCC
+     - 2
+     - 23.21 dB +/- 0.22 dB
+     - 0.133, 0.068, 0.035 at 23.0, 23.5, 24.0 dB
+   * - 2 MHz MCS 0
+     - LDPC
+     - 1
+     - 3.83 dB +/- 0.38 dB
+     - 0.190, 0.130, 0.088 at 3.0, 3.5, 4.0 dB
+   * - 2 MHz MCS 0
+     - LDPC
+     - 2
+     - 1.47 dB +/- 0.20 dB
+     - 0.205, 0.095, 0.028 at 1.0, 1.5, 2.0 dB
+   * - 2 MHz MCS 4
+     - LDPC
+     - 1
+     - 13.84 dB +/- 0.13 dB
+     - 0.480, 0.218, 0.070 at 13.0, 13.5, 14.0 dB
+   * - 2 MHz MCS 4
+     - LDPC
+     - 2
+     - 10.63 dB +/- 0.13 dB
+     - 0.375, 0.135, 0.043 at 10.0, 10.5, 11.0 dB
+   * - 2 MHz MCS 7
+     - LDPC
+     - 1
+     - 20.81 dB +/- 0.16 dB
+     - 0.415, 0.180, 0.070 at 20.0, 20.5, 21.0 dB
+   * - 2 MHz MCS 7
+     - LDPC
+     - 2
+     - 17.54 dB +/- 0.11 dB
+     - 0.258, 0.113, 0.028 at 17.0, 17.5, 18.0 dB
+   * - 8 MHz MCS 9
+     - LDPC
+     - 2
+     - 22.57 dB +/- 0.15 dB
+     - 0.245, 0.115, 0.043 at 22.0, 22.5, 23.0 dB
+
+RTL runs
+~~~~~~~~
+
+The RTL is then given 200 PPDUs at the floating-point 10 % point plus 1 dB, each through
+the same channel with its own draw, in one sample file per point, coding and build,
+separated by four symbols of noise. The access-point build's files hold two chains at every
+width. Each PPDU carries its own frame (a different sequence number and payload), so every
+MPDU in the capture names its PPDU. A PPDU counts as received when its MPDU appears in the
+capture whole, with the FCS flag good and a CRC-32 that ``zlib`` confirms.
+
+The LDPC runs set ``CTRL.LDPC_EN`` and leave ``LDPC_CFG`` at its reset value, so the decoder
+stops a codeword after at most 12 iterations at 2 MHz and 5 at 8 MHz
+(``doc/registers.rst``). The BCC runs leave ``CTRL.LDPC_EN`` clear.
+
+The runs were made with ``make sensitivity`` on commit ``e78621e``, one point, coding and build
+at a time through ``SENSITIVITY_BUILDS`` and ``TARGET_ARGS`` (for example
+``make sensitivity SENSITIVITY_BUILDS=ap TARGET_ARGS="--points 2mhz_mcs0 --coding ldpc
+--reuse-bench --float-sig"``), at most two simulations at once. The RTL of that commit is the
+RTL of ``c6bb2a6``. The two 2 MHz MCS 0 station runs were started on commit ``4b16a03``,
+whose script differs only in the argument order of one function. Each build's bench was
+compiled once and used for every run.
 
 .. list-table:: Sensitivity, ``make sensitivity``, gain loop on
    :header-rows: 1
 
    * - Point
+     - Coding
      - Build, chains
      - Floating-point 10 % point
      - RTL run at
      - RTL PER
      - Required
-     - RTL measured
    * - 2 MHz MCS 0
+     - BCC
      - station, 1
      - 5.85 dB
      - 6.85 dB
      - 0.050, PASS
      - 0.10 or less
-     - After the SIG change
    * - 2 MHz MCS 0
-     - access point, 1
-     - 5.85 dB
-     - 6.85 dB
-     - 0.050, PASS
-     - 0.10 or less
-     - After the SIG change
-   * - 2 MHz MCS 4
-     - station, 1
-     - 15.18 dB
-     - 16.18 dB
-     - 0.040, PASS
-     - 0.10 or less
-     - 1.0 release
-   * - 2 MHz MCS 4
-     - access point, 1
-     - 15.18 dB
-     - 16.18 dB
-     - 0.040, PASS
-     - 0.10 or less
-     - 1.0 release
-   * - 2 MHz MCS 7
-     - station, 1
-     - 21.82 dB
-     - 22.82 dB
-     - 0.020, PASS
-     - 0.10 or less
-     - 1.0 release
-   * - 2 MHz MCS 7
-     - access point, 1
-     - 21.82 dB
-     - 22.82 dB
-     - 0.020, PASS
-     - 0.10 or less
-     - 1.0 release
-   * - 8 MHz MCS 9
+     - BCC
      - access point, 2
-     - 23.21 dB
-     - 24.21 dB
+     - 3.02 dB
+     - 4.02 dB
      - 0.030, PASS
      - 0.10 or less
-     - 1.0 release
+   * - 2 MHz MCS 4
+     - BCC
+     - station, 1
+     - 15.18 dB
+     - 16.18 dB
+     - 0.040, PASS (1.0 release RTL, not run again)
+     - 0.10 or less
+   * - 2 MHz MCS 4
+     - BCC
+     - access point, 2
+     - 12.00 dB
+     - 13.00 dB
+     - 0.035, PASS
+     - 0.10 or less
+   * - 2 MHz MCS 7
+     - BCC
+     - station, 1
+     - 21.82 dB
+     - 22.82 dB
+     - 0.020, PASS (1.0 release RTL, not run again)
+     - 0.10 or less
+   * - 2 MHz MCS 7
+     - BCC
+     - access point, 2
+     - 
+     - 
+     - not measured
+     - 0.10 or less
+   * - 8 MHz MCS 9
+     - BCC
+     - access point, 2
+     - 
+     - 
+     - not measured
+     - 0.10 or less
+   * - 2 MHz MCS 0
+     - LDPC
+     - station, 1
+     - 3.83 dB
+     - 4.83 dB
+     - 0.035, PASS
+     - 0.10 or less
+   * - 2 MHz MCS 0
+     - LDPC
+     - access point, 2
+     - 
+     - 
+     - not measured
+     - 0.10 or less
+   * - 2 MHz MCS 4
+     - LDPC
+     - station, 1
+     - 13.84 dB
+     - 14.84 dB
+     - 0.030, PASS
+     - 0.10 or less
+   * - 2 MHz MCS 4
+     - LDPC
+     - access point, 2
+     - 
+     - 
+     - not measured
+     - 0.10 or less
+   * - 2 MHz MCS 7
+     - LDPC
+     - station, 1
+     - 20.81 dB
+     - 21.81 dB
+     - 0.005, PASS
+     - 0.10 or less
+   * - 2 MHz MCS 7
+     - LDPC
+     - access point, 2
+     - 
+     - 
+     - not measured
+     - 0.10 or less
+   * - 8 MHz MCS 9
+     - LDPC
+     - access point, 2
+     - 22.57 dB
+     - 23.57 dB
+     - 0.020, PASS
+     - 0.10 or less
 
-The 2 MHz points ran on both builds (``make sensitivity``, whose default is
-``SENSITIVITY_BUILDS="sta ap"``), with the access-point build's second chain playing the same
-samples, so its two chains carry the same noise and its figures equal the station build's.
-Every PPDU was detected and ended good. Every loss was a PPDU whose FCS flag was bad, and no
-MPDU was flagged good with a CRC-32 that ``zlib`` rejected. No SIG was lost.
+.. list-table:: Outcome of every PPDU of the RTL runs, ``make sensitivity``
+   :header-rows: 1
 
-The 2 MHz MCS 0 rows after the SIG change come from
-``make sensitivity TARGET_ARGS="--points 2mhz_mcs0 --float-sig"`` on both builds. The script
-stopped at its log parse, because its list of unit names in ``dv/targets/common.py`` has no
-entry for the thirteenth duty counter, which the LDPC unit added. The figures were then taken by
-the same script, run again with ``ldpc`` added to that list in memory and with
-``--reuse-bench``, and both simulations were played again. On each build 190 of 200 PPDUs were
-received, all 200 were detected and ended good, and the 10 losses were PPDUs whose FCS flag was
-bad. No MPDU was flagged good with a CRC-32 that ``zlib`` rejected, and no SIG was lost. The
-floating-point receiver, given the same samples, lost three SIGs (PPDUs 28 and 116 with a SIG CRC
-error and PPDU 112 as unsupported), and the RTL decoded the SIG of all three.
+   * - Point
+     - Coding
+     - Build
+     - Received
+     - Detected, then ``rx_end`` reasons
+     - SIG lost by the RTL, the floating-point receiver, both
+   * - 2 MHz MCS 0
+     - BCC
+     - station
+     - 190
+     - 200, 200 good
+     - 0, 3, 0
+   * - 2 MHz MCS 0
+     - BCC
+     - access point
+     - 194
+     - 199, 199 good
+     - 1, 0, 0
+   * - 2 MHz MCS 4
+     - BCC
+     - access point
+     - 193
+     - 200, 200 good
+     - 0, 0, 0
+   * - 2 MHz MCS 0
+     - LDPC
+     - station
+     - 193
+     - 200, 199 good, 1 unsupported
+     - 1, 5, 1
+   * - 2 MHz MCS 4
+     - LDPC
+     - station
+     - 194
+     - 200, 200 good
+     - 0, 0, 0
+   * - 2 MHz MCS 7
+     - LDPC
+     - station
+     - 199
+     - 200, 200 good
+     - 0, 0, 0
+   * - 8 MHz MCS 9
+     - LDPC
+     - access point
+     - 196
+     - 200, 200 good
+     - 0, 0, 0
+
+In every run each lost PPDU either ended other than good or delivered its MPDU with the FCS
+flag bad, and no MPDU was flagged good with a CRC-32 that ``zlib`` rejected. The losses that did
+not end good were these:
+
+* 2 MHz MCS 0 LDPC, station: PPDU 83 ended unsupported, because its SIG was read as the
+  S1G_LONG format. The floating-point receiver lost the SIG of the same PPDU.
+* 2 MHz MCS 0 BCC, access point: PPDU 0, the first of the file 620 samples after the first
+  sample, was never detected, while the floating-point receiver found it. The gain loop starts
+  from index 64 after reset and may still have been stepping down to the noise, which lay 50 dB
+  above 1 LSB at the antenna (reasoned from ``doc/agc.rst``, not probed).
+
+At 2 MHz MCS 0 the floating-point receiver lost more SIGs than the RTL on the same samples
+(for example 5 against 1 in the station LDPC run), so part of its 10 % PER at that point comes
+from SIGs that the RTL decodes. The floating-point 10 % point is therefore a little easier to
+meet at MCS 0 than a receiver with the RTL's SIG would make it.
 
 Energy detect was held idle (threshold 127 dB), so that the fall of ``cca_busy`` shows the
 computed end, and every decoded PPDU was checked against its true end. The window of
@@ -219,24 +437,98 @@ computed end, and every decoded PPDU was checked against its true end. The windo
    :header-rows: 1
 
    * - Point
+     - Coding
+     - Build
      - Decoded PPDUs
      - Fall, earliest to latest (cycles)
-   * - 2 MHz MCS 0, after the SIG change
-     - 190 on each build
-     - -29 (PPDU 78) to 19, PASS
+   * - 2 MHz MCS 0
+     - BCC
+     - station
+     - 190
+     - -29 to 19, PASS
+   * - 2 MHz MCS 0
+     - BCC
+     - access point
+     - 194
+     - -29 to 19, PASS
    * - 2 MHz MCS 4
-     - 192 on each build
-     - 3 to 19, PASS
+     - BCC
+     - station
+     - 192
+     - 3 to 19, PASS (1.0 release RTL)
+   * - 2 MHz MCS 4
+     - BCC
+     - access point
+     - 193
+     - -13 to 19, PASS
    * - 2 MHz MCS 7
-     - 196 on each build
+     - BCC
+     - station
+     - 196
+     - 3 to 3, PASS (1.0 release RTL)
+   * - 2 MHz MCS 0
+     - LDPC
+     - station
+     - 193
+     - -29 to 35, PASS
+   * - 2 MHz MCS 4
+     - LDPC
+     - station
+     - 194
+     - -13 to 19, PASS
+   * - 2 MHz MCS 7
+     - LDPC
+     - station
+     - 199
      - 3 to 3, PASS
    * - 8 MHz MCS 9
-     - 194
+     - LDPC
+     - access point
+     - 196
      - 3 to 3, PASS
 
 With ``--ed-floor`` the threshold is set 8 dB over the antenna-referred noise of each point,
 as ``doc/interface.rst`` tells a user to set it, and the end check is not run. The manual gain
 was not run.
+
+Running a selection
+~~~~~~~~~~~~~~~~~~~
+
+``make sensitivity`` runs every point with both codings on both builds. You can run a part
+of it through ``TARGET_ARGS`` and ``SENSITIVITY_BUILDS``, for example
+``make sensitivity SENSITIVITY_BUILDS=ap TARGET_ARGS="--points 8mhz_mcs9 --coding ldpc"``.
+A run of a selection ends with ``PASS on a reduced set of runs``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--points``
+     - Points to run, out of ``2mhz_mcs0``, ``2mhz_mcs4``, ``2mhz_mcs7`` and ``8mhz_mcs9``
+   * - ``--coding bcc``, ``--coding ldpc``
+     - Codings to run (default both)
+   * - ``--builds sta``, ``--builds ap``
+     - Builds to run each point on (``SENSITIVITY_BUILDS`` through make). A point runs only
+       on a build that has its width and MCS.
+   * - ``--count <n>``
+     - PPDUs per RTL run (200 for the target)
+   * - ``--search-only``
+     - Stops after the floating-point search
+   * - ``--search-again``
+     - Searches every floating-point point again rather than reading the kept result
+   * - ``--workers <n>``
+     - Floating-point searches run at once (default 2)
+   * - ``--float-sig``
+     - Also runs the floating-point receiver on every PPDU of the stimulus and lists the
+       PPDUs whose SIG only one of the two receivers lost
+   * - ``--extract <index> ...``
+     - Writes these PPDUs of each run, each alone in a sample file, and stops
+   * - ``--ed-floor``
+     - Sets energy detect from the noise floor, which hides the computed end
+
+The floating-point PER tool also runs LDPC-coded PPDUs on its own, for example
+``cd dv/model && python3 -m kdmodel.per --mcs 0 --ldpc --chains 2 --snr 1 1.5 2``.
 
 Listen power
 ------------
