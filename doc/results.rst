@@ -22,9 +22,9 @@ stimuli, the detail of every run and what was not run.
      - Required
      - Measured, gain loop on
      - Make target
-   * - Sensitivity at 2 MHz MCS 0, 4 and 7 and 8 MHz MCS 9
+   * - Sensitivity at 2 MHz MCS 0, 4 and 7 and 8 MHz MCS 9, BCC and LDPC
      - PER 0.10 or less at 1 dB above the floating-point 10 % point
-     - 0.050 at 2 MHz MCS 0 on both builds, 0.020 to 0.040 at the other points (1.0 release),
+     - 0.020 to 0.050 with BCC and 0.005 to 0.035 with LDPC over the 14 runs of both builds,
        PASS
      - ``make sensitivity``
    * - Listen power
@@ -247,9 +247,11 @@ The runs were made with ``make sensitivity`` on commit ``e78621e``, one point, c
 at a time through ``SENSITIVITY_BUILDS`` and ``TARGET_ARGS`` (for example
 ``make sensitivity SENSITIVITY_BUILDS=ap TARGET_ARGS="--points 2mhz_mcs0 --coding ldpc
 --reuse-bench --float-sig"``), at most two simulations at once. The RTL of that commit is the
-RTL of ``c6bb2a6``. The two 2 MHz MCS 0 station runs were started on commit ``4b16a03``,
+RTL of ``c6bb2a6``. The two 2 MHz MCS 0 station runs were made together by the script with
+the arguments that ``make sensitivity SENSITIVITY_BUILDS=sta`` passes, on commit ``4b16a03``,
 whose script differs only in the argument order of one function. Each build's bench was
-compiled once and used for every run.
+compiled once and used for every run. The 14 runs took 8 to 30 minutes each on the shared
+machine.
 
 .. list-table:: Sensitivity, ``make sensitivity``, gain loop on
    :header-rows: 1
@@ -280,7 +282,7 @@ compiled once and used for every run.
      - station, 1
      - 15.18 dB
      - 16.18 dB
-     - 0.040, PASS (1.0 release RTL, not run again)
+     - 0.040, PASS
      - 0.10 or less
    * - 2 MHz MCS 4
      - BCC
@@ -294,21 +296,21 @@ compiled once and used for every run.
      - station, 1
      - 21.82 dB
      - 22.82 dB
-     - 0.020, PASS (1.0 release RTL, not run again)
+     - 0.020, PASS
      - 0.10 or less
    * - 2 MHz MCS 7
      - BCC
      - access point, 2
-     - 
-     - 
-     - not measured
+     - 18.45 dB
+     - 19.45 dB
+     - 0.045, PASS
      - 0.10 or less
    * - 8 MHz MCS 9
      - BCC
      - access point, 2
-     - 
-     - 
-     - not measured
+     - 23.21 dB
+     - 24.21 dB
+     - 0.030, PASS
      - 0.10 or less
    * - 2 MHz MCS 0
      - LDPC
@@ -320,9 +322,9 @@ compiled once and used for every run.
    * - 2 MHz MCS 0
      - LDPC
      - access point, 2
-     - 
-     - 
-     - not measured
+     - 1.47 dB
+     - 2.47 dB
+     - 0.010, PASS
      - 0.10 or less
    * - 2 MHz MCS 4
      - LDPC
@@ -334,9 +336,9 @@ compiled once and used for every run.
    * - 2 MHz MCS 4
      - LDPC
      - access point, 2
-     - 
-     - 
-     - not measured
+     - 10.63 dB
+     - 11.63 dB
+     - 0.020, PASS
      - 0.10 or less
    * - 2 MHz MCS 7
      - LDPC
@@ -348,9 +350,9 @@ compiled once and used for every run.
    * - 2 MHz MCS 7
      - LDPC
      - access point, 2
-     - 
-     - 
-     - not measured
+     - 17.54 dB
+     - 18.54 dB
+     - 0.010, PASS
      - 0.10 or less
    * - 8 MHz MCS 9
      - LDPC
@@ -383,8 +385,32 @@ compiled once and used for every run.
      - 1, 0, 0
    * - 2 MHz MCS 4
      - BCC
+     - station
+     - 192
+     - 200, 200 good
+     - 0, 0, 0
+   * - 2 MHz MCS 4
+     - BCC
      - access point
      - 193
+     - 200, 200 good
+     - 0, 0, 0
+   * - 2 MHz MCS 7
+     - BCC
+     - station
+     - 196
+     - 200, 200 good
+     - 0, 0, 0
+   * - 2 MHz MCS 7
+     - BCC
+     - access point
+     - 191
+     - 200, 200 good
+     - 0, 0, 0
+   * - 8 MHz MCS 9
+     - BCC
+     - access point
+     - 194
      - 200, 200 good
      - 0, 0, 0
    * - 2 MHz MCS 0
@@ -393,16 +419,34 @@ compiled once and used for every run.
      - 193
      - 200, 199 good, 1 unsupported
      - 1, 5, 1
+   * - 2 MHz MCS 0
+     - LDPC
+     - access point
+     - 198
+     - 199, 199 good
+     - 1, 1, 0
    * - 2 MHz MCS 4
      - LDPC
      - station
      - 194
      - 200, 200 good
      - 0, 0, 0
+   * - 2 MHz MCS 4
+     - LDPC
+     - access point
+     - 196
+     - 200, 200 good
+     - 0, 0, 0
    * - 2 MHz MCS 7
      - LDPC
      - station
      - 199
+     - 200, 200 good
+     - 0, 0, 0
+   * - 2 MHz MCS 7
+     - LDPC
+     - access point
+     - 198
      - 200, 200 good
      - 0, 0, 0
    * - 8 MHz MCS 9
@@ -412,21 +456,23 @@ compiled once and used for every run.
      - 200, 200 good
      - 0, 0, 0
 
-In every run each lost PPDU either ended other than good or delivered its MPDU with the FCS
-flag bad, and no MPDU was flagged good with a CRC-32 that ``zlib`` rejected. The losses that did
-not end good were these:
+No MPDU was flagged good with a CRC-32 that ``zlib`` rejected. Every lost PPDU of a run
+delivered its MPDU with the FCS flag bad, except these three:
 
 * 2 MHz MCS 0 LDPC, station: PPDU 83 ended unsupported, because its SIG was read as the
   S1G_LONG format. The floating-point receiver lost the SIG of the same PPDU.
-* 2 MHz MCS 0 BCC, access point: PPDU 0, the first of the file 620 samples after the first
-  sample, was never detected, while the floating-point receiver found it. The gain loop starts
-  from index 64 after reset and may still have been stepping down to the noise, which lay 50 dB
-  above 1 LSB at the antenna (reasoned from ``doc/agc.rst``, not probed).
+* 2 MHz MCS 0 BCC and LDPC, access point: PPDU 0, the first of the file, was never detected,
+  while the floating-point receiver decoded it. Played alone with the same lead of noise, it
+  was missed again with the gain loop on and received with the manual gain, so the loss comes
+  from the gain loop's start after reset (``doc/known_issues.rst``).
 
 At 2 MHz MCS 0 the floating-point receiver lost more SIGs than the RTL on the same samples
-(for example 5 against 1 in the station LDPC run), so part of its 10 % PER at that point comes
-from SIGs that the RTL decodes. The floating-point 10 % point is therefore a little easier to
-meet at MCS 0 than a receiver with the RTL's SIG would make it.
+(3 against 0 in the station BCC run and 5 against 1 in the station LDPC run), so part of its
+10 % PER at that point comes from SIGs that the RTL decodes, which makes the target a little
+easier to meet there.
+
+The LDPC losses were not split into codewords that failed at the iteration cap and other
+causes, because the bench does not read ``LDPC_FAILED`` and ``LDPC_ITERATIONS``.
 
 Energy detect was held idle (threshold 127 dB), so that the fall of ``cca_busy`` shows the
 computed end, and every decoded PPDU was checked against its true end. The window of
@@ -455,7 +501,7 @@ computed end, and every decoded PPDU was checked against its true end. The windo
      - BCC
      - station
      - 192
-     - 3 to 19, PASS (1.0 release RTL)
+     - 3 to 19, PASS
    * - 2 MHz MCS 4
      - BCC
      - access point
@@ -465,21 +511,46 @@ computed end, and every decoded PPDU was checked against its true end. The windo
      - BCC
      - station
      - 196
-     - 3 to 3, PASS (1.0 release RTL)
+     - 3 to 3, PASS
+   * - 2 MHz MCS 7
+     - BCC
+     - access point
+     - 191
+     - 3 to 3, PASS
+   * - 8 MHz MCS 9
+     - BCC
+     - access point
+     - 194
+     - 3 to 3, PASS
    * - 2 MHz MCS 0
      - LDPC
      - station
      - 193
+     - -29 to 35, PASS
+   * - 2 MHz MCS 0
+     - LDPC
+     - access point
+     - 198
      - -29 to 35, PASS
    * - 2 MHz MCS 4
      - LDPC
      - station
      - 194
      - -13 to 19, PASS
+   * - 2 MHz MCS 4
+     - LDPC
+     - access point
+     - 196
+     - -13 to 19, PASS
    * - 2 MHz MCS 7
      - LDPC
      - station
      - 199
+     - 3 to 3, PASS
+   * - 2 MHz MCS 7
+     - LDPC
+     - access point
+     - 198
      - 3 to 3, PASS
    * - 8 MHz MCS 9
      - LDPC
