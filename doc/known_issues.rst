@@ -170,9 +170,10 @@ Weaknesses found by reasoning or by probes
        past the limit of ``doc/interface.rst`` (reasoned, not simulated). A PPDU
        whose offset never arrives, or arrives later than two cycles before its
        SIG result, keeps the end counted from the STF end alone
-       (``doc/sig.rst``). In the 2 MHz MCS 0 run of ``make sensitivity`` one decoded
-       PPDU of 200 (PPDU 78) lay exactly at the limit of two samples early on
-       both builds.
+       (``doc/sig.rst``). In the 2 MHz MCS 0 runs of ``make sensitivity`` the
+       earliest fall of ``cca_busy`` was -29 cycles (window -31 to 36) with BCC on
+       both builds, and the latest was 35 cycles with LDPC on both builds, so
+       these runs keep only 2 and 1 cycles of margin.
    * - SIG parser
      - An unaggregated LDPC SIG with LENGTH 0 is unsupported, as the
        reference model has it, while a BCC SIG with LENGTH 0 is decoded (a
@@ -196,12 +197,16 @@ Weaknesses found by reasoning or by probes
        -49,734 Hz, with -50 kHz sent). A SIG pilot whose equalized value
        saturates at the Q3.12 limit of 8 counts less in the sum than in the
        model (reasoned, not simulated).
-   * - Sensitivity runs of the access-point build
-     - At 2 MHz ``make sensitivity`` plays the same samples on both chains of
-       the access-point build, so its two chains carry the same noise, its CSI
-       and LLRs are twice those of the station build and saturate more often,
-       and its figures are not those of two independent chains. Only the
-       8 MHz MCS 9 point is run with two independent chains.
+   * - First PPDU after reset at low SNR
+     - In the two-chain 2 MHz MCS 0 runs of ``make sensitivity`` (BCC at 4.02 dB and LDPC at
+       2.47 dB per chain, noise 50.2 and 51.8 dB at the antenna, gain loop on) the
+       access-point build never detected PPDU 0, whose STF starts 620 samples after the first
+       sample of the file. The floating-point receiver decoded it, and the station build
+       detected PPDU 0 of its own runs at 6.85 and 4.83 dB. Both losses count in the figures
+       of ``doc/results.rst``. Played alone after the same length of noise (8 symbols and
+       300 samples), PPDU 0 of the BCC run was missed again with the gain loop on and received
+       with the manual gain index 64, so the gain loop's start from reset is the likely cause.
+       The gain trace was not examined.
    * - CORDIC flush
      - The detector's angle CORDIC, the synchronizer's CFO CORDIC and the
        estimator's timing-offset CORDIC take no flush, because their next
