@@ -374,3 +374,60 @@ def fcs_good(frame):
 
 def verdict(ok):
     return "PASS" if ok else "FAIL"
+
+
+# LDPC runs
+
+CTRL_LDPC_ENABLE = 32
+
+# Reset values of LDPC_CFG, the caps that the latency requirement is given for
+LDPC_DEFAULT_CAPS = {2: 12, 4: 8, 8: 5}
+
+LDPC_PATTERNS = {
+    "codeword": re.compile(r"^\[(\d+)\] ldpc codeword (\d+) done, parity (\d), (\d+) iterations"),
+    "start": re.compile(r"^\[(\d+)\] .*rx_start for PPDU (\d+) of play"),
+    "end": re.compile(r"^\[(\d+)\] .*rx_end for PPDU (\d+) of play"),
+    "counter": re.compile(r"counter (ldpc_beats|ldpc_stalls|eq_stalls) (\d+)"),
+}
+
+
+@dataclass
+class LdpcRun:
+    codewords: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+    start_cycles: dict = field(default_factory=dict)
+    end_cycles: dict = field(default_factory=dict)
+
+    def codewords_of(self, index):
+        """(cycle, parity, iterations) of the codewords decoded between a PPDU's start and end."""
+        if index not in self.start_cycles or index not in self.end_cycles:
+            return []
+        first, last = self.start_cycles[index], self.end_cycles[index]
+        return [word for word in self.codewords if first <= word[0] <= last]
+
+
+def parse_ldpc(run):
+    """Codeword reports, stall counters and PPDU start and end cycles from a run's log."""
+    out = LdpcRun()
+    text = run.log.read_text(errors="replace") if run.log.exists() else ""
+    for line in text.splitlines():
+        if match := LDPC_PATTERNS["codeword"].match(line):
+            out.codewords.append((int(match[1]), int(match[3]), int(match[4])))
+        elif match := LDPC_PATTERNS["start"].match(line):
+            out.start_cycles[int(match[2])] = int(match[1])
+        elif match := LDPC_PATTERNS["end"].match(line):
+            out.end_cycles[int(match[2])] = int(match[1])
+        elif match := LDPC_PATTERNS["counter"].search(line):
+            out.counters[match[1]] = int(match[2])
+    return out
+
+
+def psdu_of_length(length, sequence, fill=0x30):
+    """(PSDU, FCS good) of any length: a QoS data frame from 30 bytes, bytes and a CRC-32
+    from 4, and bytes alone below that."""
+    if length >= 30:
+        return mac.frame_with_length(OWN_ADDRESS, PEER_ADDRESS, length, sequence, fill), True
+    body = bytes((fill + 7 * k + sequence) & 0xFF for k in range(max(0, length - 4)))
+    if length >= 4:
+        return body + zlib.crc32(body).to_bytes(4, "little"), True
+    return bytes((fill + 7 * k + sequence) & 0xFF for k in range(length)), False
