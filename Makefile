@@ -149,13 +149,13 @@ $(addprefix synth-,$(PNR_BLOCKS)): synth-%:
 # Customer targets, measured at the top level outside CI
 TARGET_ARGS ?=
 
-.PHONY: targets targets-ci sensitivity listen-power false-detect latency random-long
+.PHONY: targets targets-ci sensitivity listen-power false-detect latency throughput random-long
 
 # Builds of the listen-power run, and builds of the sensitivity points that they can receive
 LISTEN_BUILDS ?= sta ap
 SENSITIVITY_BUILDS ?= sta ap
 
-targets: sensitivity listen-power false-detect latency
+targets: sensitivity listen-power false-detect latency throughput
 
 sensitivity:
 	$(PYTHON) dv/targets/sensitivity.py --build $(BUILD)/targets --builds $(SENSITIVITY_BUILDS) $(TARGET_ARGS)
@@ -169,9 +169,12 @@ false-detect:
 latency:
 	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets $(TARGET_ARGS)
 
+throughput:
+	$(PYTHON) dv/targets/throughput.py --build $(BUILD)/targets $(TARGET_ARGS)
+
 # Reduced target runs on both builds
 targets-ci:
-	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets --builds sta ap --widths 2 $(TARGET_ARGS)
+	$(PYTHON) dv/targets/latency.py --build $(BUILD)/targets --builds sta ap --widths 2 --coding bcc $(TARGET_ARGS)
 	$(PYTHON) dv/targets/false_detect.py --build $(BUILD)/targets --builds sta ap --samples 20000 --reuse-bench $(TARGET_ARGS)
 
 # Longer random seed set, outside CI
