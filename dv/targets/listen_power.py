@@ -110,6 +110,8 @@ def main():
                         help="the mix as drawn (BCC) and the same PPDUs LDPC-coded")
     common.add_options(parser)
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="wall-clock limit per run, s")
+    parser.add_argument("--report-only", action="store_true",
+                        help="print the figures from the logs of earlier runs without simulating")
     args = parser.parse_args()
     if args.count % 5:
         parser.error("the mix needs a multiple of five PPDUs")
@@ -151,8 +153,17 @@ def main():
             for state in ("on", "off"):
                 jobs.append((binary, build / f"{mix}_{state}", f"{variant}_{mix}_{state}",
                              build / "runs", plusargs, args.timeout))
-    say(f"running {len(jobs)} simulations, {common.SIMULATIONS_AT_ONCE} at a time")
-    runs = common.simulate_all(jobs)
+    if args.report_only:
+        say(f"reading the logs of {len(jobs)} earlier simulations")
+        runs = {}
+        for job in jobs:
+            run = common.Run(job[2], Path(job[3]) / f"{job[2]}.log")
+            common.parse_log(run)
+            common.parse_pcap(run, Path(job[3]) / f"{job[2]}.pcap")
+            runs[run.name] = run
+    else:
+        say(f"running {len(jobs)} simulations, {common.SIMULATIONS_AT_ONCE} at a time")
+        runs = common.simulate_all(jobs)
 
     # Ratio of the post-FFT duty sums, valid only where every PPDU ended as expected
     all_pass = True
