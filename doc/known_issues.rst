@@ -21,10 +21,24 @@ Missed targets and checks not run
 
    * - Item
      - Reason
+   * - Latency of the station build at 2 MHz with LDPC
+     - ``make latency`` at commit 16b647e measures 790 cycles (limit 768) from
+       the last sample to the last byte and to ``rx_end`` of a 2 MHz MCS 0
+       PPDU with a 506-byte PSDU (five 1,944-bit codewords at rate 1/2) in the
+       station build, when its last codeword converges in the iteration at the
+       default cap of 12. The stop rule then fails, and the check pass reads
+       all 12 layers again before ``done``. The station decoder takes 48
+       cycles per iteration for this code, so the cap alone takes about 580
+       cycles after the last LLR. The same PPDU with a last codeword that fails
+       its checks at the cap takes 746 cycles, the 4 MHz case at its cap of 8
+       takes 728, and the access-point build takes at most 693 at any width.
+       Each of the three PPDUs of ``sta_2mhz_hold`` misses, and the runs stay
+       in ``make latency``.
    * - Latency budget per stage
-     - ``make latency`` measures 729 cycles at 8 MHz MCS 9 with short GI
-       (limit 768) and 466 in the station build, clean and impaired, with the
-       gain loop and with manual gain. The stages are still over the plan's
+     - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
+       (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
+       clean and impaired, with the gain loop and with manual gain, and 729 and
+       465 clean with the gain loop at commit 16b647e. The stages are still over the plan's
        budgets, whose worst case was about 720 cycles. Before the second
        attempt the FFT's last tone came 236 cycles after the last sample
        (budget 208) and the first column group reached the decoder at 318
@@ -51,10 +65,12 @@ Missed targets and checks not run
        group in a register file behind ``kd_ram_1r1w``, which needs the decoder
        to keep its read values for the write-back, was not tried.
    * - Targets in CI
-     - ``make targets-ci`` runs the latency sweep at 2 MHz and 20,000 samples
-       of noise on both builds. ``make sensitivity``, ``make listen-power``,
-       ``make false-detect`` and ``make latency`` run outside CI, because
-       together they take over an hour. ``doc/results.rst`` says which of
+     - ``make targets-ci`` runs the BCC latency sweep at 2 MHz and 20,000
+       samples of noise on both builds. The LDPC latency files at 2 MHz take
+       107 to 276 s of simulation each, more than CI has room for, and are not
+       run there. ``make sensitivity``, ``make listen-power``, ``make
+       false-detect``, ``make latency`` and ``make throughput`` run outside CI,
+       because together they take over an hour. ``doc/results.rst`` says which of
        them were run on the final RTL.
    * - Four-state runs in CI
      - CI runs the 50 top-level tests of ``dv/tests/sim4_ci.txt`` in the
@@ -252,8 +268,9 @@ Weaknesses found by reasoning or by probes
        build). ``doc/ldpc.rst`` does not say how a beat that completes two
        lines is written. At eight LLRs per cycle, faster than the demapper gives them at
        2 MHz MCS 0, the 22 constant lines of a 1-byte PSDU hold the last LLR line, and
-       the decoder starts 14 cycles after the last beat (``short_mcs0_full_rate``). No
-       latency test covers these PPDUs.
+       the decoder starts 14 cycles after the last beat (``short_mcs0_full_rate``). ``make
+       latency`` plays 1- and 2-byte PSDUs at 2 MHz MCS 6 to 8 through the demapper, which
+       gives at most 200 cycles, and does not play the full-rate case.
    * - LDPC unit bench
      - ``unit/ldpc`` sends BPSK LLRs with Gaussian noise, not the demapper's, and drives
        the same tag on ``unit.tag``, ``ctx.tag`` and the LLR beats. Its limits on
@@ -269,20 +286,23 @@ Weaknesses found by reasoning or by probes
        decoder rebuilt on line ports, ``python3 dv/run_tests.py --jobs 2 --only
        '^unit/ldpc$'`` took 65 s, of which 7 to 8 s were the simulation of both builds.
    * - LDPC decode time in the station build
-     - The station decoder takes 40 to 48 cycles per iteration (``doc/ldpc.rst``), so a
-       1,944-bit codeword at rate 1/2 that runs the 4 MHz default cap of 8 is done
-       about 390 cycles after its start. With the last LLR about 310 cycles after the
-       last sample and the output behind it, the last byte comes close to the
-       768-cycle latency target. This was reasoned, not measured.
+     - The station decoder takes 40 to 48 cycles per iteration (``doc/ldpc.rst``).
+       ``make latency`` measures 728 cycles at 4 MHz for a 1,944-bit codeword at rate
+       1/2 that runs the default cap of 8 with a full check pass, and 790 cycles at
+       2 MHz with the cap of 12, which misses the target (Missed targets above).
    * - LDPC check pass at the cap
      - A codeword that reaches its cap without the stop rule holding is read once
        more to decide ``parity_ok`` on its delivered hard decisions. The pass stops
        at the first layer with a failing row, so a codeword that fails costs a few
        cycles, but one whose hard decisions hold its checks costs up to one
        iteration's read groups more (24 cycles for 1,944 bits at rate 1/2 in the
-       access-point build, 48 in the station build). No latency test covers that
-       case, and no ``unit/ldpc_core`` limit applies to it (reasoned from
-       ``doc/ldpc.rst``).
+       access-point build, 48 in the station build). ``make latency`` measures both
+       kinds of pass at every width of both builds (``doc/results.rst``), and the
+       full pass at 2 MHz in the station build misses the latency target. No
+       ``unit/ldpc_core`` limit applies to the pass. The PPDUs whose last codeword
+       converges at the cap are found with the bit-exact decoder model on uniform
+       LLR magnitudes, so a change in the demapper's LLR scale can make them converge
+       earlier, and ``make latency`` then fails the file as not measured.
    * - LDPC decoder core checks
      - The assertions of ``kd_ldpc_core_check`` run in simulation only, in
        ``unit/ldpc_core`` and ``unit/ldpc``. No formal proof covers the core.
@@ -300,11 +320,11 @@ Features not yet built or not shown
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).
    * - LDPC targets
-     - ``make sensitivity``, ``make latency``, ``make listen-power`` and the
-       511-symbol throughput run have not been run with LDPC PPDUs. The top-level
-       LDPC tests check the last byte and ``rx_end`` of every PPDU against 768
-       cycles (597 cycles at most seen, in ``top/ldpc_two_codewords``), but none of
-       them is the worst case of every width and MCS.
+     - ``make latency``, ``make throughput`` and ``make listen-power`` run LDPC
+       PPDUs (``doc/results.rst``). ``make sensitivity`` has not been run with
+       LDPC PPDUs. The LDPC latency files were run clean with the gain loop only,
+       not impaired and not at the manual gain, and the throughput run at 40 dB
+       only, where the decoder stops after one or two iterations.
    * - LDPC proof, mutants and cover points
      - The bank handoff of ``kd_ldpc`` is asserted in simulation
        (``kd_ldpc_check``, ``kd_ldpc_core_check``) but not proven. No mutant row

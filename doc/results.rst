@@ -1,17 +1,18 @@
 Measured results
 ================
 
-The customer's four targets are measured on the RTL through the top-level testbench.
+The customer's targets are measured on the RTL through the top-level testbench.
 The scripts in ``dv/targets`` write the stimuli with the reference model, play them
 through the testbench, and take each figure from the bench's log, from its capture of
 the MPDU stream and from the counters read over APB at the end of the run. Every
 script prints its progress, ends with the measured figure and ``PASS`` or ``FAIL``
 against the requirement, and exits with a nonzero status on ``FAIL``.
 
-Every figure below was measured on the RTL of the 1.0 release, except the two 2 MHz MCS 0
-sensitivity rows. These were measured after the SIG common phase became the angle of the
-CSI-weighted pilot sum (``doc/eq.rst``), and the other sensitivity rows are from before that
-change. Run the make targets again after any RTL change.
+The latency, throughput, listen-power and false-detection figures were measured at commit
+16b647e, on the RTL with the LDPC decoder rebuilt on line ports. The sensitivity rows were
+measured on the RTL of the 1.0 release, except the two 2 MHz MCS 0 rows. These were measured
+after the SIG common phase became the angle of the CSI-weighted pilot sum (``doc/eq.rst``).
+Run the make targets again after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
@@ -28,22 +29,28 @@ stimuli, the detail of every run and what was not run.
      - 0.050 at 2 MHz MCS 0 on both builds, 0.020 to 0.040 at the other points (1.0 release),
        PASS
      - ``make sensitivity``
-   * - Listen power
+   * - Listen power, release 1.0 mix and the same mix LDPC-coded
      - Post-FFT duty with filters on 25 % or less of filters off
-     - 22.3 % on both builds, PASS
+     - LDPC mix 23.9 % on both builds. Release 1.0 mix 22.4 % on the station build, 22.3 %
+       on the access-point build (release 1.0 RTL). PASS
      - ``make listen-power``
    * - False detection on 100 ms of noise
      - At most 1
      - 0 on both builds, PASS
      - ``make false-detect``
-   * - Latency, station build
+   * - Latency, station build, BCC and LDPC
      - 768 cycles or less
-     - 466 cycles at 4 MHz MCS 7, PASS
+     - 790 cycles at 2 MHz with LDPC, the last codeword at the cap of 12 with its checks
+       holding, FAIL. BCC 465 cycles at 4 MHz MCS 7
      - ``make latency``
-   * - Latency, access-point build
+   * - Latency, access-point build, BCC and LDPC
      - 768 cycles or less
-     - 729 cycles at 8 MHz MCS 9, PASS
+     - 729 cycles at 8 MHz BCC MCS 9, PASS. LDPC 693 cycles at 8 MHz at the cap
      - ``make latency``
+   * - Throughput, LDPC A-MPDU of 511 symbols at 8 MHz MCS 9 with short GI
+     - No stall of pass 2 at the LDPC decoder, every MPDU with a good FCS
+     - 0 stall cycles, 62 of 62 MPDUs good, PASS
+     - ``make throughput``
 
 Running the measurements
 ------------------------
@@ -64,15 +71,21 @@ the repository.
        to 12.7 million cycles (1.5 to 5 minutes each)
    * - ``make listen-power``
      - ``dv/targets/listen_power.py``
-     - Two simulations of 12.9 million cycles
+     - Four simulations per build of 12.9 and 13.0 million cycles (51 minutes each for the
+       station build's LDPC mix on a loaded machine)
    * - ``make false-detect``
      - ``dv/targets/false_detect.py``
-     - Two simulations of 3.3 million cycles (1 to 1.5 minutes each)
+     - Two simulations of 3.3 million cycles (13 and 19 minutes on a loaded machine)
    * - ``make latency``
      - ``dv/targets/latency.py``
-     - Five simulations of about 0.3 million cycles (about 10 seconds each)
+     - Five BCC simulations of about 0.3 million cycles (about 10 to 50 seconds each) and 15
+       LDPC simulations of 0.05 to 1.5 million cycles (7 to 280 seconds each), about 15
+       minutes in all
+   * - ``make throughput``
+     - ``dv/targets/throughput.py``
+     - One simulation of 0.6 million cycles (about 40 seconds)
    * - ``make targets-ci``
-     - The latency sweep at 2 MHz and 20,000 samples of noise, on both builds
+     - The BCC latency sweep at 2 MHz and 20,000 samples of noise, on both builds
      - About 10 minutes on a loaded machine, most of it in the two bench builds
 
 Every script accepts these options, which you can pass through make as
@@ -96,10 +109,18 @@ Every script accepts these options, which you can pass through make as
    * - ``--timeout <s>``
      - Wall-clock limit of each simulation
 
+``make latency`` also takes ``--coding bcc``, ``--coding ldpc`` or both (the default), and
+``--only <pattern>``, which runs only the sample files whose name matches the pattern (for
+example ``--only hold`` for the PPDUs whose last codeword converges at the cap).
+``make listen-power`` takes ``--coding`` in the same way.
+
 The scripts build their own bench, ``kd_target_top`` in ``dv/targets``, which
 instantiates ``tb_top`` and reads the duty and event counters over the bench's APB
 master once the sample file has played and 20,000 more cycles have passed. It also
-counts ``rx_start`` pulses. At most two simulations run at once.
+counts ``rx_start`` pulses, the LLR beats that ``kd_ldpc`` takes and the cycles in which it
+holds one back, and the cycles in which the demapper holds back an equalized tone, and it
+prints the ``parity_ok`` and iteration count of every LDPC codeword from the decoder's status
+interface. At most two simulations run at once.
 
 A simulation counts as measured only when the bench prints its summary line and its
 drain, with no watchdog, time-out or assertion stop. A run that is not measured fails
@@ -251,46 +272,85 @@ unaggregated ones alternate between a foreign ID and a foreign receiver address 
 the own ID, in airtime order. The PPDUs follow each other with 200 to 1,000 samples
 of noise, at an SNR of 30 dB and no other impairment.
 
+The LDPC mix holds the same PPDUs with the same addressing, noise and gaps, each sent with
+LDPC and the extra symbol as the transmitter's rule sets it. An A-MPDU fills its initial
+symbols (``N_SYM_init``) instead of the BCC symbols. Its runs set ``CTRL.LDPC_EN``, and the
+runs of the release 1.0 mix leave it clear.
+
 The same sample file runs twice on each build, once with ``CTRL.ID_FILTER``
 and ``CTRL.RA_FILTER`` set and once with both clear. ``ID_MATCH0`` holds the own ID
 and ``ID_MATCH1`` a group ID that no PPDU of the mix carries. The figure is the sum of
-duty counters 5 to 11 (chest, eq, demap, dint, vit, sig, mpdu) with the filters on
+duty counters 5 to 12 (chest, eq, demap, dint, vit, sig, mpdu, ldpc) with the filters on
 divided by the same sum with the filters off. It counts only if every PPDU ended with
 its expected reason in both runs (good or filtered with the filters on, good with them
-off), because a receiver that loses PPDUs also saves power.
+off), because a receiver that loses PPDUs also saves power. A PPDU with a foreign receiver
+address is filtered only once its address is decoded, which for an LDPC PPDU is after its
+first codeword.
 
 .. list-table:: Listen power, ``make listen-power``, gain loop on
    :header-rows: 1
 
    * - Build
+     - Mix
      - Addressed airtime
      - Duty, filters on against off
+     - Measured on
      - Required
    * - Station
+     - Release 1.0 (BCC)
      - 20.2 %
-     - 22.3 %, PASS
+     - 22.4 %, PASS
+     - Commit 16b647e
+     - 25 % or less
+   * - Station
+     - LDPC
+     - 20.2 %
+     - 23.9 %, PASS
+     - Commit 16b647e
      - 25 % or less
    * - Access point
+     - Release 1.0 (BCC)
      - 20.2 %
      - 22.3 %, PASS
+     - Release 1.0 RTL
+     - 25 % or less
+   * - Access point
+     - LDPC
+     - 20.2 %
+     - 23.9 %, PASS
+     - Commit 16b647e
      - 25 % or less
 
-The mix holds 20 addressed PPDUs, 68 with a foreign ID and 12 with a foreign receiver
-address. In all four runs every PPDU ended with its expected reason and no check of the
-scoreboard failed.
+Both mixes hold 20 addressed PPDUs, 68 with a foreign ID and 12 with a foreign receiver
+address. In the six runs at commit 16b647e every PPDU ended with its expected reason and no
+check of the scoreboard failed. The release 1.0 mix was not run again on the access-point
+build at that commit, so its row is the figure of the release 1.0 RTL.
 
-.. list-table:: Post-FFT duty sums of the full mix, in cycles
+.. list-table:: Post-FFT duty sums of the full mixes, in cycles
    :header-rows: 1
 
    * - Filters
-     - Station
-     - Access point
+     - Station, BCC
+     - Access point, BCC, release 1.0 RTL
+     - Station, LDPC
+     - Access point, LDPC
    * - On
-     - 15,277,172
+     - 15,375,480
      - 15,271,976
+     - 13,779,017
+     - 13,771,477
    * - Off
-     - 68,614,798
+     - 68,614,898
      - 68,600,824
+     - 57,655,976
+     - 57,633,916
+
+The LDPC mix spends more of its duty with the filters on than the BCC mix, 23.9 % against
+22.4 % in the station build, because a PPDU to a foreign receiver address is decoded up to
+the end of its first codeword before the filter can act. In the station build the LDPC
+decoder's own counter reads 2,501,817 cycles with the filters on and 11,277,368 with them
+off, the same as the MPDU unit's. In the BCC runs it counts only the flushes of the back end
+(24 cycles with the filters on), which ``doc/ctl.rst`` gives for every coding.
 
 False detection
 ---------------
@@ -302,7 +362,7 @@ samples of noise end the file. The figure is the number of ``rx_start`` pulses a
 the detection counter (event counter 0), each less the one detection of that PPDU. A
 run in which that PPDU is not detected is not measured.
 
-.. list-table:: False detection, ``make false-detect``
+.. list-table:: False detection, ``make false-detect``, commit 16b647e
    :header-rows: 1
 
    * - Build
@@ -316,62 +376,179 @@ run in which that PPDU is not detected is not measured.
      - At most 1
 
 The marker PPDU was detected and received in both runs, and no check of the scoreboard
-failed. Only the one noise level and the 2 MHz width were run, and the manual gain was not
-run.
+failed. The runs took 795 s (station) and 1,146 s (access point) on the loaded machine. The
+configuration is that of release 1.0, with ``CTRL.LDPC_EN`` clear, because detection comes
+before the SIG and does not depend on it. Only the one noise level and the 2 MHz width were
+run, and the manual gain was not run.
 
 Latency
 -------
 
-One sample file per build and width holds one S1G_SHORT PPDU with short GI for each
-MCS of that build and width (2 MHz MCS 9 does not exist), separated by twelve symbols
-of noise, at an SNR of 40 dB. Each PSDU length is the shortest from 40 to 511 bytes
-with at least two data symbols that leaves the fewest pad bits after the tail (0 to 2
-bits in every case), so that the last byte is decoded from the end of a short-GI
-symbol. The latency of a PPDU is the later of its last MPDU byte on the stream and its
-``rx_end``, in cycles after its last sample, as the scoreboard prints them. The
-stream is never stalled. A PPDU that is not detected, or that ends with a reason
-other than good, is not measured, and its build fails.
+The latency of a PPDU is the later of its last MPDU byte on the stream and its ``rx_end``, in
+cycles after its last sample, as the scoreboard prints them. The stream is never stalled, and
+the iteration caps of ``LDPC_CFG`` keep their reset values (12, 8 and 5 at 2, 4 and 8 MHz). A
+PPDU that is not detected, or that ends with a reason other than good, is not measured, and its
+build fails. Every PPDU has short GI and S1G_SHORT, with twelve symbols of noise between PPDUs,
+at an SNR of 40 dB.
 
-.. list-table:: Latency, ``make latency``
+``make latency`` plays three kinds of sample file for each build and width:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - PPDUs
+   * - BCC sweep
+     - One PPDU per MCS (2 MHz MCS 9 does not exist). Each PSDU is the shortest from 40 to 511
+       bytes with at least two data symbols that leaves the fewest pad bits after the tail (0 to
+       2 bits in every case), so that the last byte is decoded from the end of a short-GI
+       symbol.
+   * - LDPC sweep
+     - For each MCS and each codeword length that a PSDU of 1 to 511 bytes gives, the longest
+       PSDU with the fewest pad bits (0 to 7), with the extra symbol as the transmitter's rule
+       sets it. Its last byte is thus in the last codeword, which ends with the last symbol. At
+       2 MHz the file also holds PSDUs of 1 and 2 bytes at MCS 6, 7 and 8 (the most shortened
+       bits), and in the file of its width the PPDU with the most repeated bits of the build,
+       once by the transmitter's rule and once with the extra-symbol bit set in the SIG. A
+       PSDU of 4 to 29 bytes is a byte pattern with a good CRC-32 rather than a data frame,
+       and the 1- and 2-byte PSDUs are expected with a bad FCS.
+   * - LDPC cap
+     - PPDUs whose last codeword runs to the cap. In the first, the last 40 % of the last
+       codeword's bits (rounded up to whole symbols) come from a PPDU whose PSDU differs in that
+       codeword, so the codeword fails its checks and the check pass stops at a failing layer.
+       In the second, three BPSK PPDUs each carry 100 to 132 inverted bits in the last codeword,
+       chosen with the bit-exact decoder model ``kdmodel.ldpc_fixed`` so that the codeword
+       converges in the iteration at the cap. The stop rule then fails and the check pass reads
+       every layer. This file counts only if at least one of its PPDUs ends at the cap with
+       ``parity_ok`` 1.
+
+The bench reports the ``parity_ok`` and iteration count of every LDPC codeword from the status
+interface of ``kd_ldpc``, and the script prints them for the last codeword of each PPDU. The
+PPDUs with the most repeated bits are 4 MHz MCS 4 with 39 bytes (378 of 486 bits) and 4 MHz
+MCS 5 with 53 bytes and the bit set (648 of 648) in the station build, and 8 MHz MCS 7 with 145
+bytes (1,314 of 1,494) and 8 MHz MCS 9 with 194 bytes and the bit set (1,860 of 1,884) in the
+access-point build. A PSDU of 0 bytes is not run, because an unaggregated LDPC SIG with LENGTH 0
+is unsupported and has no data field to decode.
+
+.. list-table:: Latency, ``make latency``, clean, gain loop on, commit 16b647e
    :header-rows: 1
 
    * - Build
-     - Worst latency, every condition
+     - Worst latency
      - Required
    * - Station (2 and 4 MHz, MCS 0 to 7)
-     - 466 cycles at 4 MHz MCS 7, 16 of 16 PPDUs measured, PASS
+     - 790 cycles at 2 MHz, LDPC MCS 0 at the cap of 12 with its checks holding, FAIL. BCC
+       465 cycles at 4 MHz MCS 7. 77 of 77 PPDUs measured
      - 768 cycles or less
    * - Access point (2, 4 and 8 MHz, MCS 0 to 9)
-     - 729 cycles at 8 MHz MCS 9, 29 of 29 PPDUs measured, PASS
+     - 729 cycles at 8 MHz BCC MCS 9, PASS. LDPC 693 cycles at 8 MHz at the cap of 5. 121 of
+       121 PPDUs measured
      - 768 cycles or less
 
-The sweep was run four times: clean with the gain loop on, clean at the manual gain, with
-+50 kHz CFO, 25 ppm SFO and the two-tap channel with the gain loop on
-(``TARGET_ARGS="--cfo 50e3 --ppm 25 --two-tap"``), and with -50 kHz CFO, 25 ppm SFO and the
-two-tap channel at the manual gain. Every run gave the same worst cases. Every PPDU of the sweep
-ended good with its MPDU whole. The last byte and ``rx_end`` differ by at most one cycle.
-
-.. list-table:: Worst latency per width, clean, gain loop on
+.. list-table:: Worst latency per width and case, clean, gain loop on, in cycles
    :header-rows: 1
 
-   * - Build
-     - 2 MHz
-     - 4 MHz
-     - 8 MHz
-   * - Station
-     - 255 cycles (MCS 7)
-     - 466 cycles (MCS 7)
-     - Not in the build
-   * - Access point
-     - 205 cycles (MCS 8)
-     - 380 cycles (MCS 9)
-     - 729 cycles (MCS 9)
+   * - Build and width
+     - BCC sweep
+     - LDPC sweep
+     - LDPC, checks fail at the cap
+     - LDPC, checks hold at the cap
+   * - Station, 2 MHz
+     - 255 (MCS 7)
+     - 274 (MCS 2, 3 x 1,944)
+     - 746 (12 iterations)
+     - 790 (12 iterations)
+   * - Station, 4 MHz
+     - 465 (MCS 7)
+     - 361 (MCS 7, 2 x 1,944)
+     - 684 (8 iterations)
+     - 728 (8 iterations)
+   * - Access point, 2 MHz
+     - 205 (MCS 8)
+     - 231 (MCS 2, 3 x 1,944)
+     - 454 (12 iterations)
+     - 476 (12 iterations)
+   * - Access point, 4 MHz
+     - 380 (MCS 9)
+     - 336 (MCS 7, 2 x 1,944)
+     - 488 (8 iterations)
+     - 510 (8 iterations)
+   * - Access point, 8 MHz
+     - 729 (MCS 9)
+     - 614 (MCS 2, 4 and 8, 2 x 1,944)
+     - 671 (5 iterations)
+     - 693 (5 iterations)
 
-At 8 MHz the latency grows with the MCS, from 548 cycles at MCS 0 to 729 cycles at MCS 9, which
-leaves 39 cycles of margin. The worst PPDU carries a 388-byte PSDU in two data symbols with 2
-pad bits. S1G_LONG and aggregated PPDUs are not part of the sweep. ``top/latency_w8_mcs9_sgi``
-runs that worst case in CI, at +50 kHz and -50 kHz with 25 ppm SFO and two taps, and its
-scoreboard fails above 768 cycles.
+At 40 dB the last codeword of every sweep PPDU stopped after one or two iterations with its
+checks holding. The shortest PSDUs gave at most 200 cycles (``rx_end``) and the PPDUs with the
+most repeated bits at most 331 cycles in the station build and 592 in the access-point build.
+All three PPDUs of every ``checks hold`` file ended at the cap with ``parity_ok`` 1 and every
+byte right. The spliced PPDUs ended at the cap with ``parity_ok`` 0, and their MPDU arrived
+with a bad FCS and wrong bytes as intended, so the scoreboard reports two ``mpdu_bytes``
+failures in each of these runs and no other. Every other PPDU ended good with its MPDU whole.
+
+The station build misses the target at 2 MHz. Its decoder takes 48 cycles per iteration for a
+1,944-bit codeword at rate 1/2, so the cap of 12 alone takes about 580 cycles after the last
+LLR, and the check pass after a cap that ends with holding checks adds one more reading of
+the 12 layers (44 cycles more than the failing pass). ``doc/known_issues.rst`` lists the miss.
+At 4 MHz, the case of the station build that was expected to be the tightest, the same PPDU
+takes 728 cycles.
+
+At commit 16b647e every file was run clean with the gain loop on only. On release 1.0 the BCC
+sweep was run four times: clean with the gain loop on, clean at the manual gain, with +50 kHz
+CFO, 25 ppm SFO and the two-tap channel with the gain loop on (``TARGET_ARGS="--cfo 50e3 --ppm
+25 --two-tap"``), and with -50 kHz CFO, 25 ppm SFO and the two-tap channel at the manual gain.
+Every run gave the same worst cases (466 and 729 cycles), and the last byte and ``rx_end``
+differed by at most one cycle. At 8 MHz the BCC latency grows with the MCS, from 548 cycles at MCS 0 to 729 cycles at
+MCS 9, which leaves 39 cycles of margin. The worst PPDU carries a 388-byte PSDU in two data
+symbols with 2 pad bits. S1G_LONG and aggregated PPDUs are not part of the sweep.
+``top/latency_w8_mcs9_sgi`` runs that worst case in CI, at +50 kHz and -50 kHz with 25 ppm SFO
+and two taps, and its scoreboard fails above 768 cycles.
+
+``make targets-ci`` runs the BCC sweep at 2 MHz only (``--coding bcc``). The LDPC files at
+2 MHz took 107 to 276 s of simulation each on the loaded machine, and the 2 MHz ``checks hold``
+file of the station build fails, so they were not added to CI.
+
+Throughput
+----------
+
+``make throughput`` plays one LDPC A-MPDU at 8 MHz MCS 9 with short GI on the access-point
+build, clean at 40 dB with the gain loop on, and the MAC never stalls the stream. Its LENGTH is
+511 symbols (511 initial symbols and no extra symbol), which gives 493 codewords of 1,944 bits
+at rate 5/6. The A-MPDU holds 62 MPDUs of 1,200, 1,600 and 2,000 bytes in turn, and a last one
+of 2,196 bytes that fills it to its last word. The bench counts every cycle in which the
+demapper offers an LLR beat to ``kd_ldpc`` and ``in.ready`` is low, because that holds pass 2
+of the equalizer, and also the cycles in which the equalizer offers a tone that the demapper
+does not take. An MPDU counts as good when it arrives whole with the FCS flag good and a CRC-32
+that ``zlib`` confirms.
+
+.. list-table:: Throughput, ``make throughput``, commit 16b647e
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Required
+   * - Cycles with an LLR beat held back at ``kd_ldpc``
+     - 0 (119,574 beats taken)
+     - 0
+   * - Cycles with an equalized tone held back by the demapper
+     - 0
+     - Not a target
+   * - MPDUs with a good FCS
+     - 62 of 62, PASS
+     - Every MPDU
+   * - Codewords
+     - 493 decoded, none failed its checks, 1 to 2 iterations (mean 1.31)
+     - Not a target
+   * - Last byte and ``rx_end`` after the last sample
+     - 593 cycles
+     - 768 cycles or less
+
+The run took 41 s and no check of the scoreboard failed. At 40 dB the decoder stops after one
+or two iterations, so the run does not show the decoder at its cap of 5. At the cap a 1,944-bit
+codeword at rate 5/6 takes about 100 cycles to decode against the 1,152 cycles of one short-GI
+symbol, which carries about one codeword at this MCS (reasoned from ``doc/ldpc.rst``, not
+run).
 
 Checking the scripts
 --------------------
@@ -386,4 +563,5 @@ all 45 PPDUs with a worst case of 315 cycles, and 20,000 samples of noise on the
 station build (``--builds sta --samples 20000``) gave no false detection. No check
 failed in these runs, so they do not exercise the bench's closing fatal error on
 failed checks. The real runs of the latency sweep and of the sensitivity points do.
-The listen-power figure was not checked this way.
+The listen-power figure was not checked this way, and neither were the LDPC files of
+``make latency``, ``make throughput`` and the LDPC mix of ``make listen-power``.
