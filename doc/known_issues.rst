@@ -32,8 +32,9 @@ Missed targets and checks not run
        cycles after the last LLR. The same PPDU with a last codeword that fails
        its checks at the cap takes 746 cycles, the 4 MHz case at its cap of 8
        takes 728, and the access-point build takes at most 693 at any width.
-       Each of the three PPDUs of ``sta_2mhz_hold`` misses, and the runs stay
-       in ``make latency``.
+       Each of the three PPDUs of ``sta_2mhz_hold`` misses, clean and with
+       +50 kHz CFO, 25 ppm SFO and two taps, and the runs stay in ``make
+       latency``.
    * - Latency budget per stage
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
@@ -322,9 +323,10 @@ Features not yet built or not shown
    * - LDPC targets
      - ``make latency``, ``make throughput`` and ``make listen-power`` run LDPC
        PPDUs (``doc/results.rst``). ``make sensitivity`` has not been run with
-       LDPC PPDUs. The LDPC latency files were run clean with the gain loop only,
-       not impaired and not at the manual gain, and the throughput run at 40 dB
-       only, where the decoder stops after one or two iterations.
+       LDPC PPDUs. The LDPC latency files were run clean and with +50 kHz CFO,
+       25 ppm SFO and two taps, with the gain loop only, not at the manual gain.
+       The throughput run was made at 40 dB only, where the decoder stops after
+       one or two iterations.
    * - LDPC proof, mutants and cover points
      - The bank handoff of ``kd_ldpc`` is asserted in simulation
        (``kd_ldpc_check``, ``kd_ldpc_core_check``) but not proven. No mutant row

@@ -31,8 +31,7 @@ stimuli, the detail of every run and what was not run.
      - ``make sensitivity``
    * - Listen power, release 1.0 mix and the same mix LDPC-coded
      - Post-FFT duty with filters on 25 % or less of filters off
-     - LDPC mix 23.9 % on both builds. Release 1.0 mix 22.4 % on the station build, 22.3 %
-       on the access-point build (release 1.0 RTL). PASS
+     - LDPC mix 23.9 %, release 1.0 mix 22.4 %, on both builds, PASS
      - ``make listen-power``
    * - False detection on 100 ms of noise
      - At most 1
@@ -311,8 +310,8 @@ first codeword.
    * - Access point
      - Release 1.0 (BCC)
      - 20.2 %
-     - 22.3 %, PASS
-     - Release 1.0 RTL
+     - 22.4 %, PASS
+     - Commit 16b647e
      - 25 % or less
    * - Access point
      - LDPC
@@ -322,26 +321,25 @@ first codeword.
      - 25 % or less
 
 Both mixes hold 20 addressed PPDUs, 68 with a foreign ID and 12 with a foreign receiver
-address. In the six runs at commit 16b647e every PPDU ended with its expected reason and no
-check of the scoreboard failed. The release 1.0 mix was not run again on the access-point
-build at that commit, so its row is the figure of the release 1.0 RTL.
+address. In all eight runs every PPDU ended with its expected reason and no check of the
+scoreboard failed. On the release 1.0 RTL the release 1.0 mix gave 22.3 % on both builds.
 
 .. list-table:: Post-FFT duty sums of the full mixes, in cycles
    :header-rows: 1
 
    * - Filters
      - Station, BCC
-     - Access point, BCC, release 1.0 RTL
+     - Access point, BCC
      - Station, LDPC
      - Access point, LDPC
    * - On
      - 15,375,480
-     - 15,271,976
+     - 15,371,940
      - 13,779,017
      - 13,771,477
    * - Off
      - 68,614,898
-     - 68,600,824
+     - 68,600,924
      - 57,655,976
      - 57,633,916
 
@@ -494,7 +492,12 @@ the 12 layers (44 cycles more than the failing pass). ``doc/known_issues.rst`` l
 At 4 MHz, the case of the station build that was expected to be the tightest, the same PPDU
 takes 728 cycles.
 
-At commit 16b647e every file was run clean with the gain loop on only. On release 1.0 the BCC
+At commit 16b647e every file was run clean with the gain loop on. The LDPC files were
+also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel on each build
+(``TARGET_ARGS="--builds sta --coding ldpc --cfo 50e3 --ppm 25 --two-tap"`` and the same for
+``ap``), and every LDPC cell of the table above came out the same, the 790 cycles of the
+station build at 2 MHz included. Every PPDU whose last codeword was to converge at the cap
+still did. On release 1.0 the BCC
 sweep was run four times: clean with the gain loop on, clean at the manual gain, with +50 kHz
 CFO, 25 ppm SFO and the two-tap channel with the gain loop on (``TARGET_ARGS="--cfo 50e3 --ppm
 25 --two-tap"``), and with -50 kHz CFO, 25 ppm SFO and the two-tap channel at the manual gain.
