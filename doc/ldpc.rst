@@ -1148,7 +1148,11 @@ output by free environments that keep the rules of their ports:
   with read 1 to ``DRAIN_CYCLES`` of the codeword, as ``kd_ldpc_output`` does.
 
 Reset, flush and ``enable`` are free in every cycle, and the posteriors are
-held at zero, which no property reads. The harness also asserts, for each
+held at zero, which no property reads. For the same reason the proofs read a
+stand-in of ``kd_clock_gate`` (``dv/formal/ldpc/kd_clock_gate_formal.sv``) that
+passes the clock to every bank line, which keeps the proof on one clock. The
+line write enables, which open the gates in the design, are what the
+properties check. The harness also asserts, for each
 (bank, column group), that every write of the fill port and of a slot reaches
 the group of lines that it names, through the select of ``kd_ldpc_lines``.
 
