@@ -20,9 +20,27 @@ NOTE = ("# Deliberate test bugs. run_mutants.py applies each row alone to a copy
         "runs its test; none is ever part of the design.")
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest"
 
+# Later draws, each with its own seed, units and rows per unit. A unit named in since takes only
+# the lines that differ, ignoring white space, from the given commit (release 1.0 for kd_mpdu).
+RELEASE_1_0 = "a4d602120fcdef99b7dda064300a1ec33292847c"
+DRAWS = {
+    "ldpc": dict(seed=20261221, units=["ldpc", "mpdu"], rows={"ldpc": 4, "mpdu": 4},
+                 since={"mpdu": RELEASE_1_0}),
+}
+GENERATED = {"kd_ldpc_rom_pkg"}
+
 # The bench that exercises each unit; the estimator and the demapper run inside others' benches
 TESTS = {unit: f"unit/{unit}" for unit in UNITS}
 TESTS.update({"chest": "unit/eq", "demap": "unit/dint"})
+
+# The decoder core has a bench of its own, shorter than the one of the whole decoder
+CORE_LIST = ROOT / "rtl" / "ldpc" / "kd_ldpc_core.f"
+CORE_TEST = "unit/ldpc_core"
+
+
+def test_of(unit, path):
+    core = {line.strip() for line in CORE_LIST.read_text().splitlines() if line.strip()}
+    return CORE_TEST if path in core else TESTS[unit]
 CONTROL_NAMES = re.compile(r"(state|valid|ready|enable|flush|idle|last|first|count|grant|"
                            r"request|busy|full|empty|pending|done|start|stall)")
 SKIP = re.compile(r"\s*(input|output|inout|logic|localparam|parameter|import|module|end|typedef|"
@@ -54,15 +72,35 @@ def mutation_of(code):
     return None
 
 
-def candidates():
+def changed_lines(path, commit):
+    """Line numbers of the file that differ from the commit, ignoring white space."""
+    relative = str(path.relative_to(ROOT))
+    result = subprocess.run(["git", "diff", "-w", "-U0", commit, "--", relative], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    changed = set()
+    known = subprocess.run(["git", "cat-file", "-e", f"{commit}:{relative}"], cwd=ROOT,
+                           capture_output=True).returncode == 0
+    if not known:
+        return None
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        changed.update(range(start, start + length))
+    return changed
+
+
+def candidates(units=UNITS, since=None):
+    since = since or {}
     rows = []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            if path.stem.endswith(("_check", "_bind")):
+            if path.stem.endswith(("_check", "_bind")) or path.stem in GENERATED:
                 continue
+            changed = changed_lines(path, since[unit]) if unit in since else None
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//", 1)[0].rstrip()
                 if not code.strip() or SKIP.match(code):
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 mutated = mutation_of(code)
                 if mutated is None:
@@ -73,34 +111,72 @@ def candidates():
     return rows
 
 
-def shuf(rows, count, salt):
-    """Pick count rows with shuf, fed a random source seeded from the fixed seed."""
+def shuf(rows, count, salt, seed=SEED):
+    """Pick count rows with shuf, fed a random source seeded from the draw's seed."""
     text = "".join(f"{index}\n" for index in range(len(rows)))
     with tempfile.NamedTemporaryFile() as source:
-        source.write(random.Random(SEED + salt).randbytes(1 << 16))
+        source.write(random.Random(seed + salt).randbytes(1 << 16))
         source.flush()
         result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
                                 input=text, capture_output=True, text=True, check=True)
     return [rows[int(index)] for index in result.stdout.split()]
 
 
+def draw_named(name, pool):
+    """Rows of a later draw: half control and half datapath in each unit, shuffled apart."""
+    draw = DRAWS[name]
+    picked = []
+    for index, unit in enumerate(draw["units"]):
+        rows = [row for row in pool if row[0] == unit]
+        control = [row for row in rows if row[3] == "control"]
+        datapath = [row for row in rows if row[3] == "datapath"]
+        count = draw["rows"][unit]
+        print(f"draw {name}: {unit} has {len(control)} control and {len(datapath)} datapath lines")
+        picked += shuf(control, count // 2, 2 * index, draw["seed"])
+        picked += shuf(datapath, count - count // 2, 2 * index + 1, draw["seed"])
+    return picked
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--draw", choices=sorted(DRAWS),
+                        help="a later draw of its own seed and units, in place of the first one")
+    parser.add_argument("--list", action="store_true",
+                        help="print the candidate lines of the draw and leave the table alone")
     args = parser.parse_args()
     text = TABLE.read_text().splitlines() if TABLE.exists() else []
     comments = [line for line in text if line.startswith("#")] or [NOTE]
     existing = [line for line in text if line.strip() and not line.startswith("#")][1:]
     taken = {(line.split("\t")[2], line.split("\t")[3]) for line in existing}
-    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
-    control = [row for row in pool if row[3] == "control"]
-    datapath = [row for row in pool if row[3] == "datapath"]
-    salt = len(existing)
-    picked = shuf(control, args.count // 2, salt) + shuf(datapath, args.count - args.count // 2, salt + 1)
+    if args.draw:
+        draw = DRAWS[args.draw]
+        found = candidates(draw["units"], draw["since"])
+    else:
+        found = candidates()
+    pool = [row for row in found if (row[1], str(row[2])) not in taken]
+    if args.list:
+        for unit, path, number, kind, old, new in pool:
+            print(f"{path}:{number} {kind}: {old}  ->  {new}")
+        return
+    if args.draw:
+        picked = draw_named(args.draw, pool)
+        comments.append(f"# Draw {args.draw}: seed {draw['seed']}, units {' '.join(draw['units'])}"
+                        + "".join(f", {unit} lines changed since {commit[:7]}"
+                                  for unit, commit in draw["since"].items()))
+    else:
+        control = [row for row in pool if row[3] == "control"]
+        datapath = [row for row in pool if row[3] == "datapath"]
+        salt = len(existing)
+        picked = (shuf(control, args.count // 2, salt)
+                  + shuf(datapath, args.count - args.count // 2, salt + 1))
     lines = comments + [HEADER] + existing
+    # Number on from the highest row, because a row that left the table keeps its number
+    number_next = max([int(line.split("\t")[0][1:]) for line in existing], default=0) + 1
     for unit, path, number, kind, old, new in picked:
-        name = f"M{len(lines) - len(comments):02d}"
-        lines.append("\t".join([name, unit, path, str(number), kind, old, new, TESTS[unit]]))
+        name = f"M{number_next:02d}"
+        number_next += 1
+        lines.append("\t".join([name, unit, path, str(number), kind, old, new, test_of(unit, path)]))
         print(f"{name} {path}:{number} {kind}: {old}  ->  {new}")
     TABLE.write_text("\n".join(lines) + "\n")
 
