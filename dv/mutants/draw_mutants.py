@@ -31,7 +31,7 @@ GENERATED = {"kd_ldpc_rom_pkg"}
 
 # The bench that exercises each unit; the estimator and the demapper run inside others' benches
 TESTS = {unit: f"unit/{unit}" for unit in UNITS}
-TESTS.update({"chest": "unit/eq", "demap": "unit/dint"})
+TESTS.update({"chest": "unit/eq", "demap": "unit/dint", "ldpc": "unit/ldpc"})
 
 # The decoder core has a bench of its own, shorter than the one of the whole decoder
 CORE_LIST = ROOT / "rtl" / "ldpc" / "kd_ldpc_core.f"
