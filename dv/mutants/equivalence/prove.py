@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Prove a mutated expression equal to the design's with eqy; exit 0 only when proven."""
+"""Prove a mutant equal to the design; exit 0 only when proven.
+
+A harness of a gold and a gate module is proven with eqy. A harness that also holds a miter,
+for a mutant that changes state only where the outputs are not defined, is proven by induction
+with SymbiYosys on the miter's assertions.
+"""
 
 import argparse
 import subprocess
@@ -8,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
+PACKAGES = [ROOT / "rtl" / "pkg" / "kd_pkg.sv", ROOT / "rtl" / "mpdu" / "kd_mpdu_pkg.sv"]
 
 CONFIG = """[gold]
 read_slang {package} {source} --top {name}_gold
@@ -24,18 +30,46 @@ use sat
 depth 1
 """
 
+MITER = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang {packages} {source} --top {name}_miter
+prep -top {name}_miter
+flatten
+
+[files]
+{files}
+"""
+
 
 def prove(name, build):
     build.mkdir(parents=True, exist_ok=True)
-    config = build / f"{name}.eqy"
-    config.write_text(CONFIG.format(name=name, package=ROOT / "rtl" / "pkg" / "kd_pkg.sv",
-                                    source=HERE / f"{name}.sv"))
+    source = HERE / f"{name}.sv"
     log = build / f"{name}.log"
+    if f"module {name}_miter" in source.read_text():
+        # Run the miter by induction; sby copies the files into its folder
+        config = build / f"{name}.sby"
+        files = PACKAGES + [source]
+        config.write_text(MITER.format(name=name, source=source.name,
+                                       packages=" ".join(path.name for path in PACKAGES),
+                                       files="\n".join(str(path) for path in files)))
+        command = ["sby", "-f", "-d", str(build / name), str(config)]
+        expected = "DONE (PASS"
+    else:
+        config = build / f"{name}.eqy"
+        config.write_text(CONFIG.format(name=name, package=" ".join(str(path) for path in PACKAGES),
+                                        source=source))
+        command = ["eqy", "-f", "-d", str(build / name), str(config)]
+        expected = "Successfully proved designs equivalent"
+    print(f"prove: {name}: {command[0]} on {source.name}", flush=True)
     with open(log, "w") as handle:
-        result = subprocess.run(["eqy", "-f", "-d", str(build / name), str(config)], cwd=build,
-                                stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, cwd=build, stdout=handle, stderr=subprocess.STDOUT)
     text = log.read_text()
-    proven = result.returncode == 0 and "Successfully proved designs equivalent" in text
+    proven = result.returncode == 0 and expected in text
     print(f"prove: {name}: {'proven equivalent' if proven else 'not proven'}, log in {log}")
     return proven
 
