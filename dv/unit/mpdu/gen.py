@@ -101,7 +101,7 @@ def main():
 
     def add(name, psdu, aggregation, ra=0, stall=STALL_RANDOM, cut_bytes=None, flush_byte=None,
             reset_byte=None, plan="vit", feed=FEED_GAPS, sig=0, pad=None, codewords=CODEWORD_BITS,
-            expected=None, event=None):
+            expected=None, event=None, seed=None):
         nonlocal held_words
         pad = rng.randrange(8) if pad is None else pad
         length = 0 if aggregation else len(psdu)
@@ -130,7 +130,8 @@ def main():
             if overflowed:
                 event = EV_OVERFLOW
             held_words = held if stall == STALL_KEEP else 0
-        bits = scramble(sent, rng.randrange(1, 128), pad, rng)
+        seed = rng.randrange(1, 128) if seed is None else seed
+        bits = scramble(sent, seed, pad, rng)
         port = PORT_VIT if plan == "vit" else PORT_LDPC if plan.startswith("ldpc") \
             else rng.choice((PORT_VIT, PORT_LDPC))
         cases.append(dict(name=name, aggregation=aggregation, length=length, ra=ra, stall=stall,
@@ -280,6 +281,14 @@ def main():
         feed=FEED_CHAINED)
     add("back_to_back_ldpc_last", qos_data(OWN, 97, 94), 0, stall=STALL_NONE, plan="ldpc",
         feed=FEED_BURST)
+
+    # One byte left at the end of the stream, with no pad bits: after a last beat that completes
+    # a word (101 bytes in 32-bit beats end with a 16-bit beat), and as the whole data field.
+    # Their scrambler seeds are fixed, so that the random draws of the cases above are kept.
+    add("ldpc_tail_one_byte", qos_data(OWN, 101, 95), 0, stall=STALL_NONE, plan="ldpc",
+        feed=FEED_BURST, pad=0, codewords=(1604,), seed=0x5D)
+    add("ldpc_one_byte_psdu", bytes((0x08,)), 0, stall=STALL_NONE, plan="ldpc", feed=FEED_BURST,
+        pad=0, seed=0x2B)
 
     # Streams for the testbench, one beat per line
     with open(build / "mpdu_stream.txt", "w") as handle:
