@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -14,6 +15,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 PROVE = ROOT / "dv" / "mutants" / "equivalence" / "prove.py"
+CPU_SECONDS = {}
+CPU_LOCK = threading.Lock()
 
 
 def read_list(path):
@@ -69,9 +72,17 @@ def run_tests(copy, tests, jobs):
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build", str(copy / "build"),
                "--jobs", str(jobs), "--unit-opt=-O0", "--unit-output-groups=0",
                "--only", "^(" + "|".join(tests) + ")$"]
-    result = subprocess.run(command, capture_output=True, text=True)
-    (copy / "run.log").write_text(result.stdout + result.stderr)
-    return result
+    # Wait on the runner itself, so that its CPU time and its children's can be read
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True) as process:
+        output = process.stdout.read()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    (copy / "run.log").write_text(output)
+    cpu = usage.ru_utime + usage.ru_stime
+    with CPU_LOCK:
+        CPU_SECONDS[copy.name] = cpu
+    return subprocess.CompletedProcess(command, process.returncode, output, "")
 
 
 def run_base(tests, build, jobs):
@@ -171,6 +182,7 @@ def main():
     tests = sorted({row[7] for row in rows})
     print(f"mutants: running {' '.join(tests)} on the unmutated tree", flush=True)
     base_failed = run_base(tests, build, args.jobs)
+    print(f"mutants: unmutated run took {CPU_SECONDS.get('base', 0):.0f} CPU s", flush=True)
     for test in sorted(base_failed):
         print(f"mutants: {test} fails on the unmutated tree, see {build / 'base' / 'run.log'}", flush=True)
 
@@ -180,7 +192,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, build): row[0] for row in judged}
         for future in concurrent.futures.as_completed(futures):
-            print(f"mutants: {futures[future]} {future.result()}", flush=True)
+            name = futures[future]
+            print(f"mutants: {name} {future.result()} in {CPU_SECONDS.get(name, 0):.0f} CPU s",
+                  flush=True)
         found = {futures[future]: future.result() for future in futures}
     outcomes = [found.get(row[0], "not judged, its test fails unmutated") for row in rows]
     for row, outcome in zip(rows, outcomes):
@@ -198,7 +212,8 @@ def main():
         elif outcome != "killed":
             bad += 1
         print(f"mutants: {row[0]} {row[2]}:{row[3]} by {row[7]}: {outcome}", flush=True)
-    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not")
+    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not, "
+          f"{sum(CPU_SECONDS.values()):.0f} CPU s in the runs")
     return 1 if bad else 0
 
 
