@@ -178,6 +178,29 @@ module tb_ldpc_core_lane
     end
   end
 
+  // Check that decode writes take exactly the lanes below Z of the job's code
+  kd_ldpc_len_e          started_length;
+  int                    lane_errors;
+  logic [LDPC_Z_MAX-1:0] lanes_expected;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_length <= LDPC_648;
+    end else if (enable && !flush) begin
+      if (start && !busy) started_length <= length;
+      lanes_expected = {LDPC_Z_MAX{1'b1}} >> (LDPC_Z_MAX - lifting(int'(started_length)));
+      for (int slot = 0; slot < COLUMNS; slot++) begin
+        if (u_dut.slot_write[slot] && u_dut.write_lanes != lanes_expected) begin
+          if (lane_errors == 0) begin
+            $display("tb_ldpc_core: columns %0d: slot %0d writes lanes %h, Z = %0d", COLUMNS,
+                     slot, u_dut.write_lanes, lifting(int'(started_length)));
+          end
+          lane_errors++;
+        end
+      end
+    end
+  end
+
   task automatic read_jobs();
     string build;
     int    jobs_file;
@@ -333,6 +356,10 @@ module tb_ldpc_core_lane
       };
     end
     if (seen_ok != expect_ok[job]) note = {note, $sformatf(" parity_ok %0d;", seen_ok)};
+    if (lane_errors != 0) begin
+      note = {note, $sformatf(" %0d slot writes outside the lanes below Z;", lane_errors)};
+      lane_errors = 0;
+    end
     if (COLUMNS == 4 && job_length[job] == 2 && seen_iterations == 5 &&
         seen_cycles > BUDGET_CYCLES) begin
       note = {note, $sformatf(" %0d cycles for 5 iterations;", seen_cycles)};
@@ -399,6 +426,7 @@ module tb_ldpc_core_lane
     logic next_started;
     logic next_filled;
     failed = 0;
+    lane_errors = 0;
     starts_at_done = 0;
     done = 1'b0;
     rst_n = 1'b0;
