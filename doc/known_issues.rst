@@ -235,7 +235,10 @@ Weaknesses found by reasoning or by probes
    * - Mutants
      - M11 survives and is waived (``dv/mutants/waivers.txt``), because it
        is equivalent in use but not proven so. M04 and M19 survive and are
-       proven equivalent on their expressions.
+       proven equivalent on their expressions, and M31 on a miter of the
+       LDPC status registers. M38 is killed by ``unit/mpdu`` only because the
+       simulator does not ignore a write past the end of a word, as the
+       language requires (``doc/mutants.rst``).
    * - Mutant relocation
      - ``run_mutants.py --relocate`` moves a row whose text is not unique to
        the nearest line of the same text, and leaves a row in place when its
@@ -305,10 +308,9 @@ Features not yet built or not shown
        LDPC tests check the last byte and ``rx_end`` of every PPDU against 768
        cycles (597 cycles at most seen, in ``top/ldpc_two_codewords``), but none of
        them is the worst case of every width and MCS.
-   * - LDPC proof, mutants and cover points
+   * - LDPC proof and cover points
      - The bank handoff of ``kd_ldpc`` is asserted in simulation
-       (``kd_ldpc_check``, ``kd_ldpc_core_check``) but not proven. No mutant row
-       lies in ``kd_ldpc`` or in the new ``kd_mpdu`` logic, and the test plan has no
+       (``kd_ldpc_check``, ``kd_ldpc_core_check``) but not proven. The test plan has no
        cover point for the LDPC codes, shortening, puncturing, repetition,
        the extra symbol, early stop, the cap or both banks busy.
    * - LDPC layout

@@ -10,7 +10,8 @@ old and new text and the test that should catch it. It was committed before
 any mutant ran. A row leaves it only if it does not build or its line is gone,
 and a later draw only adds rows. Thirty rows were drawn. M02, on the read rule of
 the one-port output buffer, left the table when the two-port buffer removed its
-line, so 29 remain.
+line, so 29 remain. A second draw added eight rows on the LDPC decoder and the
+MPDU word path (M31 to M38, see "The LDPC draw" below), so the table has 37.
 
 ``dv/mutants/run_mutants.py`` applies each mutant alone to a copy of the tree
 and runs its test there, the one named in the table's test column. A mutant
@@ -39,14 +40,129 @@ A surviving mutant fails the run unless it is proven equivalent or waived. A
 row listed in ``dv/mutants/equivalent.txt`` names a harness in
 ``dv/mutants/equivalence``, which holds the design's expression and the mutated
 one at the design's widths, and ``prove.py`` runs the equivalence checker on
-the pair. The survivor passes only when that proof ends in a proof. A row
-listed in ``dv/mutants/waivers.txt`` is waived with its reason, and at most two
-may be.
+the pair. The survivor passes only when that proof ends in a proof. A harness that also
+holds a ``<name>_miter`` module is proven instead by SymbiYosys (``abc pdr``),
+which shows that the miter's assertions hold in every reachable state. This is
+for a mutant that changes a register only in cycles where the outputs that
+read it are not defined, as M31 does. A row listed in
+``dv/mutants/waivers.txt`` is waived with its reason, and at most two may be.
+
+The runner prints the CPU time (user and system, the runner's children
+included) of the unmutated run and of each mutant, and their sum at the end.
 
 ``--only M05 M06`` runs named rows, and ``--relocate`` follows a row to the
 nearest line of the same text after an edit has moved it. Read the line after
 a relocation, because a statement that occurs more than once in a file can be
 matched to the wrong copy.
+
+The LDPC draw
+-------------
+
+The second draw covers the LDPC decoder and the MPDU logic that was written
+for it. You repeat it with ``python3 dv/mutants/draw_mutants.py --draw ldpc``
+on the tree of commit ``ee9a783``, and ``--list`` prints its candidate lines
+without touching the table. It takes its lines from every ``.sv`` file of
+``rtl/ldpc`` except the generated ROM package (``kd_ldpc_rom_pkg.sv``) and the
+checker and binding files. From ``rtl/mpdu`` it takes only the lines that
+differ from the release 1.0 commit (``a4d6021``), white space ignored, because
+most of ``kd_mpdu_deagg`` is release 1.0 logic. ``git log`` on ``rtl/mpdu``
+shows that the logic changed since then in two commits: ``3a79562``, which
+added the realigner ``kd_mpdu_align``, the input select and continuous
+descrambler of ``kd_mpdu_bits``, the word-wide framing of ``kd_mpdu_deagg`` and
+the two-port buffer, and ``9292237``, which added the LDPC definitions. The
+other commits changed the checker, the bindings and the formatting only.
+
+The same filters and operators as in the first draw gave 358 candidate lines
+in ``kd_ldpc`` (147 control, 211 datapath) and 75 in the MPDU logic (46
+control, 29 datapath). The draw takes two control and two datapath lines from
+each, so the MPDU lines are drawn about five times as densely as the decoder's.
+Four rows each were chosen over rows in proportion to the lines, which would
+have left the new word path with one or two rows. The seed, 20261221, is
+kept in the script and in a comment line of the table, and each of the four
+lists is shuffled from it with its own offset. A row in the decoder core (a
+file of ``rtl/ldpc/kd_ldpc_core.f``) names ``unit/ldpc_core``, which is
+shorter than the whole decoder's bench, another decoder row names
+``unit/ldpc`` and an MPDU row names ``unit/mpdu``. The rows were committed
+alone, in ``29aed23``, before any of them ran.
+
+.. list-table:: The LDPC draw against the tests of its rows
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Mutation
+     - Outcome
+   * - M31
+     - ``kd_ldpc_handoff.sv:199``, control
+     - The status fields are taken in every enabled cycle, not only with
+       ``decode_finish``
+     - Survived ``unit/ldpc``, proven equivalent (``m31``)
+   * - M32
+     - ``kd_ldpc_assemble.sv:301``, control
+     - A beat's runs are cut from the beat's count plus the LLRs already used
+     - Killed by ``unit/ldpc`` (``a_later_runs_at_lane_zero``)
+   * - M33
+     - ``kd_ldpc_decode.sv:236``, datapath
+     - A write clears the scoreboard bits of the other lines of its slot
+     - Killed by ``unit/ldpc_core`` (iterations off the schedule's cycles)
+   * - M34
+     - ``kd_ldpc_decode.sv:299``, datapath
+     - Slot writes also take lane Z
+     - Survived ``unit/ldpc_core``, killed by its lane check added since
+   * - M35
+     - ``kd_mpdu_deagg.sv:301``, control
+     - The word index of the MPDU header never leaves word 0
+     - Killed by ``unit/mpdu``
+   * - M36
+     - ``kd_mpdu_align.sv:72``, control
+     - A tail of exactly 8 bits is not sent
+     - Survived ``unit/mpdu``, killed by its cases added since
+       (``a_align_end_drop``)
+   * - M37
+     - ``kd_mpdu_deagg.sv:289``, datapath
+     - The receiver-address filter applies to frames of a nonzero protocol
+       version instead of version 0
+     - Killed by ``unit/mpdu``
+   * - M38
+     - ``kd_mpdu_deagg.sv:108``, datapath
+     - The byte clearing loop runs one byte past the word
+     - Killed by ``unit/mpdu``, and proven equivalent (``m38``)
+
+M31 latches the codeword's ``parity_ok``, ``iterations`` and ``tag`` in every
+enabled cycle. The interface defines them only with ``codeword_done``, and
+``kd_ctl`` reads them only then. Every ``codeword_done`` comes after an enabled
+cycle with ``decode_finish``, in which both versions take the same values, and
+no enabled cycle lies between the two. The miter in ``m31.sv`` copies the
+status registers of the design and of the mutant, starts them from reset, and
+asserts that ``codeword_done`` is the same and that the fields are the same
+while it is high. No test can tell the two apart, so the row is proven rather
+than given a test.
+
+M34 writes lane Z of a line as well as the lanes below it, for Z of 27 and 54.
+Lanes from Z up are never read into a result (the shifters, the output and the
+parity checks take only the lanes below Z), so the decoded bits do not change.
+``doc/ldpc.rst`` (Pipeline) says that the slot writes the lanes below Z. The
+core bench now checks the lane mask of every slot write against the Z of the
+job being decoded, and fails the job otherwise. The mutant fails 74 of the
+bench's jobs on it.
+
+M36 drops a final tail of exactly one byte after a last beat that completes a
+word. No earlier case ended that way without pad bits, as the mutant's survival
+shows. Two cases were added to ``dv/unit/mpdu/gen.py`` from
+``doc/mpdu.rst`` (Bits to words): ``ldpc_tail_one_byte``, a 101-byte PSDU in
+32-bit beats whose last beat of 16 bits completes a word and leaves one byte,
+and ``ldpc_one_byte_psdu``, a whole data field of one beat with a 1-byte PSDU.
+Neither has pad bits. Both pass on the design, and the mutant fails the first
+through the checker's ``a_align_end_drop``. Their scrambler seeds are fixed, so
+that the stimulus of every earlier case is unchanged.
+
+M38 writes a fifth byte to a 32-bit word, which SystemVerilog ignores, so the
+mutant is equivalent by the language (``m38.sv``, proven by eqy). The
+simulator does not ignore the write and clears bytes of the word, without a
+warning, so ``unit/mpdu`` fails on it. The row counts as killed by the rule
+above, but the kill shows how the simulator treats an out-of-range part-select
+rather than a gap closed in the test. It is listed in ``equivalent.txt`` as
+well, so that the run still passes with a simulator that ignores the write.
 
 Results
 -------
@@ -82,13 +198,31 @@ shows.
      - 12
      - 12
      - none
+   * - ldpc
+     - 4
+     - 3 (M32, M33, M34)
+     - M31, proven equivalent
+   * - mpdu, LDPC draw
+     - 4
+     - 4 (M35, M36, M37, M38)
+     - none
    * - All
-     - 29
-     - 25
-     - 2 proven equivalent, 2 waived
+     - 37
+     - 32
+     - 3 proven equivalent, 2 waived
 
-The run that gave the table took 37 minutes with four mutants at a time, on a machine that
-other runs shared. The mutants step of the ``.ci/run`` measured in ``doc/test_plan.rst``, with the LDPC decoder in
-the design, gave the same outcome for every remaining row in 304 s with eight at a time, and
-1,805 s of CPU time.
+The table comes from ``make mutants JOBS=2`` at commit ``c79ccc4``, with an
+empty compiler cache, on a machine that other runs shared. It passed with
+``37 killed or waived, 0 not`` and took 40 minutes and 2,388 s of CPU time,
+of which the unmutated run of the twelve tests took 934 s. The first draw's
+rows gave the same outcome as before.
 
+The LDPC draw adds about 800 s of CPU time to ``make mutants``. Its eight
+mutants took 391 s in that run: M31 took 156 s and M34 107 s, because their
+benches run to the end, and the other six 13 to 39 s each. The unmutated runs
+of ``unit/ldpc`` and ``unit/ldpc_core``, which no earlier row needs, took 410 s
+together when run alone the same way (``run_tests.py --unit-opt=-O0
+--unit-output-groups=0``, empty cache), of which the two simulations took
+230 s and the C++ builds most of the rest. The ``.ci/run`` of ``doc/test_plan.rst``
+was not repeated with these rows. Adding the 800 s to its 93.7 CPU minutes
+gives an estimate of about 107 of the 120 minutes.
