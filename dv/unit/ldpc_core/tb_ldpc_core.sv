@@ -179,9 +179,9 @@ module tb_ldpc_core_lane
   end
 
   // Check that decode writes take exactly the lanes below Z of the job's code
-  kd_ldpc_len_e          started_length;
-  int                    lane_errors;
-  logic [LDPC_Z_MAX-1:0] lanes_expected;
+  kd_ldpc_len_e                  started_length;
+  int                            lane_errors;
+  logic         [LDPC_Z_MAX-1:0] lanes_expected;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -192,8 +192,8 @@ module tb_ldpc_core_lane
       for (int slot = 0; slot < COLUMNS; slot++) begin
         if (u_dut.slot_write[slot] && u_dut.write_lanes != lanes_expected) begin
           if (lane_errors == 0) begin
-            $display("tb_ldpc_core: columns %0d: slot %0d writes lanes %h, Z = %0d", COLUMNS,
-                     slot, u_dut.write_lanes, lifting(int'(started_length)));
+            $display("tb_ldpc_core: columns %0d: slot %0d writes lanes %h, Z = %0d", COLUMNS, slot,
+                     u_dut.write_lanes, lifting(int'(started_length)));
           end
           lane_errors++;
         end
