@@ -36,11 +36,6 @@ TESTS.update({"chest": "unit/eq", "demap": "unit/dint", "ldpc": "unit/ldpc"})
 # The decoder core has a bench of its own, shorter than the one of the whole decoder
 CORE_LIST = ROOT / "rtl" / "ldpc" / "kd_ldpc_core.f"
 CORE_TEST = "unit/ldpc_core"
-
-
-def test_of(unit, path):
-    core = {line.strip() for line in CORE_LIST.read_text().splitlines() if line.strip()}
-    return CORE_TEST if path in core else TESTS[unit]
 CONTROL_NAMES = re.compile(r"(state|valid|ready|enable|flush|idle|last|first|count|grant|"
                            r"request|busy|full|empty|pending|done|start|stall)")
 SKIP = re.compile(r"\s*(input|output|inout|logic|localparam|parameter|import|module|end|typedef|"
@@ -63,6 +58,11 @@ def expression_start(code):
     return 0
 
 
+def test_of(unit, path):
+    core = {line.strip() for line in CORE_LIST.read_text().splitlines() if line.strip()}
+    return CORE_TEST if path in core else TESTS[unit]
+
+
 def mutation_of(code):
     start = expression_start(code)
     for old, new in OPERATORS:
@@ -73,15 +73,15 @@ def mutation_of(code):
 
 
 def changed_lines(path, commit):
-    """Line numbers of the file that differ from the commit, ignoring white space."""
+    """Line numbers that differ from the commit, white space ignored; None for a new file."""
     relative = str(path.relative_to(ROOT))
-    result = subprocess.run(["git", "diff", "-w", "-U0", commit, "--", relative], cwd=ROOT,
-                            capture_output=True, text=True, check=True)
-    changed = set()
     known = subprocess.run(["git", "cat-file", "-e", f"{commit}:{relative}"], cwd=ROOT,
                            capture_output=True).returncode == 0
     if not known:
         return None
+    result = subprocess.run(["git", "diff", "-w", "-U0", commit, "--", relative], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    changed = set()
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
         start, length = int(match.group(1)), int(match.group(2) or "1")
         changed.update(range(start, start + length))
