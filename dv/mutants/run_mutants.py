@@ -16,6 +16,11 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 PROVE = ROOT / "dv" / "mutants" / "equivalence" / "prove.py"
 CPU_SECONDS = {}
+
+# Compile the benches without optimization, because most run for seconds and compile for
+# minutes. The LDPC benches simulate for minutes at -O0 and for seconds at -O1, which outweighs
+# their longer compile.
+OPTIMIZATION = {"unit/ldpc": "-O1", "unit/ldpc_core": "-O1"}
 CPU_LOCK = threading.Lock()
 
 
@@ -65,12 +70,16 @@ def copy_tree(copy):
         shutil.copytree(ROOT / item, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
 
 
+def optimization(test):
+    return OPTIMIZATION.get(test, "-O0")
+
+
 def run_tests(copy, tests, jobs):
-    """Run the named tests in a copy of the tree; return the runner's output."""
-    # Compile without optimization, because each bench runs for seconds and compiles for minutes,
-    # and compile each C++ file apart, so that a mutant recompiles only the files that it changes
+    """Run the named tests, all of one optimization, in a copy; return the runner's output."""
+    # Compile each C++ file apart, so that a mutant recompiles only the files that it changes
+    level = optimization(tests[0])
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build", str(copy / "build"),
-               "--jobs", str(jobs), "--unit-opt=-O0", "--unit-output-groups=0",
+               "--jobs", str(jobs), f"--unit-opt={level}", "--unit-output-groups=0",
                "--only", "^(" + "|".join(tests) + ")$"]
     # Wait on the runner itself, so that its CPU time and its children's can be read
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -78,10 +87,10 @@ def run_tests(copy, tests, jobs):
         output = process.stdout.read()
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
-    (copy / "run.log").write_text(output)
+    (copy / ("run.log" if level == "-O0" else f"run{level}.log")).write_text(output)
     cpu = usage.ru_utime + usage.ru_stime
     with CPU_LOCK:
-        CPU_SECONDS[copy.name] = cpu
+        CPU_SECONDS[copy.name] = CPU_SECONDS.get(copy.name, 0) + cpu
     return subprocess.CompletedProcess(command, process.returncode, output, "")
 
 
@@ -89,10 +98,22 @@ def run_base(tests, build, jobs):
     """Run each mutant's test on the unmutated tree; return the tests that failed there."""
     copy = build / "base"
     copy_tree(copy)
-    result = run_tests(copy, tests, jobs)
+
+    # Run the tests of each optimization side by side, sharing the jobs
+    groups = {}
+    for test in tests:
+        groups.setdefault(optimization(test), []).append(test)
+    shares = {level: min(len(group), max(1, jobs // len(groups)))
+              for level, group in groups.items() if level != "-O0"}
+    if "-O0" in groups:
+        shares["-O0"] = max(1, jobs - sum(shares.values()))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as pool:
+        results = list(pool.map(lambda level: run_tests(copy, groups[level], shares[level]),
+                                groups))
+    output = "".join(result.stdout for result in results)
     failed = set()
     for test in tests:
-        if f"{test}: PASS" not in result.stdout:
+        if f"{test}: PASS" not in output:
             failed.add(test)
     return failed
 
@@ -184,7 +205,8 @@ def main():
     base_failed = run_base(tests, build, args.jobs)
     print(f"mutants: unmutated run took {CPU_SECONDS.get('base', 0):.0f} CPU s", flush=True)
     for test in sorted(base_failed):
-        print(f"mutants: {test} fails on the unmutated tree, see {build / 'base' / 'run.log'}", flush=True)
+        print(f"mutants: {test} fails on the unmutated tree, see {build / 'base'}/run*.log",
+              flush=True)
 
     # Apply each mutant alone to its own copy
     bad = 0
