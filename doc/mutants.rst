@@ -29,8 +29,13 @@ the sources and its compiled bench are removed and only its logs are kept. The r
 disk for the unmutated copy and for the mutants that run at the same time, up to about 0.2 GB
 each (a unit bench of ``unit/fft`` and ``unit/vit`` came to 174 MB together).
 
-The mutant builds are compiled at ``-O0``, because each bench runs for seconds
-and compiles for minutes. When ``ccache`` is found, or ``OBJCACHE`` names a
+The mutant builds are compiled at ``-O0``, because most benches run for
+seconds and compile for minutes. ``unit/ldpc`` and ``unit/ldpc_core`` are
+compiled at ``-O1``, because at ``-O0`` they simulate for minutes. Run alone
+and unmutated from an empty compiler cache, the two took 410 s of CPU time at
+``-O0``, 230 s of it in simulation, and 290 s at ``-O1``, 17 s of it in
+simulation. The unmutated run runs the tests of the two levels side by side
+and shares the jobs between them. When ``ccache`` is found, or ``OBJCACHE`` names a
 compiler cache, the builds go through it with ``CCACHE_BASEDIR`` set to the
 mutants' folder. The C++ files that a mutant leaves unchanged are then taken
 from the cache that the unmutated run filled. Note that Verilator flattens the
@@ -215,14 +220,39 @@ The table comes from ``make mutants JOBS=2`` at commit ``c79ccc4``, with an
 empty compiler cache, on a machine that other runs shared. It passed with
 ``37 killed or waived, 0 not`` and took 40 minutes and 2,388 s of CPU time,
 of which the unmutated run of the twelve tests took 934 s. The first draw's
-rows gave the same outcome as before.
+rows gave the same outcome as before. All benches were compiled at ``-O0``
+then. After the LDPC benches moved to ``-O1`` (commit ``dd3c633``), the eight
+rows of the LDPC draw were run again with ``--only`` and gave the same
+outcomes. ``make mutants`` as a whole was not repeated after that change,
+which leaves the first draw's benches and flags as they were.
 
-The LDPC draw adds about 800 s of CPU time to ``make mutants``. Its eight
-mutants took 391 s in that run: M31 took 156 s and M34 107 s, because their
-benches run to the end, and the other six 13 to 39 s each. The unmutated runs
-of ``unit/ldpc`` and ``unit/ldpc_core``, which no earlier row needs, took 410 s
-together when run alone the same way (``run_tests.py --unit-opt=-O0
---unit-output-groups=0``, empty cache), of which the two simulations took
-230 s and the C++ builds most of the rest. The ``.ci/run`` of ``doc/test_plan.rst``
-was not repeated with these rows. Adding the 800 s to its 93.7 CPU minutes
-gives an estimate of about 107 of the 120 minutes.
+.. list-table:: CPU time of the LDPC draw, ``run_mutants.py --jobs 2 --only M31 ... M38``, empty cache
+   :header-rows: 1
+
+   * - Part
+     - LDPC benches at ``-O0`` (s)
+     - LDPC benches at ``-O1`` (s)
+   * - Unmutated ``unit/ldpc`` and ``unit/ldpc_core``
+     - 410
+     - 308
+   * - M31 and M34, which run their bench to the end
+     - 263
+     - 65
+   * - M32 and M33
+     - 71
+     - 62
+   * - M35 to M38 (``unit/mpdu``, ``-O0`` in both)
+     - 57
+     - 53
+   * - Added to ``make mutants``
+     - about 800
+     - about 490
+
+The unmutated ``unit/mpdu`` run is left out, because the first draw already
+needs it. At ``-O1`` the unmutated run of the three tests took 332 s, less
+24 s that ``unit/mpdu`` took alone. The ``-O0`` column was taken from the
+``make mutants`` run above and, for the unmutated LDPC benches, from a run of
+those two tests alone. The draw therefore adds about 8 minutes of CPU time, most of
+it in compiling the two LDPC benches once unmutated. The ``.ci/run`` of
+``doc/test_plan.rst`` was not repeated with these rows. Adding 490 s to its
+93.7 CPU minutes gives an estimate of about 102 of the 120 minutes.

@@ -742,6 +742,7 @@ The test runner queues the top-level tests by their cycle limit (``+max_cycles``
 first, so that a long test does not start at the end. It prints the wall time of every build and
 test and writes them, longest first, to ``times.txt`` in its build folder
 (``build/coverage/run/times.txt`` in CI). The mutants compile their unit benches at ``-O0``
+(``unit/ldpc`` and ``unit/ldpc_core`` at ``-O1``, ``doc/mutants.rst``)
 through the compiler cache, with every C++ file of the model compiled apart
 (``--output-groups 0``), so that a mutant recompiles only the files that its change reaches.
 On ``unit/eq`` and mutant ``M01`` this took the mutant's run from 60 s to 38 s and the
