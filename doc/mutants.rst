@@ -104,11 +104,13 @@ alone, in ``29aed23``, before any of them ran.
      - Survived ``unit/ldpc``, proven equivalent (``m31``)
    * - M32
      - ``kd_ldpc_assemble.sv:301``, control
-     - A beat's runs are cut from the beat's count plus the LLRs already used
+     - The LLRs left in a beat are taken as its count plus those already
+       cut, not minus
      - Killed by ``unit/ldpc`` (``a_later_runs_at_lane_zero``)
    * - M33
      - ``kd_ldpc_decode.sv:236``, datapath
-     - A write clears the scoreboard bits of the other lines of its slot
+     - A write clears the pending bits of the other lines of its slot and
+       leaves its own line pending
      - Killed by ``unit/ldpc_core`` (iterations off the schedule's cycles)
    * - M34
      - ``kd_ldpc_decode.sv:299``, datapath
@@ -140,12 +142,13 @@ cycle with ``decode_finish``, in which both versions take the same values, and
 no enabled cycle lies between the two. The miter in ``m31.sv`` copies the
 status registers of the design and of the mutant, starts them from reset, and
 asserts that ``codeword_done`` is the same and that the fields are the same
-while it is high. No test can tell the two apart, so the row is proven rather
-than given a test.
+while it is high. The fields differ only between pulses, where no test of the
+interface may look, so the row is proven rather than given a test.
 
 M34 writes lane Z of a line as well as the lanes below it, for Z of 27 and 54.
-Lanes from Z up are never read into a result (the shifters, the output and the
-parity checks take only the lanes below Z), so the decoded bits do not change.
+Lanes from Z up are never read into a result, so the decoded bits do not
+change. This was read in the RTL, not proven: the shifters, the output, the
+parity checks and the changed hard decisions take only the lanes below Z.
 ``doc/ldpc.rst`` (Pipeline) says that the slot writes the lanes below Z. The
 core bench now checks the lane mask of every slot write against the Z of the
 job being decoded, and fails the job otherwise. The mutant fails 74 of the
