@@ -219,17 +219,15 @@ shows.
      - 32
      - 3 proven equivalent, 2 waived
 
-The table comes from ``make mutants JOBS=2`` at commit ``c79ccc4``, with an
+The table comes from ``make mutants JOBS=2`` at commit ``461e515``, with an
 empty compiler cache, on a machine that other runs shared. It passed with
-``37 killed or waived, 0 not`` and took 40 minutes and 2,388 s of CPU time,
-of which the unmutated run of the twelve tests took 934 s. The first draw's
-rows gave the same outcome as before. All benches were compiled at ``-O0``
-then. After the LDPC benches moved to ``-O1`` (commit ``dd3c633``), the eight
-rows of the LDPC draw were run again with ``--only`` and gave the same
-outcomes. ``make mutants`` as a whole was not repeated after that change,
-which leaves the first draw's benches and flags as they were.
+``37 killed or waived, 0 not`` and took 21.5 minutes and 2,102 s of CPU time,
+of which the unmutated run of the twelve tests took 867 s. The first draw's
+rows gave the same outcome as before. An earlier run at commit ``c79ccc4``,
+with every bench at ``-O0``, gave the same outcome for every row in 40
+minutes and 2,388 s of CPU time.
 
-.. list-table:: CPU time of the LDPC draw, ``run_mutants.py --jobs 2 --only M31 ... M38``, empty cache
+.. list-table:: CPU time of the LDPC draw, two jobs, empty compiler cache
    :header-rows: 1
 
    * - Part
@@ -252,10 +250,11 @@ which leaves the first draw's benches and flags as they were.
      - about 490
 
 The unmutated ``unit/mpdu`` run is left out, because the first draw already
-needs it. At ``-O1`` the unmutated run of the three tests took 332 s, less
-24 s that ``unit/mpdu`` took alone. The ``-O0`` column was taken from the
-``make mutants`` run above and, for the unmutated LDPC benches, from a run of
-those two tests alone. The draw therefore adds about 8 minutes of CPU time, most of
+needs it. The ``-O1`` column comes from ``run_mutants.py --only`` on the
+eight rows, whose unmutated run of the three tests took 332 s, less 24 s that
+``unit/mpdu`` took alone. The ``-O0`` column comes from the ``make mutants``
+run at ``c79ccc4`` and, for the unmutated LDPC benches, from a run of those
+two tests alone. The draw therefore adds about 8 minutes of CPU time, most of
 it in compiling the two LDPC benches once unmutated. The ``.ci/run`` of
 ``doc/test_plan.rst`` was not repeated with these rows. Adding 490 s to its
 93.7 CPU minutes gives an estimate of about 102 of the 120 minutes.
