@@ -246,7 +246,10 @@ Weaknesses found by reasoning or by probes
    * - Mutants
      - M11 survives and is waived (``dv/mutants/waivers.txt``), because it
        is equivalent in use but not proven so. M04 and M19 survive and are
-       proven equivalent on their expressions.
+       proven equivalent on their expressions, and M31 on a miter of the
+       LDPC status registers. M38 is killed by ``unit/mpdu`` only because the
+       simulator does not ignore a write past the end of a word, as the
+       language requires (``doc/mutants.rst``).
    * - Mutant relocation
      - ``run_mutants.py --relocate`` moves a row whose text is not unique to
        the nearest line of the same text, and leaves a row in place when its
@@ -321,15 +324,14 @@ Features not yet built or not shown
        25 ppm SFO and two taps, with the gain loop only, not at the manual gain.
        The throughput run was made at 40 dB only, where the decoder stops after
        one or two iterations.
-   * - LDPC proof and mutants
+   * - LDPC proof
      - The bank handoff of ``kd_ldpc`` is proven by ``make formal`` with the
        assembly, the decoder and the output replaced by environments that keep
        the rules of their ports, and with the decoder's job bounded at 4 cycles
        and a drain at 6 beats, and again with the real output on codewords of
        at most 100 information bits. The progress bounds at the real 4,096
        cycles and 51 beats are checked in simulation only (``doc/ldpc.rst``).
-       The assembly and the decoder take part in no proof. No mutant row
-       lies in ``kd_ldpc`` or in the new ``kd_mpdu`` logic.
+       The assembly and the decoder take part in no proof.
    * - LDPC cover points reached only by the unit bench
      - Both banks busy (``cg_ldpc_banks``), the iteration cap reached, the stop rule
        in the iteration at the cap and the check pass (``cg_ldpc_outcomes``), and LLR

@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -14,6 +15,13 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 PROVE = ROOT / "dv" / "mutants" / "equivalence" / "prove.py"
+CPU_SECONDS = {}
+
+# Compile the benches without optimization, because most run for seconds and compile for
+# minutes. The LDPC benches simulate for minutes at -O0 and for seconds at -O1, which outweighs
+# their longer compile.
+OPTIMIZATION = {"unit/ldpc": "-O1", "unit/ldpc_core": "-O1"}
+CPU_LOCK = threading.Lock()
 
 
 def read_list(path):
@@ -62,26 +70,50 @@ def copy_tree(copy):
         shutil.copytree(ROOT / item, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
 
 
+def optimization(test):
+    return OPTIMIZATION.get(test, "-O0")
+
+
 def run_tests(copy, tests, jobs):
-    """Run the named tests in a copy of the tree; return the runner's output."""
-    # Compile without optimization, because each bench runs for seconds and compiles for minutes,
-    # and compile each C++ file apart, so that a mutant recompiles only the files that it changes
+    """Run the named tests, all of one optimization, in a copy; return the runner's output."""
+    # Compile each C++ file apart, so that a mutant recompiles only the files that it changes
+    level = optimization(tests[0])
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build", str(copy / "build"),
-               "--jobs", str(jobs), "--unit-opt=-O0", "--unit-output-groups=0",
+               "--jobs", str(jobs), f"--unit-opt={level}", "--unit-output-groups=0",
                "--only", "^(" + "|".join(tests) + ")$"]
-    result = subprocess.run(command, capture_output=True, text=True)
-    (copy / "run.log").write_text(result.stdout + result.stderr)
-    return result
+    # Wait on the runner itself, so that its CPU time and its children's can be read
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True) as process:
+        output = process.stdout.read()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    (copy / ("run.log" if level == "-O0" else f"run{level}.log")).write_text(output)
+    cpu = usage.ru_utime + usage.ru_stime
+    with CPU_LOCK:
+        CPU_SECONDS[copy.name] = CPU_SECONDS.get(copy.name, 0) + cpu
+    return subprocess.CompletedProcess(command, process.returncode, output, "")
 
 
 def run_base(tests, build, jobs):
     """Run each mutant's test on the unmutated tree; return the tests that failed there."""
     copy = build / "base"
     copy_tree(copy)
-    result = run_tests(copy, tests, jobs)
+
+    # Run the tests of each optimization side by side, sharing the jobs
+    groups = {}
+    for test in tests:
+        groups.setdefault(optimization(test), []).append(test)
+    shares = {level: min(len(group), max(1, jobs // len(groups)))
+              for level, group in groups.items() if level != "-O0"}
+    if "-O0" in groups:
+        shares["-O0"] = max(1, jobs - sum(shares.values()))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as pool:
+        results = list(pool.map(lambda level: run_tests(copy, groups[level], shares[level]),
+                                groups))
+    output = "".join(result.stdout for result in results)
     failed = set()
     for test in tests:
-        if f"{test}: PASS" not in result.stdout:
+        if f"{test}: PASS" not in output:
             failed.add(test)
     return failed
 
@@ -171,8 +203,10 @@ def main():
     tests = sorted({row[7] for row in rows})
     print(f"mutants: running {' '.join(tests)} on the unmutated tree", flush=True)
     base_failed = run_base(tests, build, args.jobs)
+    print(f"mutants: unmutated run took {CPU_SECONDS.get('base', 0):.0f} CPU s", flush=True)
     for test in sorted(base_failed):
-        print(f"mutants: {test} fails on the unmutated tree, see {build / 'base' / 'run.log'}", flush=True)
+        print(f"mutants: {test} fails on the unmutated tree, see {build / 'base'}/run*.log",
+              flush=True)
 
     # Apply each mutant alone to its own copy
     bad = 0
@@ -180,7 +214,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, build): row[0] for row in judged}
         for future in concurrent.futures.as_completed(futures):
-            print(f"mutants: {futures[future]} {future.result()}", flush=True)
+            name = futures[future]
+            print(f"mutants: {name} {future.result()} in {CPU_SECONDS.get(name, 0):.0f} CPU s",
+                  flush=True)
         found = {futures[future]: future.result() for future in futures}
     outcomes = [found.get(row[0], "not judged, its test fails unmutated") for row in rows]
     for row, outcome in zip(rows, outcomes):
@@ -198,7 +234,8 @@ def main():
         elif outcome != "killed":
             bad += 1
         print(f"mutants: {row[0]} {row[2]}:{row[3]} by {row[7]}: {outcome}", flush=True)
-    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not")
+    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not, "
+          f"{sum(CPU_SECONDS.values()):.0f} CPU s in the runs")
     return 1 if bad else 0
 
 
