@@ -2072,6 +2072,60 @@ that parasitic extraction stopped. The second attempt,
 ``make pnr-kd_mpdu_pnr PNR_FLOW_ARGS="CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2"``, gave a core
 tall enough for the edge columns and routed clean. It is the row of the table.
 
+Second runs of the changed units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The eight blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and ``kd_eq_pilot`` were laid
+out a second time by ``make pnr-<block> PNR_CORES=2``, two at a time, on commit ``0378c152d``.
+Their sources have the same hashes as the rows above, and ``make pnr-summary`` over the second
+runs gave the same figure in every column, so the layout of these blocks repeats. The first
+attempt at ``kd_mpdu_pnr`` again left 1,349 router faults at the register-file pins, and the
+second attempt with the taller core above routed clean.
+
+The run times are wall-clock times on a machine shared with other jobs. Synthesis and layout run
+from the start of the target to the end of the flow, and the equivalence check follows. The
+time of ``kd_mpdu_pnr`` is that of its second attempt; its first attempt stopped after 4:35.
+
+.. list-table:: Run times of the second runs (``make pnr-<block> PNR_CORES=2``)
+   :header-rows: 1
+
+   * - Block
+     - Synthesis and layout (min:s)
+     - Equivalence (min:s)
+     - Total (min:s)
+   * - ``kd_eq_pilot_ap_pnr``
+     - 5:01
+     - 6:51
+     - 11:52
+   * - ``kd_eq_pilot_sta_pnr``
+     - 5:13
+     - 8:42
+     - 13:55
+   * - ``kd_vit_ap_pnr``
+     - 5:30
+     - 0:57
+     - 6:27
+   * - ``kd_vit_sta_pnr``
+     - 4:44
+     - 0:32
+     - 5:16
+   * - ``kd_mpdu_pnr``
+     - 1:32
+     - 0:08
+     - 1:40
+   * - ``kd_demap_pnr``
+     - 2:39
+     - 0:46
+     - 3:25
+   * - ``kd_ctl_ap_pnr``
+     - 2:09
+     - 0:11
+     - 2:20
+   * - ``kd_ctl_sta_pnr``
+     - 2:11
+     - 0:12
+     - 2:23
+
 Hold at the message store
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
