@@ -875,12 +875,23 @@ before) and 741 ps of port slack. The other blocks were not synthesized alone ag
 Layout
 ~~~~~~
 
-Each block was run by ``make pnr-<block> PNR_CORES=2``, two blocks at a time, on the final RTL of
-every unit. The table is the summary that ``make pnr`` prints at its end, with the commit and
-source hash of each run (Sources of a layout above). The slack columns are the worst over all
-paths at that corner, and the reset column is the least of the setup and hold slacks of the
-paths from ``rst_n`` at both corners. Runs on several commits share a hash where only documents,
-scripts or other units changed between them.
+Each block was run by ``make pnr-<block> PNR_CORES=2``, two blocks at a time. The table is the
+summary that ``make pnr`` prints at its end, with the commit and source hash of each run (Sources
+of a layout above). The slack columns are the worst over all paths at that corner, and the reset
+column is the least of the setup and hold slacks of the paths from ``rst_n`` at both corners.
+Runs on several commits share a hash where only documents, scripts or other units changed
+between them.
+
+Every block elaborates ``rtl/pkg/kd_pkg.sv``, so the LDPC definitions added there left every
+layout of release 1.0 on stale sources. 33 of the 36 blocks outside ``kd_ctl``, ``kd_demap``,
+``kd_mpdu``, ``kd_vit`` and ``kd_eq_pilot`` were laid out again on commits ``4b86ecb96`` and
+``0c28aa7d0``, met every check, and their rows are those runs. 22 of them repeated the figures of
+release 1.0 exactly. ``kd_sig`` now computes the LDPC codeword layout and more than doubled in
+cells, and ``kd_agc_ap_pnr``, ``kd_agc_sta_pnr``, ``kd_det_ap_pnr``, ``kd_det_sta_pnr``,
+``kd_sync_ap_pnr``, ``kd_sync_sta_pnr``, ``kd_chest_front_ap_pnr``, ``kd_dint_ap_pnr`` and
+``kd_dint_sta_pnr`` moved by up to 2% of their cells. The rows of ``kd_fft_middle_stages_ap_pnr``,
+``kd_chest_front_sta_pnr`` and ``kd_chest_weights_ap_pnr`` are still the runs of release 1.0, made
+on sources that are now stale.
 
 .. list-table:: Layout blocks (``make pnr``)
    :header-rows: 1
@@ -931,35 +942,35 @@ scripts or other units changed between them.
      - ``c4952bdf1``
      - ``fcd4b77cab31``
    * - ``kd_agc_ap_pnr``
-     - 5,890
-     - 6,928
+     - 5,905
+     - 6,840
      - 0
-     - 2,889
-     - 5,870
-     - 50
-     - 5,913
-     - 11
-     - 34
-     - 0
-     - 0
-     - proven
-     - ``c4952bdf1``
-     - ``5b5d9df0ce0d``
-   * - ``kd_agc_sta_pnr``
-     - 3,210
-     - 3,834
-     - 0
-     - 1,655
-     - 5,873
-     - 55
+     - 2,893
+     - 5,874
+     - 51
      - 5,915
-     - 16
-     - 33
+     - 12
+     - 29
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``6df46c3ed7d3``
+     - ``0c28aa7d0``
+     - ``c87c69f7967a``
+   * - ``kd_agc_sta_pnr``
+     - 3,171
+     - 3,778
+     - 0
+     - 1,646
+     - 5,755
+     - 51
+     - 5,861
+     - 13
+     - 41
+     - 0
+     - 0
+     - proven
+     - ``0c28aa7d0``
+     - ``f156acdb0743``
    * - ``kd_ring_ap_pnr``
      - 1,703
      - 4,991
@@ -973,8 +984,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``8e0b7ceee561``
+     - ``0c28aa7d0``
+     - ``2710482791f7``
    * - ``kd_ring_sta_pnr``
      - 918
      - 1,982
@@ -988,68 +999,68 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``56c18ca4dc2c``
+     - ``4b86ecb96``
+     - ``a7a8c0e41d27``
    * - ``kd_det_ap_pnr``
-     - 18,877
-     - 23,728
+     - 18,826
+     - 23,370
      - 0
-     - 9,677
-     - 5,668
+     - 9,663
+     - 5,391
      - 50
-     - 5,815
+     - 5,692
      - 11
      - 36
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``d968ec9f9b21``
+     - ``0c28aa7d0``
+     - ``8967798a9bf2``
    * - ``kd_det_sta_pnr``
-     - 14,452
-     - 17,842
+     - 14,515
+     - 17,539
      - 0
-     - 7,550
-     - 5,710
+     - 7,558
+     - 5,541
      - 52
-     - 5,837
-     - 13
-     - 42
+     - 5,761
+     - 12
+     - 26
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``b9c7cde9260a``
+     - ``0c28aa7d0``
+     - ``db5212ee94c3``
    * - ``kd_sync_ap_pnr``
-     - 24,090
-     - 31,116
+     - 24,098
+     - 30,989
      - 0
-     - 12,360
-     - 5,343
+     - 12,357
+     - 5,348
      - 57
-     - 5,655
+     - 5,667
      - 15
-     - 46
+     - 34
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``262bc8297a1b``
+     - ``0c28aa7d0``
+     - ``40efe8df00d2``
    * - ``kd_sync_sta_pnr``
-     - 16,634
-     - 21,103
+     - 16,657
+     - 21,074
      - 0
-     - 8,614
-     - 5,542
-     - 55
-     - 5,752
-     - 14
-     - 33
+     - 8,620
+     - 5,319
+     - 54
+     - 5,646
+     - 15
+     - 45
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``4ff6851f61aa``
+     - ``0c28aa7d0``
+     - ``0122de0d8017``
    * - ``kd_fft_frame_ap_pnr``
      - 1,429
      - 2,367
@@ -1063,8 +1074,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``5e3392344349``
+     - ``4b86ecb96``
+     - ``e8635a67de02``
    * - ``kd_fft_frame_sta_pnr``
      - 1,008
      - 1,650
@@ -1078,8 +1089,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``53bbb001f46c``
+     - ``4b86ecb96``
+     - ``7e6e7f3e085b``
    * - ``kd_fft_first_stages_ap_pnr``
      - 7,792
      - 10,867
@@ -1093,8 +1104,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``e9547bdf2452``
+     - ``0c28aa7d0``
+     - ``a5daa3e9c46b``
    * - ``kd_fft_first_stages_sta_pnr``
      - 15,141
      - 17,726
@@ -1108,8 +1119,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``e633972be504``
+     - ``0c28aa7d0``
+     - ``66f0cf452b8a``
    * - ``kd_fft_middle_stages_ap_pnr``
      - 24,509
      - 32,083
@@ -1138,8 +1149,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``b8c5150f848c``
+     - ``0c28aa7d0``
+     - ``57d0fda72093``
    * - ``kd_fft_last_stages_ap_pnr``
      - 13,610
      - 17,582
@@ -1153,8 +1164,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``07cd3f62e534``
+     - ``0c28aa7d0``
+     - ``ec9ed6516667``
    * - ``kd_fft_last_stages_sta_pnr``
      - 6,761
      - 8,196
@@ -1168,23 +1179,23 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``a65444cc4dcd``
+     - ``0c28aa7d0``
+     - ``b640819854cb``
    * - ``kd_chest_front_ap_pnr``
-     - 12,724
-     - 16,800
+     - 12,735
+     - 17,072
      - 2
      - 8,486
      - 5,843
-     - 58
-     - 5,899
-     - 16
-     - 50
+     - 57
+     - 5,898
+     - 15
+     - 42
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``370b4e54d650``
+     - ``0c28aa7d0``
+     - ``c76aa6f1a73c``
    * - ``kd_chest_front_sta_pnr``
      - 24,576
      - 28,646
@@ -1228,8 +1239,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``27f8c63acbb2``
+     - ``0c28aa7d0``
+     - ``46d5d0a578ea``
    * - ``kd_eq_combine_ap_pnr``
      - 5,277
      - 6,906
@@ -1243,8 +1254,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``cbc72ac92ddf``
+     - ``0c28aa7d0``
+     - ``0178ca44f756``
    * - ``kd_eq_combine_sta_pnr``
      - 3,429
      - 4,532
@@ -1258,8 +1269,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``a89649613059``
+     - ``0c28aa7d0``
+     - ``96a8fe88f02c``
    * - ``kd_eq_buffer_ap_pnr``
      - 308
      - 2,236
@@ -1273,8 +1284,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``e580f8bdf7fb``
+     - ``0c28aa7d0``
+     - ``7890bc123906``
    * - ``kd_eq_buffer_sta_pnr``
      - 197
      - 1,438
@@ -1288,8 +1299,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``e5a60863e``
-     - ``5d95f5c3d9db``
+     - ``4b86ecb96``
+     - ``2be333299bac``
    * - ``kd_eq_rotation_ap_pnr``
      - 3,877
      - 4,547
@@ -1303,8 +1314,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``13c566b39ac7``
+     - ``0c28aa7d0``
+     - ``e0598738ef0e``
    * - ``kd_eq_rotation_sta_pnr``
      - 3,877
      - 4,547
@@ -1318,8 +1329,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``82b82cda78b2``
+     - ``0c28aa7d0``
+     - ``d7fd1a270235``
    * - ``kd_eq_schedule_ap_pnr``
      - 1,384
      - 2,778
@@ -1333,8 +1344,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``3143804bb919``
+     - ``0c28aa7d0``
+     - ``6c919bb755b1``
    * - ``kd_eq_schedule_sta_pnr``
      - 1,208
      - 2,317
@@ -1348,8 +1359,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``7ec042eb2952``
+     - ``0c28aa7d0``
+     - ``c1fa44cd3881``
    * - ``kd_eq_pilot_ap_pnr``
      - 26,381
      - 31,644
@@ -1393,8 +1404,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``d702b5dd7``
-     - ``bea7f35dd7b7``
+     - ``0c28aa7d0``
+     - ``7c0c6fe50552``
    * - ``kd_eq_reorder_sta_pnr``
      - 21,034
      - 26,242
@@ -1408,8 +1419,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``6e82d0f47d4d``
+     - ``0c28aa7d0``
+     - ``8631fc79ffc0``
    * - ``kd_eq_quality_ap_pnr``
      - 1,375
      - 1,821
@@ -1423,8 +1434,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``68bcbdb07f87``
+     - ``0c28aa7d0``
+     - ``e5a6a04335e3``
    * - ``kd_eq_quality_sta_pnr``
      - 1,375
      - 1,821
@@ -1438,8 +1449,8 @@ scripts or other units changed between them.
      - 0
      - 0
      - proven
-     - ``19f783958``
-     - ``6d69c7a1b60c``
+     - ``0c28aa7d0``
+     - ``bda79a0a6942``
    * - ``kd_demap_pnr``
      - 6,614
      - 7,955
@@ -1456,35 +1467,35 @@ scripts or other units changed between them.
      - ``19f783958``
      - ``a1b3927b6e08``
    * - ``kd_dint_ap_pnr``
-     - 11,859
-     - 14,787
+     - 11,960
+     - 14,949
      - 0
-     - 6,310
+     - 6,322
      - 5,526
-     - 69
+     - 72
      - 5,748
-     - 21
-     - 37
+     - 22
+     - 39
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``693829aeb716``
+     - ``0c28aa7d0``
+     - ``804093ac4853``
    * - ``kd_dint_sta_pnr``
-     - 7,767
-     - 9,979
+     - 7,784
+     - 9,851
      - 0
      - 4,258
-     - 5,505
-     - 67
-     - 5,737
-     - 20
-     - 34
+     - 5,556
+     - 60
+     - 5,761
+     - 21
+     - 31
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``20a73b591345``
+     - ``0c28aa7d0``
+     - ``f0954c219ee3``
    * - ``kd_vit_ap_pnr``
      - 32,436
      - 40,849
@@ -1516,35 +1527,35 @@ scripts or other units changed between them.
      - ``c4952bdf1``
      - ``f642d55cdb36``
    * - ``kd_sig_ap_pnr``
-     - 5,799
-     - 7,395
+     - 13,161
+     - 16,546
      - 0
-     - 2,756
-     - 16,332
-     - 53
-     - 17,449
-     - 19
-     - 26
+     - 6,172
+     - 10,978
+     - 59
+     - 14,867
+     - 16
+     - 37
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``b286ca1301bd``
+     - ``0c28aa7d0``
+     - ``3bf52de4901e``
    * - ``kd_sig_sta_pnr``
-     - 5,778
-     - 7,339
+     - 13,131
+     - 16,008
      - 0
-     - 2,753
-     - 16,486
-     - 48
-     - 17,506
-     - 14
-     - 19
+     - 6,179
+     - 11,197
+     - 60
+     - 14,972
+     - 16
+     - 27
      - 0
      - 0
      - proven
-     - ``c4952bdf1``
-     - ``d4205ca89221``
+     - ``0c28aa7d0``
+     - ``f45840156b71``
    * - ``kd_mpdu_pnr``
      - 2,777
      - 5,159

@@ -64,16 +64,24 @@ Missed targets and checks not run
        the four-state simulator shows in one of the other tests is found only
        then.
    * - Layout
-     - All 44 layout blocks met every check of ``make pnr`` on the release 1.0
-       RTL. The runs were made block by block (``make pnr-<block>``), two at a
-       time, and their summary was printed with ``make pnr-summary``. One call
-       of ``make pnr`` over every block was not run. Since then the ``kd_sig``
-       blocks, and the blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``,
-       ``kd_vit`` and ``kd_eq_pilot``, were laid out again and met every check
-       (``doc/implementation.rst``, Blocks after release 1.0). ``kd_mpdu_pnr``
-       needed a second attempt with a taller core, because its eight register
-       files no longer fitted in the edge columns and the macro placer's
-       placement left 1,349 router faults at their pins.
+     - All 44 layout blocks met every check of ``make pnr`` on the
+       release 1.0 RTL. The runs were made block by block 
+       (``make pnr-<block>``), two at a time, and their summary was printed with
+       ``make pnr-summary``. One call of ``make pnr`` over every block
+       was not run. Every block elaborates ``rtl/pkg/kd_pkg.sv``, so the
+       LDPC definitions added there left all of these layouts stale. The
+       blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and
+       ``kd_eq_pilot`` were laid out again, twice with the same figures,
+       and met every check (``doc/implementation.rst``, Blocks after
+       release 1.0). ``kd_mpdu_pnr`` needed a second attempt with a
+       taller core both times, because its eight register files no
+       longer fit in the edge columns and the macro placer's placement
+       left 1,349 router faults at their pins. 33 of the other 36
+       blocks, ``kd_sig`` among them, were laid out again and met every
+       check. ``kd_fft_middle_stages_ap_pnr``,
+       ``kd_chest_front_sta_pnr`` and ``kd_chest_weights_ap_pnr`` were
+       not laid out again for lack of time, so their rows are the
+       release 1.0 runs on stale sources.
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
