@@ -65,7 +65,7 @@ Missed targets and checks not run
        then.
    * - Layout
      - All 44 layout blocks met every check of ``make pnr`` on the
-       release 1.0 RTL. The runs were made block by block 
+       release 1.0 RTL. The runs were made block by block
        (``make pnr-<block>``), two at a time, and their summary was printed with
        ``make pnr-summary``. One call of ``make pnr`` over every block
        was not run. Every block elaborates ``rtl/pkg/kd_pkg.sv``, so the
