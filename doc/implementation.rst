@@ -939,6 +939,43 @@ station build), and no path misses the clock.
      - 111,155
      - 112,054
 
+.. list-table:: Synthesis with the gated bank lines and the assembly's early seal count (``make synth``, ``2647c1d``)
+   :header-rows: 1
+
+   * - Figure
+     - Access point
+     - Station
+   * - Cells
+     - 556,870
+     - 425,962
+   * - Registers
+     - 80,105
+     - 77,663
+   * - Area (um2), macros included
+     - 95,873 (15,993 in macros)
+     - 74,445 (11,819 in macros)
+   * - Worst setup slack of port paths (ps)
+     - 4,587 (``prdata[24]``)
+     - 4,650 (``pslverr``)
+   * - Worst setup slack of internal paths (ps)
+     - 14,176 (``u_ldpc.u_assemble.seal_ahead``)
+     - 14,939 (``u_ldpc.u_assemble.seal_ahead``)
+   * - ``kd_ldpc`` cells
+     - 264,588
+     - 196,094
+   * - ``u_ldpc.u_assemble`` cells
+     - 11,510
+     - 10,683
+   * - ``u_core.u_banks`` cells
+     - 50,684
+     - 43,738
+
+The run above was made with ``SYNTH_THREADS=4`` on the RTL of both changes together, the same
+RTL as at the merge of the later branches up to ``8d469b2``. Both builds are within the budget
+of ``kd_ldpc`` and no path misses the clock. The reset cap of 2 MHz changed after it (Receive
+latency in ``doc/results.rst``), which moves no figure of this table by more than a few cells
+of the register block, but the table was not measured again.
+
 An earlier run of the same target on the same bank lines, before the spare line numbers were
 read as zero (below), gave 260,942 and 193,997 cells for ``kd_ldpc``. Units that neither run
 changed differed by up to 464 cells between the two runs, so a figure varies by up to about one
