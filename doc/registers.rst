@@ -137,7 +137,7 @@ Register map
    * - 0x04C
      - LDPC_CFG
      - RW
-     - 0x0005080C
+     - 0x0005080B
      - LDPC iteration cap of each width
    * - 0x050
      - LDPC_CODEWORDS
@@ -301,7 +301,7 @@ from the next PPDU on.
      - Reset
    * - [4:0]
      - Iteration cap at 2 MHz
-     - 12
+     - 11
    * - [12:8]
      - Iteration cap at 4 MHz
      - 8
@@ -310,7 +310,11 @@ from the next PPDU on.
      - 5
 
 A higher cap lengthens the decoding of a codeword that does not converge. The reset values are
-the caps that the receive latency of the interface specification is given for.
+the caps that the receive latency of the interface specification is given for. The 2 MHz reset
+is 11 rather than 12 because the station decoder takes 48 cycles per iteration of a 1,944-bit
+codeword at rate 1/2, and a codeword that reaches the cap with its checks holding takes as many
+again for the check pass. At a cap of 12 such a codeword ends a 2 MHz PPDU in the station build
+after more than 768 cycles.
 
 STATUS
 ~~~~~~

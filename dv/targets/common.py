@@ -381,8 +381,21 @@ def verdict(ok):
 
 CTRL_LDPC_ENABLE = 32
 
-# Reset values of LDPC_CFG, the caps that the latency requirement is given for
-LDPC_DEFAULT_CAPS = {2: 12, 4: 8, 8: 5}
+
+def ldpc_reset_caps():
+    """Reset caps of LDPC_CFG by width in MHz, read from the register header."""
+    text = (ROOT / "sw" / "kd_regs.h").read_text()
+    caps = {}
+    for width in (2, 4, 8):
+        match = re.search(rf"#define KD_LDPC_CFG_CAP_{width}MHZ_RESET (\d+)u", text)
+        if match is None:
+            raise RuntimeError(f"sw/kd_regs.h gives no reset cap for {width} MHz")
+        caps[width] = int(match.group(1))
+    return caps
+
+
+# Caps that the latency requirement is given for
+LDPC_DEFAULT_CAPS = ldpc_reset_caps()
 
 LDPC_PATTERNS = {
     "codeword": re.compile(r"^\[(\d+)\] ldpc codeword (\d+) done, parity (\d), (\d+) iterations"),

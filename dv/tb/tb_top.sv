@@ -773,7 +773,7 @@ module tb_top;
     reset_values[REG_RXV2] = 32'h0;
     reset_values[REG_ERR_STATUS] = 32'h0;
     reset_values[REG_COUNT_CLEAR] = 32'h0;
-    reset_values[REG_LDPC_CFG] = 32'h0005_080C;
+    reset_values[REG_LDPC_CFG] = 32'h0005_080B;
     reset_values[REG_LDPC_CODEWORDS] = 32'h0;
     reset_values[REG_LDPC_FAILED] = 32'h0;
     reset_values[REG_LDPC_ITERATIONS] = 32'h0;

@@ -366,7 +366,7 @@ package kd_pkg;
   localparam int unsigned LDPC_CAP_2MHZ_LSB = 0;
   localparam int unsigned LDPC_CAP_4MHZ_LSB = 8;
   localparam int unsigned LDPC_CAP_8MHZ_LSB = 16;
-  localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_2MHZ_RESET = 5'd12;
+  localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_2MHZ_RESET = 5'd11;
   localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_4MHZ_RESET = 5'd8;
   localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_8MHZ_RESET = 5'd5;
 

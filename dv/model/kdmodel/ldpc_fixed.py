@@ -21,6 +21,9 @@ LLR_MIN = -32
 LLR_MAX = 31
 CAP_MAX = 31
 
+# Reset values of LDPC_CFG at 2, 4 and 8 MHz
+RESET_CAPS = (11, 8, 5)
+
 
 @lru_cache(maxsize=None)
 def load_matrices(path=DEFAULT_PATH):

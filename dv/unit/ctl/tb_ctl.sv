@@ -546,7 +546,7 @@ module tb_ctl;
     read_expect(REG_RXV2, 32'h0, "RXV2");
     read_expect(REG_ERR_STATUS, 32'h0, "ERR_STATUS");
     read_expect(REG_COUNT_CLEAR, 32'h0, "COUNT_CLEAR");
-    read_expect(REG_LDPC_CFG, 32'h0005_080C, "LDPC_CFG");
+    read_expect(REG_LDPC_CFG, 32'h0005_080B, "LDPC_CFG");
     read_expect(REG_LDPC_CODEWORDS, 32'h0, "LDPC_CODEWORDS");
     read_expect(REG_LDPC_FAILED, 32'h0, "LDPC_FAILED");
     read_expect(REG_LDPC_ITERATIONS, 32'h0, "LDPC_ITERATIONS");
@@ -571,7 +571,7 @@ module tb_ctl;
               cfg.det_rise_db == 8'd3 && cfg.agc_target_db == 7'd51 &&
               cfg.ed_threshold_db == 7'd40 && cfg.manual_gain == 7'd64 &&
               cfg.carrier_margin_db == 8'd2 && !cfg.ldpc_enable &&
-              cfg.ldpc_iteration_cap[0] == 5'd12 && cfg.ldpc_iteration_cap[1] == 5'd8 &&
+              cfg.ldpc_iteration_cap[0] == 5'd11 && cfg.ldpc_iteration_cap[1] == 5'd8 &&
               cfg.ldpc_iteration_cap[2] == 5'd5,
         "cfg carries the reset values");
     check(!irq && !rx_start && !rx_end && !cca_busy, "outputs quiet after reset");
@@ -636,7 +636,7 @@ module tb_ctl;
     apb_transfer(1'b1, REG_LDPC_CFG, 32'h0011_0000, 4'b0100, data, error);
     check(!error, "strobed LDPC_CFG write accepted");
     read_expect(REG_LDPC_CFG, 32'h0011_0A07, "LDPC_CFG after a lane-2 write");
-    write_ok(REG_LDPC_CFG, 32'h0005_080C);
+    write_ok(REG_LDPC_CFG, 32'h0005_080B);
   endtask
 
   task automatic test_errors();
@@ -1359,7 +1359,7 @@ module tb_ctl;
     end_count = ends;
     ldpc_ppdu(60, tag);
     write_ok(REG_CTRL, 32'h0000_0011);
-    write_ok(REG_LDPC_CFG, 32'h0005_080C);
+    write_ok(REG_LDPC_CFG, 32'h0005_080B);
     check(cfg.ldpc_enable && cfg.ldpc_iteration_cap[0] == 5'd14 &&
               cfg.ldpc_iteration_cap[1] == 5'd10 && cfg.ldpc_iteration_cap[2] == 5'd6,
           "LDPC configuration held from detection");
@@ -1636,7 +1636,7 @@ module tb_ctl;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     read_expect(REG_LDPC_CODEWORDS, 32'h0, "LDPC_CODEWORDS after reset");
-    read_expect(REG_LDPC_CFG, 32'h0005_080C, "LDPC_CFG after reset");
+    read_expect(REG_LDPC_CFG, 32'h0005_080B, "LDPC_CFG after reset");
     read_expect(REG_CTRL, 32'h10, "LDPC disabled after reset");
     check(!unit_port[UNIT_LDPC].enable && !cfg.ldpc_enable, "LDPC decoder off after reset");
     starts = 0;

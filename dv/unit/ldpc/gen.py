@@ -11,7 +11,7 @@ from kdmodel import ldpc, ldpc_fixed, phy  # noqa: E402
 
 SEED = 20261220
 LLR_GAIN = 8.0
-DEFAULT_CAPS = (12, 8, 5)
+DEFAULT_CAPS = ldpc_fixed.RESET_CAPS
 RATE_INDEX = {(1, 2): 0, (2, 3): 1, (3, 4): 2, (5, 6): 3}
 LENGTH_INDEX = {648: 0, 1296: 1, 1944: 2}
 

@@ -14,6 +14,7 @@ PACKAGE = os.path.join(ROOT, "rtl", "pkg", "kd_pkg.sv")
 DECODER = os.path.join(ROOT, "rtl", "ctl", "kd_ctl_regs.sv")
 CONTROLLER = os.path.join(ROOT, "rtl", "ctl", "kd_ctl.sv")
 TABLES = os.path.join(ROOT, "rtl", "ctl", "kd_ctl_tables.sv")
+MODEL_LDPC = os.path.join(ROOT, "dv", "model", "kdmodel", "ldpc_fixed.py")
 
 passed = 0
 failed = 0
@@ -191,7 +192,7 @@ def run():
     print("test_regs: LDPC registers")
     check(re.search(r"reg_cfg\.ldpc_enable\s*=\s*ctrl\[CTRL_LDPC_ENABLE\]", decoder_text)
           is not None, "CTRL bit drives cfg.ldpc_enable")
-    caps = {"2MHZ": (0, 12), "4MHZ": (1, 8), "8MHZ": (2, 5)}
+    caps = {"2MHZ": (0, 11), "4MHZ": (1, 8), "8MHZ": (2, 5)}
     iteration_mask = (1 << params["LDPC_ITER_W"]) - 1
     combined = 0
     for width, (index, spec_reset) in caps.items():
@@ -214,6 +215,13 @@ def run():
               f"{field} drives cfg.ldpc_iteration_cap[{index}]")
     check(defines.get("KD_LDPC_CFG_RESET") == combined,
           f"LDPC_CFG reset 0x{defines.get('KD_LDPC_CFG_RESET', 0):08X}, fields give 0x{combined:08X}")
+
+    # Compare the reference model's reset caps with the package
+    model_caps = re.search(r"^RESET_CAPS = \((\d+), (\d+), (\d+)\)", read(MODEL_LDPC), re.M)
+    package_caps = tuple(params[f"LDPC_CAP_{width}_RESET"] for width in caps)
+    check(model_caps is not None and tuple(int(cap) for cap in model_caps.groups()) == package_caps,
+          f"reference model reset caps {model_caps.groups() if model_caps else None}, "
+          f"package {package_caps}")
     for register, source in (("CODEWORDS", "ldpc_codewords"), ("FAILED", "ldpc_failed"),
                              ("ITERATIONS", "ldpc_iterations")):
         block = re.search(r"REG_LDPC_" + register + r":\s*begin(.*?)end", decoder_text, re.S)
