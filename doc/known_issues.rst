@@ -21,20 +21,6 @@ Missed targets and checks not run
 
    * - Item
      - Reason
-   * - Latency of the station build at 2 MHz with LDPC
-     - ``make latency`` at commit 16b647e measures 790 cycles (limit 768) from
-       the last sample to the last byte and to ``rx_end`` of a 2 MHz MCS 0
-       PPDU with a 506-byte PSDU (five 1,944-bit codewords at rate 1/2) in the
-       station build, when its last codeword converges in the iteration at the
-       default cap of 12. The stop rule then fails, and the check pass reads
-       all 12 layers again before ``done``. The station decoder takes 48
-       cycles per iteration for this code, so the cap alone takes about 580
-       cycles after the last LLR. The same PPDU with a last codeword that fails
-       its checks at the cap takes 746 cycles, the 4 MHz case at its cap of 8
-       takes 728, and the access-point build takes at most 693 at any width.
-       Each of the three PPDUs of ``sta_2mhz_hold`` misses, clean and with
-       +50 kHz CFO, 25 ppm SFO and two taps, and the runs stay in ``make
-       latency``.
    * - Latency budget per stage
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
@@ -283,8 +269,14 @@ Weaknesses found by reasoning or by probes
    * - LDPC decode time in the station build
      - The station decoder takes 40 to 48 cycles per iteration (``doc/ldpc.rst``).
        ``make latency`` measures 728 cycles at 4 MHz for a 1,944-bit codeword at rate
-       1/2 that runs the default cap of 8 with a full check pass, and 790 cycles at
-       2 MHz with the cap of 12, which misses the target (Missed targets above).
+       1/2 that runs the default cap of 8 with a full check pass, and 742 cycles at
+       2 MHz with the default cap of 11. The 2 MHz reset cap was lowered from 12,
+       with which the same PPDU took 790 cycles at commit 16b647e against the
+       limit of 768. A 2 MHz cap of 12 or more written to ``LDPC_CFG`` in the
+       station build exceeds that latency again when the last codeword runs to the
+       cap. The reset value is shared by both builds, so a 2 MHz codeword of the
+       access-point build also runs one iteration less before it is delivered with
+       failing checks, although that build took only 452 cycles at the cap of 11.
    * - LDPC check pass at the cap
      - A codeword that reaches its cap without the stop rule holding is read once
        more to decide ``parity_ok`` on its delivered hard decisions. The pass stops
@@ -292,9 +284,9 @@ Weaknesses found by reasoning or by probes
        cycles, but one whose hard decisions hold its checks costs up to one
        iteration's read groups more (24 cycles for 1,944 bits at rate 1/2 in the
        access-point build, 48 in the station build). ``make latency`` measures both
-       kinds of pass at every width of both builds (``doc/results.rst``), and the
-       full pass at 2 MHz in the station build misses the latency target. No
-       ``unit/ldpc_core`` limit applies to the pass. The PPDUs whose last codeword
+       kinds of pass at every width of both builds (``doc/results.rst``). The full
+       pass at 2 MHz in the station build leaves 26 cycles of margin at the default
+       cap of 11. No ``unit/ldpc_core`` limit applies to the pass. The PPDUs whose last codeword
        converges at the cap are found with the bit-exact decoder model on uniform
        LLR magnitudes, so a change in the demapper's LLR scale can make them converge
        earlier, and ``make latency`` then fails the file as not measured.

@@ -8,10 +8,12 @@ the MPDU stream and from the counters read over APB at the end of the run. Every
 script prints its progress, ends with the measured figure and ``PASS`` or ``FAIL``
 against the requirement, and exits with a nonzero status on ``FAIL``.
 
-The latency, throughput, listen-power and false-detection figures were measured at commit
-16b647e, and the sensitivity figures at the commit that their section names, both on the RTL
-with the LDPC decoder rebuilt on line ports and before its bank lines were clock-gated. Run the
-make targets again after any RTL change.
+The throughput, listen-power and false-detection figures were measured at commit 16b647e, and
+the sensitivity figures at the commits that their section names, on the RTL with the LDPC
+decoder rebuilt on line ports and before its bank lines were clock-gated. The latency figures
+were measured at commit 16b647e, and again for the station build and for the files whose last
+codeword holds its checks at the cap at commit 70a7992, which lowers the 2 MHz reset cap of
+``LDPC_CFG`` from 12 to 11 (section Latency). Run the make targets again after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
@@ -38,8 +40,8 @@ stimuli, the detail of every run and what was not run.
      - ``make false-detect``
    * - Latency, station build, BCC and LDPC
      - 768 cycles or less
-     - 790 cycles at 2 MHz with LDPC, the last codeword at the cap of 12 with its checks
-       holding, FAIL. BCC 465 cycles at 4 MHz MCS 7
+     - 742 cycles at 2 MHz with LDPC, the last codeword at the cap of 11 with its checks
+       holding, PASS. BCC 465 cycles at 4 MHz MCS 7
      - ``make latency``
    * - Latency, access-point build, BCC and LDPC
      - 768 cycles or less
@@ -260,7 +262,7 @@ MPDU in the capture names its PPDU. A PPDU counts as received when its MPDU appe
 capture whole, with the FCS flag good and a CRC-32 that ``zlib`` confirms.
 
 The LDPC runs set ``CTRL.LDPC_EN`` and leave ``LDPC_CFG`` at its reset value, so the decoder
-stops a codeword after at most 12 iterations at 2 MHz and 5 at 8 MHz
+stops a codeword after at most 11 iterations at 2 MHz and 5 at 8 MHz
 (``doc/registers.rst``). The BCC runs leave ``CTRL.LDPC_EN`` clear.
 
 The runs were made with ``make sensitivity`` on commit ``e78621e``, one point, coding and build
@@ -271,7 +273,15 @@ RTL of ``c6bb2a6``. The two 2 MHz MCS 0 station runs were made together by the s
 the arguments that ``make sensitivity SENSITIVITY_BUILDS=sta`` passes, on commit ``4b16a03``,
 whose script differs only in the argument order of one function. Each build's bench was
 compiled once and used for every run. The 14 runs took 8 to 30 minutes each on the shared
-machine.
+machine. All of them had a 2 MHz reset cap of 12.
+
+Commit 70a7992 lowers the 2 MHz reset cap to 11. The three 2 MHz LDPC runs of the station
+build were made again at that commit with ``make sensitivity SENSITIVITY_BUILDS=sta
+TARGET_ARGS="--coding ldpc --points 2mhz_mcs0 2mhz_mcs4 2mhz_mcs7"``, on the kept
+floating-point points, in 6 to 15 minutes each. They received the same number of PPDUs as
+with the cap of 12 (193, 194 and 199 of 200), with the same ``rx_end`` reasons, and the
+tables below give these runs. The three 2 MHz LDPC runs of the access-point build were not
+made again, so their rows are still from the cap of 12.
 
 .. list-table:: Sensitivity, ``make sensitivity``, gain loop on
    :header-rows: 1
@@ -747,7 +757,7 @@ Latency
 
 The latency of a PPDU is the later of its last MPDU byte on the stream and its ``rx_end``, in
 cycles after its last sample, as the scoreboard prints them. The stream is never stalled, and
-the iteration caps of ``LDPC_CFG`` keep their reset values (12, 8 and 5 at 2, 4 and 8 MHz). A
+the iteration caps of ``LDPC_CFG`` keep their reset values (11, 8 and 5 at 2, 4 and 8 MHz). A
 PPDU that is not detected, or that ends with a reason other than good, is not measured, and its
 build fails. Every PPDU has short GI and S1G_SHORT, with twelve symbols of noise between PPDUs,
 at an SNR of 40 dB.
@@ -791,17 +801,18 @@ bytes (1,314 of 1,494) and 8 MHz MCS 9 with 194 bytes and the bit set (1,860 of 
 access-point build. A PSDU of 0 bytes is not run, because an unaggregated LDPC SIG with LENGTH 0
 is unsupported and has no data field to decode.
 
-.. list-table:: Latency, ``make latency``, clean, gain loop on, commit 16b647e
+.. list-table:: Latency, ``make latency``, clean, gain loop on
    :header-rows: 1
 
    * - Build
      - Worst latency
      - Required
-   * - Station (2 and 4 MHz, MCS 0 to 7)
-     - 790 cycles at 2 MHz, LDPC MCS 0 at the cap of 12 with its checks holding, FAIL. BCC
+   * - Station (2 and 4 MHz, MCS 0 to 7), commit 70a7992
+     - 742 cycles at 2 MHz, LDPC MCS 0 at the cap of 11 with its checks holding, PASS. BCC
        465 cycles at 4 MHz MCS 7. 77 of 77 PPDUs measured
      - 768 cycles or less
-   * - Access point (2, 4 and 8 MHz, MCS 0 to 9)
+   * - Access point (2, 4 and 8 MHz, MCS 0 to 9), commit 16b647e, ``checks hold`` files
+       at 70a7992
      - 729 cycles at 8 MHz BCC MCS 9, PASS. LDPC 693 cycles at 8 MHz at the cap of 5. 121 of
        121 PPDUs measured
      - 768 cycles or less
@@ -817,8 +828,8 @@ is unsupported and has no data field to decode.
    * - Station, 2 MHz
      - 255 (MCS 7)
      - 274 (MCS 2, 3 x 1,944)
-     - 746 (12 iterations)
-     - 790 (12 iterations)
+     - 698 (11 iterations)
+     - 742 (11 iterations)
    * - Station, 4 MHz
      - 465 (MCS 7)
      - 361 (MCS 7, 2 x 1,944)
@@ -827,8 +838,8 @@ is unsupported and has no data field to decode.
    * - Access point, 2 MHz
      - 205 (MCS 8)
      - 231 (MCS 2, 3 x 1,944)
-     - 454 (12 iterations)
-     - 476 (12 iterations)
+     - 454 (12 iterations, commit 16b647e)
+     - 452 (11 iterations)
    * - Access point, 4 MHz
      - 380 (MCS 9)
      - 336 (MCS 7, 2 x 1,944)
@@ -848,19 +859,29 @@ byte right. The spliced PPDUs ended at the cap with ``parity_ok`` 0, and their M
 with a bad FCS and wrong bytes as intended, so the scoreboard reports two ``mpdu_bytes``
 failures in each of these runs and no other. Every other PPDU ended good with its MPDU whole.
 
-The station build misses the target at 2 MHz. Its decoder takes 48 cycles per iteration for a
-1,944-bit codeword at rate 1/2, so the cap of 12 alone takes about 580 cycles after the last
-LLR, and the check pass after a cap that ends with holding checks adds one more reading of
-the 12 layers (44 cycles more than the failing pass). ``doc/known_issues.rst`` lists the miss.
-At 4 MHz, the case of the station build that was expected to be the tightest, the same PPDU
-takes 728 cycles.
+The tightest case is the station build at 2 MHz. Its decoder takes 48 cycles per iteration
+of a 1,944-bit codeword at rate 1/2 (``LDPC_ITERATION_CYCLES_2``), and the check pass after a
+cap that ends with holding checks reads the 12 layers once more, 44 cycles more than a pass
+that stops at a failing layer. At commit 16b647e, with a 2 MHz reset cap of 12, the
+``checks hold`` PPDU took 790 cycles and missed the target, and the spliced one took 746.
+One iteration less takes 48 cycles off both, to 742 and 698 cycles at commit 70a7992, which
+leaves 26 cycles of margin. The 4 MHz PPDU at its cap of 8 takes 728 cycles. The 2 MHz reset
+cap applies to both builds, so the access-point build also runs 11 iterations at 2 MHz, and
+its ``checks hold`` file took 452 cycles. Its spliced 2 MHz file was not run again at the cap
+of 11.
 
 At commit 16b647e every file was run clean with the gain loop on. The LDPC files were
 also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel on each build
 (``TARGET_ARGS="--builds sta --coding ldpc --cfo 50e3 --ppm 25 --two-tap"`` and the same for
-``ap``), and every LDPC cell of the table above came out the same, the 790 cycles of the
-station build at 2 MHz included. Every PPDU whose last codeword was to converge at the cap
-still did. On release 1.0 the BCC
+``ap``), and every LDPC cell of the table above came out the same as clean at that commit, the
+790 cycles of the station build at 2 MHz included. Every PPDU whose last codeword was to
+converge at the cap still did. At commit 70a7992 the station build was run clean with
+``make latency TARGET_ARGS="--builds sta"``, and the ``checks hold`` files of both builds with
+``TARGET_ARGS="--only hold --coding ldpc"``. The 2 MHz LDPC files of the station build were
+also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel (``TARGET_ARGS="--builds sta
+--widths 2 --coding ldpc --cfo 50e3 --ppm 25 --two-tap"``) and gave 742 and 698 cycles as
+clean, with all three ``checks hold`` PPDUs at the cap of 11 with ``parity_ok`` 1. The 4 MHz
+files and the access-point build were not run impaired at that commit. On release 1.0 the BCC
 sweep was run four times: clean with the gain loop on, clean at the manual gain, with +50 kHz
 CFO, 25 ppm SFO and the two-tap channel with the gain loop on (``TARGET_ARGS="--cfo 50e3 --ppm
 25 --two-tap"``), and with -50 kHz CFO, 25 ppm SFO and the two-tap channel at the manual gain.
