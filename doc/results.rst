@@ -11,9 +11,9 @@ against the requirement, and exits with a nonzero status on ``FAIL``.
 The throughput, listen-power and false-detection figures were measured at commit 16b647e, and
 the sensitivity figures at the commits that their section names, on the RTL with the LDPC
 decoder rebuilt on line ports and before its bank lines were clock-gated. The latency figures
-were measured at commit 16b647e, and again for the station build and for the files whose last
-codeword holds its checks at the cap at commit 70a7992, which lowers the 2 MHz reset cap of
-``LDPC_CFG`` from 12 to 11 (section Latency). Run the make targets again after any RTL change.
+were measured at commit 16b647e. Commit 70a7992 lowers the 2 MHz reset cap of ``LDPC_CFG``
+from 12 to 11, and the station build, the 2 MHz LDPC files of the access-point build and its
+``checks hold`` files were measured again there (section Latency). Run the make targets again after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
@@ -811,8 +811,8 @@ is unsupported and has no data field to decode.
      - 742 cycles at 2 MHz, LDPC MCS 0 at the cap of 11 with its checks holding, PASS. BCC
        465 cycles at 4 MHz MCS 7. 77 of 77 PPDUs measured
      - 768 cycles or less
-   * - Access point (2, 4 and 8 MHz, MCS 0 to 9), commit 16b647e, ``checks hold`` files
-       at 70a7992
+   * - Access point (2, 4 and 8 MHz, MCS 0 to 9), commit 16b647e, 2 MHz LDPC and
+       ``checks hold`` files at 70a7992
      - 729 cycles at 8 MHz BCC MCS 9, PASS. LDPC 693 cycles at 8 MHz at the cap of 5. 121 of
        121 PPDUs measured
      - 768 cycles or less
@@ -838,7 +838,7 @@ is unsupported and has no data field to decode.
    * - Access point, 2 MHz
      - 205 (MCS 8)
      - 231 (MCS 2, 3 x 1,944)
-     - 454 (12 iterations, commit 16b647e)
+     - 430 (11 iterations)
      - 452 (11 iterations)
    * - Access point, 4 MHz
      - 380 (MCS 9)
@@ -866,9 +866,8 @@ that stops at a failing layer. At commit 16b647e, with a 2 MHz reset cap of 12, 
 ``checks hold`` PPDU took 790 cycles and missed the target, and the spliced one took 746.
 One iteration less takes 48 cycles off both, to 742 and 698 cycles at commit 70a7992, which
 leaves 26 cycles of margin. The 4 MHz PPDU at its cap of 8 takes 728 cycles. The 2 MHz reset
-cap applies to both builds, so the access-point build also runs 11 iterations at 2 MHz, and
-its ``checks hold`` file took 452 cycles. Its spliced 2 MHz file was not run again at the cap
-of 11.
+cap applies to both builds, so the access-point build also runs 11 iterations at 2 MHz. Its
+``checks hold`` file took 452 cycles and its spliced file 430 (476 and 454 at the cap of 12).
 
 At commit 16b647e every file was run clean with the gain loop on. The LDPC files were
 also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel on each build
@@ -876,11 +875,12 @@ also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel on each build
 ``ap``), and every LDPC cell of the table above came out the same as clean at that commit, the
 790 cycles of the station build at 2 MHz included. Every PPDU whose last codeword was to
 converge at the cap still did. At commit 70a7992 the station build was run clean with
-``make latency TARGET_ARGS="--builds sta"``, and the ``checks hold`` files of both builds with
-``TARGET_ARGS="--only hold --coding ldpc"``. The 2 MHz LDPC files of the station build were
-also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel (``TARGET_ARGS="--builds sta
---widths 2 --coding ldpc --cfo 50e3 --ppm 25 --two-tap"``) and gave 742 and 698 cycles as
-clean, with all three ``checks hold`` PPDUs at the cap of 11 with ``parity_ok`` 1. The 4 MHz
+``make latency TARGET_ARGS="--builds sta"``, the ``checks hold`` files of both builds with
+``TARGET_ARGS="--only hold --coding ldpc"``, and the 2 MHz LDPC files of the access-point
+build with ``TARGET_ARGS="--builds ap --widths 2 --coding ldpc"``. The 2 MHz LDPC files of
+the station build were also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel
+(``TARGET_ARGS="--builds sta --widths 2 --coding ldpc --cfo 50e3 --ppm 25 --two-tap"``) and
+gave 742 and 698 cycles as clean, with all three ``checks hold`` PPDUs at the cap of 11 with ``parity_ok`` 1. The 4 MHz
 files and the access-point build were not run impaired at that commit. On release 1.0 the BCC
 sweep was run four times: clean with the gain loop on, clean at the manual gain, with +50 kHz
 CFO, 25 ppm SFO and the two-tap channel with the gain loop on (``TARGET_ARGS="--cfo 50e3 --ppm
