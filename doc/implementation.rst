@@ -2494,6 +2494,11 @@ the same number of cycles after its last sample as in the RTL run of the same te
      - none fired
      - pass
 
+``make gate-sim`` was run again on the netlists of the synthesis at ``2647c1d``, which hold
+the gated bank lines and the assembly's early seal count together. All four tests passed with
+the same counts: ``ldpc_w4_repeat`` 860 checks, ``mcs0_clean`` 809, ``sta_ldpc_w4_repeat`` 844
+and ``sta_mcs0_clean`` 793, none failed and no macro assertion fired.
+
 .. list-table:: Gate-level runs with the gated bank lines (``594666d``)
    :header-rows: 1
 
