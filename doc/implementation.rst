@@ -1807,7 +1807,7 @@ Blocks after release 1.0
 The blocks of ``kd_ldpc`` and those of the units that changed after release 1.0 were laid out by
 ``make pnr-<block> PNR_CORES=2``, two blocks at a time. The ``kd_ldpc_lines`` blocks and the
 ``kd_ldpc_slot`` and ``kd_ldpc_write`` blocks were left out, because their RTL was being
-changed to cut the unit's cells. The table is the summary of ``make pnr-summary`` over these
+changed to cut the unit's cells, and were laid out later (Blocks of the decoder core below). The table is the summary of ``make pnr-summary`` over these
 runs. Each block's commit is the one its run started on, and ``make pnr-status`` reported every
 one of them as laid out on the current sources at commit ``df8b34b``. Every block but the two of
 ``kd_ldpc_messages`` met every check. Those two stopped after clock tree synthesis (Hold at the
@@ -2230,6 +2230,351 @@ tree of its own, and no run times that path across the blocks. Making the block 
 would take either thousands more hold buffers, after the first 20,216 left the worst pin 266 ps
 short, or a register on each of the RAM's 3,169 input bits, which would write each row a cycle
 later and add as many flip-flops to a unit that is over its cell budget. Neither was done.
+
+Blocks of the decoder core
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The write stage, the decoder slots and the bank lines of ``kd_ldpc`` were laid out on the
+clock-gated bank lines (Clock-gated bank lines above) by ``make pnr-<block> PNR_CORES=2``, up to
+three blocks at a time on a shared machine. The table is the summary of ``make pnr-summary``
+over these runs, with the run time of each from the start of synthesis to the end of the
+equivalence check. The two ``lines_bank0_group0`` blocks are the runs of Clock-gated bank lines
+above, which have no run time here. ``make pnr-status`` reported every
+block of the table as laid out on the current sources at commit ``d98f4ec``.
+
+.. list-table:: Layout of the decoder core blocks (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Reset paths, worst (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - Run time (min)
+     - Commit
+     - Sources
+   * - ``kd_ldpc_write_ap_pnr``
+     - 19,007
+     - 118,255
+     - 0
+     - 37,300
+     - 17,391
+     - 70
+     - 17,948
+     - 10
+     - none
+     - 0
+     - 0
+     - proven
+     - 12
+     - ``d98f4ecea``
+     - ``bc8f928a9dc5``
+   * - ``kd_ldpc_write_sta_pnr``
+     - 19,007
+     - 118,255
+     - 0
+     - 37,300
+     - 17,391
+     - 70
+     - 17,948
+     - 10
+     - none
+     - 0
+     - 0
+     - proven
+     - 12
+     - ``d98f4ecea``
+     - ``b4bc16276f9d``
+   * - ``kd_ldpc_slot_ap_pnr``
+     - 25,294
+     - 46,566
+     - 0
+     - 43,494
+     - 1,616
+     - 160
+     - 3,844
+     - 89
+     - none
+     - 0
+     - 0
+     - proven
+     - 17
+     - ``8d469b261``
+     - ``034a3c908590``
+   * - ``kd_ldpc_slot_sta_pnr``
+     - 25,294
+     - 46,566
+     - 0
+     - 43,494
+     - 1,616
+     - 160
+     - 3,844
+     - 89
+     - none
+     - 0
+     - 0
+     - proven
+     - 24
+     - ``8d469b261``
+     - ``3dcd2f360042``
+   * - ``kd_ldpc_lines_bank0_group0_ap_pnr``
+     - 9,403
+     - 21,208
+     - 0
+     - 6,870
+     - 5,039
+     - 40
+     - 5,502
+     - 16
+     - none
+     - 0
+     - 0
+     - proven
+     - -
+     - ``c6bb2a6ef+``
+     - ``e078d98742d2``
+   * - ``kd_ldpc_lines_bank0_group1_ap_pnr``
+     - 9,402
+     - 19,013
+     - 0
+     - 6,870
+     - 5,125
+     - 79
+     - 5,541
+     - 35
+     - none
+     - 0
+     - 0
+     - proven
+     - 8
+     - ``8d469b261``
+     - ``c59a75cf9279``
+   * - ``kd_ldpc_lines_bank0_group2_ap_pnr``
+     - 9,402
+     - 19,012
+     - 0
+     - 6,870
+     - 5,148
+     - 82
+     - 5,549
+     - 37
+     - none
+     - 0
+     - 0
+     - proven
+     - 4
+     - ``d98f4ecea``
+     - ``981c7b90b5f7``
+   * - ``kd_ldpc_lines_bank0_group3_ap_pnr``
+     - 9,402
+     - 21,587
+     - 0
+     - 6,869
+     - 4,601
+     - 45
+     - 5,294
+     - 16
+     - none
+     - 0
+     - 0
+     - proven
+     - 5
+     - ``d98f4ecea``
+     - ``ab166f2d910e``
+   * - ``kd_ldpc_lines_bank1_group0_ap_pnr``
+     - 9,401
+     - 19,274
+     - 0
+     - 6,870
+     - 5,047
+     - 75
+     - 5,510
+     - 28
+     - none
+     - 0
+     - 0
+     - proven
+     - 6
+     - ``d98f4ecea``
+     - ``2562f6f25167``
+   * - ``kd_ldpc_lines_bank1_group1_ap_pnr``
+     - 9,401
+     - 19,097
+     - 0
+     - 6,869
+     - 5,079
+     - 87
+     - 5,508
+     - 39
+     - none
+     - 0
+     - 0
+     - proven
+     - 3
+     - ``d98f4ecea``
+     - ``402cc43c0ff5``
+   * - ``kd_ldpc_lines_bank1_group2_ap_pnr``
+     - 9,401
+     - 20,753
+     - 0
+     - 6,869
+     - 4,903
+     - 49
+     - 5,440
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - 2
+     - ``d98f4ecea``
+     - ``53a2c792993a``
+   * - ``kd_ldpc_lines_bank1_group3_ap_pnr``
+     - 9,400
+     - 19,139
+     - 0
+     - 6,869
+     - 5,148
+     - 75
+     - 5,552
+     - 34
+     - none
+     - 0
+     - 0
+     - proven
+     - 2
+     - ``d98f4ecea``
+     - ``ec347234f5b4``
+   * - ``kd_ldpc_lines_bank0_group0_sta_pnr``
+     - 17,277
+     - 30,898
+     - 0
+     - 12,548
+     - 4,883
+     - 91
+     - 5,436
+     - 37
+     - none
+     - 0
+     - 0
+     - proven
+     - -
+     - ``c6bb2a6ef+``
+     - ``9a040419de8e``
+   * - ``kd_ldpc_lines_bank0_group1_sta_pnr``
+     - 17,277
+     - 30,074
+     - 0
+     - 12,549
+     - 4,902
+     - 97
+     - 5,422
+     - 36
+     - none
+     - 0
+     - 0
+     - proven
+     - 8
+     - ``d98f4ecea``
+     - ``f352d8c683ab``
+   * - ``kd_ldpc_lines_bank1_group0_sta_pnr``
+     - 17,271
+     - 32,024
+     - 0
+     - 12,553
+     - 4,802
+     - 64
+     - 5,400
+     - 27
+     - none
+     - 0
+     - 0
+     - proven
+     - 7
+     - ``d98f4ecea``
+     - ``8af1b2ee29be``
+   * - ``kd_ldpc_lines_bank1_group1_sta_pnr``
+     - 17,277
+     - 31,491
+     - 0
+     - 12,548
+     - 4,764
+     - 56
+     - 5,371
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - 3
+     - ``d98f4ecea``
+     - ``9e0bf3e01384``
+
+None of these blocks holds a register with a reset, so their reset column is ``none``. The
+bank lines blocks of a build differ only in their parameters. They gave 19,012 to 21,587 cells
+after layout in the access point build and 30,074 to 32,024 in the station build.
+
+The slot blocks have 13,409 pins and the write blocks 12,640, against 4,504 and 4,172 pin
+positions at 30% utilization. The first attempts at ``kd_ldpc_slot_ap_pnr`` and both write
+blocks therefore stopped at pin placement. The next attempts took the pin settings of the row
+read and a core at 8% utilization, about 190 to 210 um on a side::
+
+   make pnr-kd_ldpc_slot_ap_pnr PNR_CORES=2 \
+      PNR_FLOW_ARGS="CORE_UTILIZATION=8 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'"
+
+The station slot block has the same ports and was started with these settings, without a
+first attempt. The slot holds no register, so its paths run from port to port, and the larger
+die still left 1,616 ps of setup slack at ``WC`` in the access point block.
+
+The write stage is 6,318 flip-flops whose data inputs come from the block's ports through
+nothing but the load multiplexer. In the larger core the clock tree reached them 316 to 322 ps after the clock port, so every
+register missed hold by up to 296 ps at ``WC``. The flow's repair stopped at its limit of 7,212
+buffers and the repair of ``syn/hold_repair.tcl`` stopped at its own after 43,291 more, with the
+worst register still 292 ps short, which ends the flow. The third attempt added the hook
+``syn/hold_repair_rounds.tcl``, which runs the same repair again while hold is missed, each call
+with a limit of its own::
+
+   make pnr-kd_ldpc_write_ap_pnr PNR_CORES=2 \
+      PNR_FLOW_ARGS="CORE_UTILIZATION=8 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+      POST_CTS_TCL=$(pwd)/syn/hold_repair_rounds.tcl"
+
+In both write blocks a second call added 29,781 buffers and left 14 ps of hold slack after
+clock tree synthesis, and the routed block has 118,255 cells, of which about 99,000 are hold
+buffers. These buffers stand in for the delay of the registers that drive the write stage in
+the core, whose clock comes through the same tree, so a layout of the whole core would not need
+most of them. The hook is named in ``PNR_FLOW_ARGS`` and not in ``syn/config.mk``, so the source
+hash of a block does not cover it.
+
+The first equivalence check of ``kd_ldpc_lines_bank0_group1_ap_pnr`` gave no answer after one
+second, because the check found too little free disk for its certificate while other runs
+filled the disk. The same check was run again by hand on the same netlist, with the script and
+inputs of the target (``tools/equiv.sh``), and proved the block. Its run time includes that
+second check.
+
+The access point and station blocks of the write stage, and those of the slots, have the same
+parameters and gave the same netlists, before and after layout, and the same figures.
+
+The hook was also tried as the second attempt at ``kd_ldpc_messages_sta_pnr``, with no other
+setting changed::
+
+   make pnr-kd_ldpc_messages_sta_pnr PNR_CORES=2 \
+      PNR_FLOW_ARGS="POST_CTS_TCL=$(pwd)/syn/hold_repair_rounds.tcl"
+
+Hold was met after clock tree synthesis. The flow's repair added 2,884 buffers, the first call
+of the hook 17,332 with the worst pin 266 ps short, as before, and the second call 22,808, which
+left 13 ps of hold slack. The 69 register files had been left to the macro placer, and with the
+buffers the core of 23,453 um2 was 51% full. Global routing then stopped on congestion at the
+left edge of the die, where up to 149% of the tracks that detailed routing can fill were asked
+for and 1,333 nets had to cross an edge with 1,019 tracks. The block has no layout figures, and
+a further attempt with a larger core or more room around the macros was not made.
 
 Router faults at the register-file pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

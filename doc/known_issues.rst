@@ -348,13 +348,22 @@ Features not yet built or not shown
        control, line select and row read met every check of ``make pnr-<block>``
        in both builds, the line select and the row read at the second attempt with
        more pin positions (``doc/implementation.rst``, Blocks after release 1.0).
-       The two ``kd_ldpc_messages`` blocks miss hold by up to 282 ps at the pins of
-       their 69 register files, which their ports drive directly while the clock
-       reaches the macros 274 ps late, and the repair stops at its buffer limit.
-       Of the ``kd_ldpc_lines`` blocks only the first of each build
-       (``kd_ldpc_lines_bank0_group0_ap_pnr`` and ``_sta_pnr``) was laid out, with
-       its clock gates, and it met every check. The ``kd_ldpc_slot`` and
-       ``kd_ldpc_write`` blocks were not laid out.
+       Every ``kd_ldpc_lines`` block of both builds, and the ``kd_ldpc_slot`` and
+       ``kd_ldpc_write`` blocks, met every check on the clock-gated bank lines
+       (``doc/implementation.rst``, Blocks of the decoder core). The slot and write
+       blocks needed a core at 8% utilization for their pins, and the write
+       blocks a third attempt with the hook ``syn/hold_repair_rounds.tcl``,
+       because their 6,318 registers take their data from the ports while the
+       clock reaches them over 300 ps late. About 99,000 of the 118,255 cells of
+       each routed write block are hold buffers that only the block's own ports
+       call for. The two ``kd_ldpc_messages`` blocks miss hold by up to 282 ps at
+       the pins of their 69 register files, which their ports drive directly
+       while the clock reaches the macros 274 ps late, and the repair stops at
+       its buffer limit. In the second attempt at ``kd_ldpc_messages_sta_pnr``
+       the same hook met hold after clock tree synthesis, but global routing
+       stopped on congestion next to the register files, so that block still
+       has no layout. The access point block was not tried again.
        ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so their
-       paths run from port to port (673 ps of slack in synthesis for the slot),
-       which the wires between blocks may use up.
+       paths run from port to port (741 ps of slack when the slot block is
+       synthesized for layout, 1,616 ps after its layout alone), which the wires
+       between blocks may use up.
