@@ -67,10 +67,15 @@ Missed targets and checks not run
        longer fit in the edge columns and the macro placer's placement
        left 1,349 router faults at their pins. 33 of the other 36
        blocks, ``kd_sig`` among them, were laid out again and met every
-       check. ``kd_fft_middle_stages_ap_pnr``,
-       ``kd_chest_front_sta_pnr`` and ``kd_chest_weights_ap_pnr`` were
-       not laid out again for lack of time, so their rows are the
-       release 1.0 runs on stale sources.
+       check, and so did ``kd_fft_middle_stages_ap_pnr``,
+       ``kd_chest_front_sta_pnr`` and ``kd_chest_weights_ap_pnr`` at
+       commit ``2846b22``. Every layout named here and in the LDPC layout
+       row below was made before the 2 MHz reset cap in
+       ``rtl/pkg/kd_pkg.sv`` was lowered to 11, so ``make pnr-status``
+       shows each of them as laid out on other sources. The change alters
+       one reset value of the register block, but no layout was run
+       again after it, and a release needs every block laid out on its
+       own commit.
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
