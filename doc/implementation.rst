@@ -1067,7 +1067,8 @@ cells, and ``kd_agc_ap_pnr``, ``kd_agc_sta_pnr``, ``kd_det_ap_pnr``, ``kd_det_st
 ``kd_sync_ap_pnr``, ``kd_sync_sta_pnr``, ``kd_chest_front_ap_pnr``, ``kd_dint_ap_pnr`` and
 ``kd_dint_sta_pnr`` moved by up to 2% of their cells. The rows of ``kd_fft_middle_stages_ap_pnr``,
 ``kd_chest_front_sta_pnr`` and ``kd_chest_weights_ap_pnr`` are runs of commit ``2846b22f2``, which
-met every check and repeated the figures of release 1.0. Every layout of this section and of the
+met every check. The two access point blocks repeated the figures of release 1.0, and
+``kd_chest_front_sta_pnr`` came out 40 cells larger after synthesis. Every layout of this section and of the
 sections below was made before the 2 MHz reset cap in ``rtl/pkg/kd_pkg.sv`` was lowered to 11, so
 ``make pnr-status`` now shows each of them as laid out on other sources.
 
