@@ -17,6 +17,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs",
 coverage = False
 build_threads = {"top": 1, "unit": 1}
 unit_make_flags = []
+unit_opt_for = {}
 # The top-level benches run far longer than they compile, so their C++ is built for speed
 TOP_MAKE_FLAGS = ("OPT_FAST=-O2", "OPT_GLOBAL=-O2")
 unit_verilator_args = []
@@ -121,7 +122,8 @@ def run_unit(kind, name, unit_dir, work):
     if (unit_dir / f"tb_{unit}.f").exists():
         sources += ["-f", str(bench / f"tb_{unit}.f")]
     ok, _ = verilator_build(f"tb_{unit}", sources, work, extra=unit_verilator_args,
-                            threads=build_threads["unit"], make_flags=unit_make_flags)
+                            threads=build_threads["unit"],
+                            make_flags=unit_opt_for.get(unit, unit_make_flags))
     if not ok:
         print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)
         return False
@@ -192,6 +194,9 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and user coverage")
     parser.add_argument("--unit-opt", help="C++ optimization of the unit bench builds, such as -O0")
+    parser.add_argument("--unit-opt-for", action="append", default=[], metavar="UNIT=OPT",
+                        help="C++ optimization of one unit bench in place of --unit-opt, such as "
+                             "ldpc=-O1")
     parser.add_argument("--unit-output-groups", type=int,
                         help="C++ files of each unit bench build compiled together, 0 for each "
                              "file apart, so that a compiler cache can reuse the unchanged ones")
@@ -202,6 +207,9 @@ def main():
     coverage = args.coverage
     if args.unit_opt:
         unit_make_flags.extend(f"{name}={args.unit_opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
+    for setting in args.unit_opt_for:
+        unit, _, level = setting.partition("=")
+        unit_opt_for[unit] = [f"{name}={level}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
     if args.unit_output_groups is not None:
         unit_verilator_args.extend(["--output-groups", str(args.unit_output_groups)])
     if args.tests:

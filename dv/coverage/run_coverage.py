@@ -58,9 +58,11 @@ def expected_databases(run_dir):
 
 def run_tests(run_dir, jobs):
     """Run the test runner with coverage; return its status and the tests it saw fail."""
-    # Compile the unit benches without optimization, because they run for seconds
+    # Compile the unit benches without optimization, because most run for seconds, and the two
+    # LDPC benches at -O1, whose simulation outweighs the longer compile
     command = [sys.executable, "dv/run_tests.py", "--coverage", "--build", str(run_dir),
-               "--jobs", str(jobs), "--unit-opt=-O0"]
+               "--jobs", str(jobs), "--unit-opt=-O0", "--unit-opt-for=ldpc=-O1",
+               "--unit-opt-for=ldpc_core=-O1"]
     print("coverage: " + " ".join(command[1:]), flush=True)
     failed = {}
     with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
