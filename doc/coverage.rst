@@ -102,12 +102,9 @@ written with a result variable and one final ``return`` is counted correctly.
 Results
 -------
 
-The figures below were measured by ``make coverage JOBS=2`` at commit ``ee49e82``, the final
-RTL with the LDPC cover module bound in, on a shared machine (one-minute load average 21 to 30).
-The step took 4,724 s of wall time and 4,468 s of CPU time (user and system time of ``make`` and
-every process it started), almost all of it in the tests, and 180 benches and tests passed.
-The RTL and the tests are those of the run at commit ``f39920e`` that CI measured in 504 s on 8
-jobs, and the line and branch figures are the same.
+The figures below were measured by the coverage step of ``.ci/run`` at commit ``dd1f728``, with
+the clock-gated bank lines, the handoff checker and the LDPC cover module, on 8 jobs. The step
+took 536 s of wall time and 3,800 s of CPU time, and 180 benches and tests passed.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -122,8 +119,8 @@ jobs, and the line and branch figures are the same.
      - 292/296 (98.6 %)
      - 176/182 (96.7 %)
    * - common
-     - 99/101 (98.0 %)
-     - 72/74 (97.3 %)
+     - 100/102 (98.0 %)
+     - 74/76 (97.4 %)
    * - ctl
      - 349/356 (98.0 %)
      - 167/172 (97.1 %)
@@ -143,8 +140,8 @@ jobs, and the line and branch figures are the same.
      - 67/67 (100 %)
      - 59/64 (92.2 %)
    * - ldpc
-     - 574/585 (98.1 %)
-     - 197/200 (98.5 %)
+     - 601/612 (98.2 %)
+     - 199/202 (98.5 %)
    * - mpdu
      - 172/174 (98.9 %)
      - 89/92 (96.7 %)
@@ -161,10 +158,10 @@ jobs, and the line and branch figures are the same.
      - 213/213 (100 %)
      - 108/108 (100 %)
    * - Total
-     - 3194/3290 (97.1 %)
-     - 1825/1878 (97.2 %)
+     - 3222/3318 (97.1 %)
+     - 1829/1882 (97.2 %)
 
-``verilator_coverage`` counted 1,244 of 1,321 line points (94.2 %) and the same 1,825 of 1,878
+``verilator_coverage`` counted 1,257 of 1,334 line points (94.2 %) and the same 1,829 of 1,882
 branch points. Both totals meet the 90 % target. Of the 96 lines and 53 branches never
 reached, 67 lines and 20 branches open on a ``return``, which this Verilator never counts as
 reached.

@@ -32,23 +32,6 @@ Missed targets and checks not run
        (budget 260), because pass 2 waits about 25 cycles after the phase fit
        for its noise scale and the fit starts only after the last tone. The
        second attempt moved the window burst 13 to 16 cycles earlier.
-   * - CPU time of CI
-     - ``.ci/run`` took 8,418 s (140 minutes) of CPU time at commit
-       ``0da6ab5``, over the aim of 120 minutes, in 29.5 minutes on 8 cores
-       (``doc/test_plan.rst``, CI). Its first four steps ran while the machine
-       was loaded, which adds to their CPU time. The coverage step alone took
-       4,528 s against 3,507 s at ``f39920e``. Top-level simulations became
-       slower in Verilator with the clock gates of the 48 LDPC bank lines and
-       the new handoff checker and cover module: ``ldpc_codes_w4`` took about
-       27% more CPU time than before the gates, and ``top/overflow``, a BCC
-       test of the access point build, about 20% more (168 s of simulation
-       against 140 s at ``c6bb2a6``, both run alone on a quiet machine), while
-       ``sta_mcs0_clean`` did not change. The LDPC mutant rows add about 500 s.
-       The two LDPC unit benches now compile at ``-O1`` in the coverage run,
-       which saves about 160 s. Which of the gates, the checker and the cover
-       module costs what was not measured apart. On 2 cores this CPU time is
-       about 70 minutes of compute plus the parts that run serially. A run on
-       2 cores was not measured.
    * - Targets in CI
      - ``make targets-ci`` runs the BCC latency sweep at 2 MHz and 20,000
        samples of noise on both builds. The LDPC latency files at 2 MHz take
@@ -321,6 +304,20 @@ Weaknesses found by reasoning or by probes
      - The assertions of ``kd_ldpc_core_check`` run in simulation only, in
        ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``
        takes the core's banks but not its decoder.
+   * - CPU time of CI
+     - ``.ci/run`` took 7,050 s (117.5 minutes) of CPU time at commit
+       ``dd1f728`` on a quiet machine, close to the aim of 120 minutes, and
+       8,418 s at ``0da6ab5`` while the machine was loaded for half of the run
+       (``doc/test_plan.rst``, CI). The coverage step took 3,800 s against
+       3,507 s at ``f39920e``. Top-level simulations became slower in
+       Verilator with the clock gates of the 48 LDPC bank lines and the new
+       handoff checker and cover module: ``ldpc_codes_w4`` took about 27% more
+       CPU time than before the gates, and ``top/overflow``, a BCC test of the
+       access point build, about 20% more (168 s of simulation against 140 s at
+       ``c6bb2a6``, both run alone), while ``sta_mcs0_clean`` did not change.
+       Which of the three costs what was not measured apart. The LDPC mutant
+       rows add about 500 s. A run on 2 cores was not measured.
+
 
 Features not yet built or not shown
 -----------------------------------

@@ -815,54 +815,67 @@ unmutated run from 88 s to 98 s (``run_mutants.py --only M01`` at commit ``4b8bc
 reads every register back or toggles the receive enable, because an unknown value shows
 there first, and one test of each group of ``dv/tests/tests.txt`` on each build.
 
-The table below was measured by ``.ci/run`` at commit ``f39920e``, the final RTL and tests,
-in one piece from a fresh clone with an empty home folder::
+The table below was measured by ``.ci/run`` at commit ``dd1f728``, in one piece from a fresh
+clone with an empty home folder, beside the earlier run at ``f39920e``::
 
    git clone <repository> ci-clone && cd ci-clone
    time env HOME=$(mktemp -d) CI=true bash .ci/run
 
-The machine has 8 cores and was shared with other work (the one-minute load average was 1 at
-the start and 3 to 6 during the run). The packages were already installed, so the install took
+The machine has 8 cores and was shared with other work (the one-minute load average was 2 at
+the start and 2 to 6 during the run). The packages were already installed, so the install took
 seconds. The run passed, with ``180 passed, 0 failed`` as the test runner's closing line.
 
-.. list-table:: ``.ci/run`` on 8 cores, commit ``f39920e``
+.. list-table:: ``.ci/run`` on 8 cores at ``dd1f728`` and at ``f39920e``
    :header-rows: 1
 
    * - Step
      - Wall time (s)
      - CPU time (s)
+     - CPU time at ``f39920e`` (s)
    * - lint
-     - 8
+     - 13
+     - 24
      - 16
    * - elab
-     - 1
+     - 2
+     - 3
      - 1
    * - formal
-     - 14
+     - 23
+     - 91
      - 36
    * - test-sim
-     - 73
+     - 127
+     - 626
      - 365
    * - mutants
-     - 226
+     - 323
+     - 1,969
      - 1,265
    * - targets
-     - 149
+     - 221
+     - 531
      - 426
    * - coverage
-     - 504
+     - 536
+     - 3,800
      - 3,507
    * - Whole run
-     - 979 (16.3 min)
+     - 1,251 (20.9 min)
+     - 7,050 (117.5 min)
      - 5,620 (93.7 min)
 
-The LDPC cover points came after this run. They add no test, and their sampling changed
-the simulation time of ``unit/ldpc`` by less than the scatter between runs (``doc/coverage.rst``).
+Since ``f39920e`` the run gained the three LDPC handoff proofs, the eight LDPC and MPDU mutant
+rows with their benches at ``-O1``, the LDPC cover module and the handoff checker in every
+simulation, and the clock gates of the bank lines, which make top-level simulations in Verilator
+up to about a quarter slower (``doc/known_issues.rst``, CPU time of CI). The two LDPC unit
+benches compile at ``-O1`` in the coverage run. The same run at ``0da6ab5``, with the machine
+loaded for its first four steps, took 8,418 s of CPU time.
 
-The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time. CPU time is
-user plus system time of every process of the run, and hardly depends on the load. A run on two
-cores was not measured; its CPU time bounds it at about 47 minutes of compute plus the serial
-parts.
+The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time, with little
+margin on the CPU time. CPU time is user plus system time of every process of the run, and
+grows when the machine is loaded. A run on two cores was not measured; its CPU time bounds it
+at about 59 minutes of compute plus the serial parts.
 
 With the first LDPC decoder the same run took 21.7 minutes and 114.7 minutes of CPU time. The
 rebuilt decoder at first made every top-level test about three times slower, because the
