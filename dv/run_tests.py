@@ -103,6 +103,11 @@ def failing_cases(work):
     return names
 
 
+def optimization_flags(level):
+    """Make variables that set the C++ optimization of a bench build."""
+    return [f"{name}={level}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
+
+
 def run_unit(kind, name, unit_dir, work):
     """Build and run one unit bench with its optional generator and checker."""
     work.mkdir(parents=True, exist_ok=True)
@@ -206,10 +211,10 @@ def main():
     global coverage, test_list, cases_dir
     coverage = args.coverage
     if args.unit_opt:
-        unit_make_flags.extend(f"{name}={args.unit_opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
+        unit_make_flags.extend(optimization_flags(args.unit_opt))
     for setting in args.unit_opt_for:
         unit, _, level = setting.partition("=")
-        unit_opt_for[unit] = [f"{name}={level}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
+        unit_opt_for[unit] = optimization_flags(level)
     if args.unit_output_groups is not None:
         unit_verilator_args.extend(["--output-groups", str(args.unit_output_groups)])
     if args.tests:
