@@ -209,9 +209,7 @@ The step's CPU time is given with the other steps of ``.ci/run`` in ``doc/test_p
 The LDPC cover points add no test. Their sampling did not change the simulation time by more
 than the scatter between runs. The coverage simulation of ``unit/ldpc``, the bench with the
 most LDPC activity, took 169.9 s and 165.4 s of CPU time with the cover module and 172.1 s and
-167.4 s without it, run in turn on the same stimulus. The CPU time of
-the whole step above is not comparable with the CI figure, because it was taken on 2 jobs at a
-far higher machine load.
+167.4 s without it, run in turn on the same stimulus.
 
 Holes of the gain loop
 ~~~~~~~~~~~~~~~~~~~~~~
