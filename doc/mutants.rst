@@ -180,11 +180,11 @@ well, so that the run still passes with a simulator that ignores the write.
 Results
 -------
 
-The results of the last run are given in the table below, by unit. A row
-whose line moved was relocated and its line read, as the table's history
-shows.
+The table below gives, by unit, the outcome of every row in the last run
+whose rows were recorded. A row whose line moved was relocated and its line
+read, as the table's history shows.
 
-.. list-table:: ``make mutants`` on the final RTL
+.. list-table:: ``make mutants`` at commit ``461e515``
    :header-rows: 1
 
    * - Unit
@@ -232,6 +232,12 @@ rows gave the same outcome as before. An earlier run at commit ``c79ccc4``,
 with every bench at ``-O0``, gave the same outcome for every row in 40
 minutes and 2,388 s of CPU time.
 
+The RTL of ``461e515`` predates the assembly's timing fix, the clock gates
+of the bank lines and the 2 MHz reset cap of 11, among other changes. The
+mutants step of ``.ci/run`` at commit ``dd1f728``, whose RTL is the final
+one, passed (``doc/test_plan.rst``, Continuous integration), but the outcome
+of each row in that run is not given here.
+
 .. list-table:: CPU time of the LDPC draw, two jobs, empty compiler cache
    :header-rows: 1
 
@@ -260,6 +266,6 @@ eight rows, whose unmutated run of the three tests took 332 s, less 24 s that
 ``unit/mpdu`` took alone. The ``-O0`` column comes from the ``make mutants``
 run at ``c79ccc4`` and, for the unmutated LDPC benches, from a run of those
 two tests alone. The draw therefore adds about 8 minutes of CPU time, most of
-it in compiling the two LDPC benches once unmutated. The ``.ci/run`` of
-``doc/test_plan.rst`` was not repeated with these rows. Adding 490 s to its
-93.7 CPU minutes gives an estimate of about 102 of the 120 minutes.
+it in compiling the two LDPC benches once unmutated. In the ``.ci/run`` at
+commit ``dd1f728``, which holds these rows, the mutants step took 1,969 s of
+CPU time against 1,265 s at ``f39920e`` (``doc/test_plan.rst``).
