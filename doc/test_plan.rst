@@ -84,9 +84,13 @@ Reception
      - ``pilot_interferer``
    * - Channel smoothing
      - Not yet
+   * - Cases played with the gain loop on (``+gain_loop``)
+     - ``agc_mcs0_clean``, ``agc_mcs0_impaired``, ``agc_back_to_back``, ``agc_noise_after``,
+       ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
+       The other cases write ``CTRL`` = 1, which leaves the gain loop off at the manual gain
+       index 64.
    * - Gain loop settling within four STF repetitions, gain steps, 12-bit clipping
-     - Not yet. The cases write ``CTRL`` = 1, which leaves the gain loop off at the
-       manual gain index 64.
+     - Not yet as a check in a top-level test
    * - Detection with the gain loop of the two PPDUs that it missed in ``make
        sensitivity`` (2 MHz MCS 4 PPDU 106 after PPDU 105, MCS 7 PPDU 33 after
        PPDUs 31 and 32)
@@ -162,7 +166,8 @@ Filters and early ends
        rebuilds from the ring, and the PPDU received
      - ``enable_restart``, ``sta_enable_restart``
    * - At most one false detection in 100 ms of noise
-     - Not yet as a top-level test. ``noise_after`` covers 20 ms and allows none.
+     - ``make false-detect`` (``doc/results.rst``). Of the top-level tests, ``noise_after``
+       covers 20 ms and allows none.
 
 Output stream and buffer
 ------------------------
@@ -235,8 +240,8 @@ Reset, registers and interrupt
    * - Collisions of ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware
        updates
      - Not yet
-   * - Duty counters, ``SAMPLE_COUNT``
-     - Not yet
+   * - Values of the duty counters
+     - Not yet. ``reg_read_back`` reads them without checking them.
    * - Configuration written during a PPDU, ``CTRL.RX_EN`` cleared during a PPDU
      - Not yet
    * - Chain-1 strobe without a chain-0 strobe
@@ -248,9 +253,8 @@ LDPC
 ----
 
 These tests play the ``ldpc_`` and ``random_ldpc_`` cases of the reference model
-(``doc/model.rst``). They need ``kd_ldpc`` in the receiver, and until it is integrated
-they fail on the tree that holds the cases. Each case was decoded by the model's
-floating-point receiver with belief propagation, which delivers every MPDU of it as
+(``doc/model.rst``) into both builds, which hold ``kd_ldpc``. Each case was decoded by the
+model's floating-point receiver with belief propagation, which delivers every MPDU of it as
 expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and writes
 ``LDPC_CFG`` with an iteration cap of 16 at every width.
 
@@ -382,9 +386,12 @@ Targets
        each chain, at the manual gain and with the gain loop
      - ``latency_w8_mcs9_sgi``, ``agc_latency_w8_mcs9_sgi``
    * - Sensitivity, PER of 10 % or less at 1 dB above the floating-point receiver
-     - Not in the top-level list
+     - ``make sensitivity`` (``doc/results.rst``), no top-level test
    * - Post-FFT duty with filters on at most 25 % of the same mix with filters off
-     - Not yet
+     - ``make listen-power`` (``doc/results.rst``), no top-level test
+   * - LDPC A-MPDU of 511 symbols at 8 MHz MCS 9 short GI with no stall of pass 2 and every
+       MPDU good
+     - ``make throughput`` (``doc/results.rst``), no top-level test
 
 LDPC decoder unit bench
 -----------------------
@@ -531,8 +538,9 @@ on ``idle`` are the bench's own, because ``doc/ldpc.rst`` gives no figure.
 Review findings
 ---------------
 
-Each row of the review table in ``doc/design_review.rst`` is covered by the tests and runs
-below.
+The rows U1 to L24 of the review table in ``doc/design_review.rst`` are covered by the tests
+and runs below. The rows from L25 on and the rows of the LDPC review (D1 to D5, E1 to E4)
+name their tests in the review table itself.
 
 .. list-table::
    :header-rows: 1
@@ -561,7 +569,7 @@ below.
    * - F8
      - ``unit/mpdu``; ``top/beacon``
    * - F9
-     - ``make listen-power``. The full mix has not completed yet (see the known issues).
+     - ``make listen-power`` (``doc/results.rst``)
    * - F10
      - ``unit/sig``
    * - F11
@@ -649,9 +657,10 @@ The cover points are the covergroups of ``dv/tb/tb_cover.sv``, which the testben
 describes, and those of ``rtl/ldpc/kd_ldpc_cover.sv``, which ``kd_ldpc_cover_bind`` binds into
 every ``kd_ldpc`` instance (both builds at the top level, and both decoders of ``unit/ldpc``).
 ``make coverage`` merges their bins over the unit benches and the top-level tests and fails
-while a bin is unhit. The table gives the tests that hit each group of bins in the
-``make coverage`` run recorded in the coverage document, read from each test's own database
-(``cover.txt`` of that run lists every bin).
+while a bin is unhit. The table gives the tests that hit each group of bins, read from each
+test's own database (``cover.txt`` of a run lists every bin). Some rows were written from
+earlier runs and were not read again from the run of the coverage document at ``dd1f728``, in
+which every bin was hit.
 
 .. list-table::
    :header-rows: 1
@@ -659,11 +668,11 @@ while a bin is unhit. The table gives the tests that hit each group of bins in t
    * - Cover point
      - Tests
    * - Width x MCS x format x guard interval, access-point build (``cg_ap_modes``)
-     - 33 of 149 bins, from the tests of the Reception table and the ``random_ap_`` tests.
-       The other bins wait for the sweep tests (``sweep_``).
+     - 149 of 149 bins at ``dd1f728``. In an earlier run, before the sweep tests (``sweep_``),
+       the tests of the Reception table and the ``random_ap_`` tests hit 33 of them.
    * - The same for the station build (``cg_sta_modes``)
-     - 19 of 84 bins, from the ``sta_`` tests and the ``random_sta_`` tests. The other bins
-       wait for the sweep tests.
+     - 84 of 84 bins at ``dd1f728``. In an earlier run, before the sweep tests, the ``sta_``
+       tests and the ``random_sta_`` tests hit 19 of them.
    * - Unaggregated MPDU, A-MPDU subframes 0, 1 and 2 (``cg_subframes``)
      - ``ampdu``, ``ampdu_resync``, ``backpressure_ampdu``, ``fill_mid_mpdu``, the ``random_``
        tests and others
