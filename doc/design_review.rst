@@ -121,8 +121,7 @@ Findings
      - high
      - The addressed PPDUs are every fifth in order of airtime, and the SIG
        chain is enabled only for the two SIG symbols.
-     - ``make listen-power``. The full mix has not completed yet (see the
-       known issues).
+     - ``make listen-power`` (``doc/results.rst``)
    * - F10
      - A 2 MHz MCS 0 PPDU with two streams and length 256 is unsupported.
        With single-stream N_DBPS the receiver slept 39 symbols past the real
@@ -521,8 +520,8 @@ and raised the cases D1 to D5.
      - ``unit/mpdu`` (``ldpc_ampdu_burst_no_stall``,
        ``ldpc_psdu_burst_no_stall``: the last beat leaves 6 and 7 cycles after
        the last input bit, 887 with the one-port read rule); the latency check
-       of every top-level LDPC test. The worst case of ``make latency`` with
-       LDPC has not been run (``doc/known_issues.rst``).
+       of every top-level LDPC test; ``make latency`` and ``make throughput``
+       with LDPC (``doc/results.rst``).
    * - D2
      - 8 MHz MCS 9, a 400-byte unaggregated PSDU in two codewords. The second
        codeword does not start on a byte, and in an A-MPDU the first
@@ -555,10 +554,10 @@ and raised the cases D1 to D5.
        codeword. Its receiver address is known only after all 8 data symbols
        and the decode, so the plan's listen-power model does not cover LDPC.
      - low
-     - Listen power is to be measured again with LDPC PPDUs in the mix. A check
+     - Listen power is measured again with LDPC PPDUs in the mix. A check
        on the systematic bits before decoding was not adopted, because a wrong
        early drop loses a frame.
-     - Not run yet (``doc/known_issues.rst``).
+     - ``make listen-power`` with the LDPC mix (``doc/results.rst``)
    * - D5
      - Each posterior bank (15,552 bits) and the check messages are above the
        4,096-bit limit of the RAM wrappers, and a one-read one-write macro gives
@@ -599,8 +598,8 @@ on banks kept as column groups, and the change was reviewed in the same way.
        the least issue-group count for every code, 24 cycles an iteration for
        1,944 bits at rate 1/2 with four slots.
      - ``unit/ldpc_core`` (every code's cycles per iteration against the
-       generator's figure, both builds). The latency target with LDPC is not
-       yet measured (``doc/known_issues.rst``).
+       generator's figure, both builds); ``make latency`` with LDPC
+       (``doc/results.rst``).
    * - E2
      - Under N_pld = N_SYM_init N_DBPS no SIG repeats a codeword more than
        once, so wrap and scaling logic would be unreachable and its tests would

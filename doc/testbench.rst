@@ -728,9 +728,9 @@ Limits
   against the case's ``quality`` lines where a case gives them.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
-* The duty counters and ``SAMPLE_COUNT`` are never read, and the collisions of
-  ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware updates are not
-  provoked.
+* The duty counters are read only by ``reg_read_back``, which does not check their values,
+  and the collisions of ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware
+  updates are not provoked.
 * Partial writes (``pstrb`` not all ones) are not tested, because the Registers
   section (every writable register honours ``PSTRB``) and the APB4 port section
   (a partial write is answered with ``PSLVERR``) of the specification disagree.
