@@ -88,8 +88,10 @@ PNR_SELECTED = $(or $(PNR_BLOCK),$(PNR_BLOCKS))
 PNR_CORES ?= 4
 PNR_DIR = $(abspath $(BUILD)/pnr)
 # PNR_OVERSIZE=1 lays out a block past the cell limit whole; the block still fails the target.
-# PNR_FLOW_ARGS overrides settings of syn/config.mk for a second attempt, such as
-# CORE_UTILIZATION, PLACE_DENSITY or MACRO_PLACE_HALO, never the clock.
+# syn/block_settings.mk holds the settings that single blocks need beside syn/config.mk.
+# PNR_FLOW_ARGS overrides settings of both for a further attempt, such as CORE_UTILIZATION,
+# PLACE_DENSITY or MACRO_PLACE_HALO, never the clock.
+include syn/block_settings.mk
 PNR_OVERSIZE ?=
 PNR_FLOW_ARGS ?=
 
@@ -118,10 +120,10 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@$(PYTHON) syn/pnr_summary.py --size $(PNR_DIR)/$* || \
 		$(if $(PNR_OVERSIZE),echo "pnr: laid out whole as PNR_OVERSIZE asks",{ echo "pnr: $* is not laid out"; exit 1; })
 	@echo "pnr: placing and routing $*, log in $(PNR_DIR)/$*/flow.log"
-	@$(if $(PNR_FLOW_ARGS),echo "pnr: flow settings $(PNR_FLOW_ARGS)" | tee $(PNR_DIR)/$*/flow_args.txt)
+	@$(if $(strip $(BLOCK_SETTINGS_$*) $(PNR_FLOW_ARGS)),echo "pnr: flow settings $(strip $(BLOCK_SETTINGS_$*) $(PNR_FLOW_ARGS))" | tee $(PNR_DIR)/$*/flow_args.txt)
 	@cd $(PNR_DIR)/$* && MAKEFLAGS= TMPDIR=/tmp make -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v \
-		OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+		OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) $(BLOCK_SETTINGS_$*) $(PNR_FLOW_ARGS) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR)/$*
 	@$(EQUIV) $* syn/blocks/$*.f $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v > $(PNR_DIR)/$*/equiv.out 2>&1; \
 		status=$$?; cat $(PNR_DIR)/$*/equiv.out; exit $$status
