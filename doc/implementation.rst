@@ -1861,8 +1861,9 @@ The blocks of ``kd_ldpc`` and those of the units that changed after release 1.0 
 changed to cut the unit's cells, and were laid out later (Blocks of the decoder core below). The table is the summary of ``make pnr-summary`` over these
 runs. Each block's commit is the one its run started on, and ``make pnr-status`` reported every
 one of them as laid out on the current sources at commit ``df8b34b``. Every block but the two of
-``kd_ldpc_messages`` met every check. Those two stopped after clock tree synthesis (Hold at the
-message store below), so they have no layout figures.
+``kd_ldpc_messages`` met every check. Those two stopped after clock tree synthesis, so they have
+no figures here, and met every check at a later attempt on commit ``e389405`` (Hold at the
+message store below).
 
 .. list-table:: Layout blocks after release 1.0 (``make pnr-<block>``)
    :header-rows: 1
@@ -2320,21 +2321,141 @@ Hold at the message store
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``kd_ldpc_messages`` holds 71 cells and the 69 ``fakeregfile_32x46`` of the check message store,
-whose pins are driven straight from the block's ports. After clock tree synthesis the clock
-reached the macros' clock pins 274 ps after the port, through four levels of buffers, and with
-the 50 ps hold time of the macro and the 20 ps hold uncertainty a write data pin needed its data
-344 ps after the edge. The ports deliver it at 20 ps plus a buffer, so 3,436 pins missed hold by
-up to 282 ps at ``WC``. The flow's repair stopped at its limit of 2,890 buffers, and the repair
-of ``syn/hold_repair.tcl`` stopped with an error at its own limit after 17,332 more, with the
-worst pin still 266 ps short. The flow ends there, in both builds alike. The limit of the hook is
-already the highest that the router takes (``tools/README.rst``).
+whose pins are driven straight from the block's ports. At the first attempt, with the settings of
+``syn/config.mk``, the clock reached the macros' clock pins 274 ps after the port, through four
+levels of buffers, and with the 50 ps hold time of the macro and the 20 ps hold uncertainty a
+write data pin needed its data 344 ps after the edge. The ports deliver it at 20 ps plus a
+buffer, so 3,436 pins missed hold by up to 282 ps at ``WC``. The flow's repair stopped at its
+limit of 2,890 buffers, and the repair of ``syn/hold_repair.tcl`` stopped with an error at its own
+limit after 17,332 more, with the worst pin still 266 ps short, which ends the flow.
 
 The violation comes from timing the block alone, with its inputs from an ideal clock at the port.
 In the core these pins are driven from registers of the decoder, whose clock is delayed by a
-tree of its own, and no run times that path across the blocks. Making the block meet hold alone
-would take either thousands more hold buffers, after the first 20,216 left the worst pin 266 ps
-short, or a register on each of the RAM's 3,169 input bits, which would write each row a cycle
-later and add as many flip-flops to a unit that is over its cell budget. Neither was done.
+tree of its own, and no run times that path across the blocks. A register on each of the RAM's
+3,169 input bits would remove the violation, but it would write each row a cycle later and add
+as many flip-flops. The block was instead made to meet hold alone with hold buffers, through the
+hook ``syn/hold_repair_rounds.tcl`` (Blocks of the decoder core below), and the later attempts
+changed only the layout settings.
+
+.. list-table:: Attempts at the message store blocks (``make pnr-<block> PNR_CORES=2``)
+   :header-rows: 1
+
+   * - Attempt
+     - Commit
+     - Settings besides ``syn/config.mk``
+     - Result
+   * - First, both blocks
+     - ``f021aacc9``
+     - none
+     - stopped after clock tree synthesis with hold missed by 266 ps
+   * - Second, station block
+     - not recorded
+     - the hook
+     - hold met after clock tree synthesis, global routing stopped on congestion at the left die
+       edge
+   * - Second for the access point block, third for the station block
+     - ``e389405``
+     - 8% utilization, pins on every track, the hook
+     - hold met after clock tree synthesis, global routing stopped on congestion at the left die
+       edge
+   * - Third for the access point block, fourth for the station block
+     - ``e389405``
+     - as the attempt before, and an aspect ratio of 7
+     - met every check
+
+In the second attempt the flow's repair added 2,884 buffers and the hook 17,332 and 22,808 in
+two calls, which left 13 ps of hold slack. The core of 23,453 um2 was then 51% full, and the 69
+register files had been left to the macro placer, because they do not fit in the two edge
+columns of ``syn/macro_place.tcl``. Up to 149% of the tracks that detailed routing can fill were
+asked for at the left edge of the die, where 1,333 nets had to cross an edge with 1,019 tracks.
+
+The next attempt took the core of the slot and write blocks, 8% utilization and pins on every
+track, which gave a square die 300.8 um on a side (90,490 um2). A column of 35 register files
+is about 724 um tall, so they still went to the macro placer, which set 13 of them in two
+columns against the left die edge. The clock reached the macros 452 to 480 ps after the port and
+hold was missed by up to 486 ps. The flow's repair added 3,616 buffers and the hook 21,706 and
+40,628 in two calls, which left 4 ps of hold slack. Global routing then stopped on congestion
+next to those 13 register files, with up to 207% of the fillable tracks asked for and 3,066 nets
+to cross an edge with 2,000 tracks. Both blocks stopped there after less than 3 minutes.
+
+The last attempt kept those settings and set the core's height to 7 times its width::
+
+   make pnr-kd_ldpc_messages_sta_pnr PNR_CORES=2 \
+      PNR_FLOW_ARGS="CORE_UTILIZATION=8 CORE_ASPECT_RATIO=7 \
+      PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+      POST_CTS_TCL=$(pwd)/syn/hold_repair_rounds.tcl"
+
+The die is 116.2 um wide and 789.3 um tall, so ``syn/macro_place.tcl`` stacks the register files
+in its two edge columns, 35 on the left and 34 on the right, with their pins toward the core.
+The data nets of each register file then cross its column over its own 21 um of height. The
+clock reached the macros 343 to 356 ps after the port, and hold was missed by up to 369 ps. The
+flow's repair added 4,080 buffers, the hook 24,495 and 27,342 in two calls, which left 20 ps of
+hold slack, and the repair after global routing 963 more. Of the 77,229 cells after layout,
+56,880 are therefore hold buffers. Global routing filled at most 89% of the tracks, and detailed routing
+ended without a violation. The access point block was run with the same settings, and the two
+blocks gave the same netlists and figures. The table is the summary of ``make pnr-summary`` over
+these runs, with the run time of each from the start of synthesis to the end of the equivalence
+check. ``make pnr-status`` reported both blocks as laid out on the current sources at commit
+``e389405``.
+
+.. list-table:: Layout of the message store blocks (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Reset paths, worst (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - Run time (min)
+     - Commit
+     - Sources
+   * - ``kd_ldpc_messages_ap_pnr``
+     - 71
+     - 77,229
+     - 69
+     - 91,706
+     - 17,355
+     - 171
+     - 17,916
+     - 50
+     - none
+     - 0
+     - 0
+     - proven
+     - 2
+     - ``e38940543``
+     - ``209ae79acb69``
+   * - ``kd_ldpc_messages_sta_pnr``
+     - 71
+     - 77,229
+     - 69
+     - 91,706
+     - 17,355
+     - 171
+     - 17,916
+     - 50
+     - none
+     - 0
+     - 0
+     - proven
+     - 2
+     - ``e38940543``
+     - ``d6b49abd762a``
+
+The settings are given in ``PNR_FLOW_ARGS``, as for the write blocks, and not in
+``syn/config.mk``. That file is shared by every block and is part of every block's source hash,
+so a change there would mark all the other layouts as made on other sources. A plain
+``make pnr`` therefore runs these two blocks with the settings of the first attempt, and the
+source hash of a block does not cover its settings. The hold buffers stand in for the clock delay of the decoder registers that
+drive the store in the core, so a layout of the whole core would not need most of them.
 
 Blocks of the decoder core
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2667,19 +2788,8 @@ second check.
 The access point and station blocks of the write stage, and those of the slots, have the same
 parameters and gave the same netlists, before and after layout, and the same figures.
 
-The hook was also tried as the second attempt at ``kd_ldpc_messages_sta_pnr``, with no other
-setting changed::
-
-   make pnr-kd_ldpc_messages_sta_pnr PNR_CORES=2 \
-      PNR_FLOW_ARGS="POST_CTS_TCL=$(pwd)/syn/hold_repair_rounds.tcl"
-
-Hold was met after clock tree synthesis. The flow's repair added 2,884 buffers, the first call
-of the hook 17,332 with the worst pin 266 ps short, as before, and the second call 22,808, which
-left 13 ps of hold slack. The 69 register files had been left to the macro placer, and with the
-buffers the core of 23,453 um2 was 51% full. Global routing then stopped on congestion at the
-left edge of the die, where up to 149% of the tracks that detailed routing can fill were asked
-for and 1,333 nets had to cross an edge with 1,019 tracks. The block has no layout figures, and
-a further attempt with a larger core or more room around the macros was not made.
+The hook also met hold in both ``kd_ldpc_messages`` blocks, whose attempts are described in
+Hold at the message store above.
 
 Router faults at the register-file pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
