@@ -2450,12 +2450,10 @@ check. ``make pnr-status`` reported both blocks as laid out on the current sourc
      - ``e38940543``
      - ``d6b49abd762a``
 
-The settings are given in ``PNR_FLOW_ARGS``, as for the write blocks, and not in
-``syn/config.mk``. That file is shared by every block and is part of every block's source hash,
-so a change there would mark all the other layouts as made on other sources. A plain
-``make pnr`` therefore runs these two blocks with the settings of the first attempt, and the
-source hash of a block does not cover its settings. The hold buffers stand in for the clock delay of the decoder registers that
-drive the store in the core, so a layout of the whole core would not need most of them.
+The runs gave these settings in ``PNR_FLOW_ARGS``. They are now kept, with those of every other
+block that needs its own, in ``syn/block_settings.mk``, which ``make pnr`` applies. That file is
+not part of a block's source hash, so the hash does not cover them. The hold buffers stand in
+for the clock delay of the decoder registers that drive the store in the core, so a layout of the whole core would not need most of them.
 
 Blocks of the decoder core
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
