@@ -229,7 +229,8 @@ Reset, registers and interrupt
    * - Random initial state of the design
      - ``random_init``, ``sta_random_init``
    * - Partial write with ``pstrb``
-     - Not yet. The Registers and APB4 port sections of the specification disagree.
+     - ``unit/ctl`` (one lane of ``DET_CFG``, ``LDPC_CFG`` and a traveling-pilot table
+       entry). The top-level testbench writes with every strobe set.
    * - ``irq`` and ``IRQ_STATUS`` bits for good, SIG CRC and filtered outcomes,
        write-1-to-clear
      - ``irq_back_to_back``, ``irq_sigfail``, ``sta_irq_filtered``

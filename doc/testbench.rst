@@ -731,6 +731,5 @@ Limits
 * The duty counters are read only by ``reg_read_back``, which does not check their values,
   and the collisions of ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware
   updates are not provoked.
-* Partial writes (``pstrb`` not all ones) are not tested, because the Registers
-  section (every writable register honours ``PSTRB``) and the APB4 port section
-  (a partial write is answered with ``PSLVERR``) of the specification disagree.
+* The APB master writes with every ``pstrb`` bit set. Partial writes are tested in
+  ``unit/ctl`` only.
