@@ -43,9 +43,37 @@ Missed targets and checks not run
    * - Four-state runs in CI
      - CI runs the 50 top-level tests of ``dv/tests/sim4_ci.txt`` in the
        four-state simulator, to keep within its time. ``make test-sim`` runs
-       every top-level test there and is run outside CI, so a fault that only
-       the four-state simulator shows in one of the other tests is found only
-       then.
+       every top-level test there, outside CI, and it was not run on the RTL of
+       release 1.1, so a fault that only the four-state simulator shows in one
+       of the other tests would not have been seen.
+   * - Conditions the target runs leave out
+     - ``make sensitivity`` runs with the gain loop only, not at the manual
+       gain, and does not split the LDPC losses by cause. At 2 MHz MCS 0 the
+       floating-point receiver lost more SIGs than the RTL, which lowers the
+       SNR that the RTL is held to. ``make false-detect`` plays one noise level
+       at 2 MHz with the gain loop on. ``make latency`` plays S1G_SHORT PPDUs
+       without aggregation only, and its LDPC files with the gain loop only.
+       The ``--echo`` checks of the target scripts were made on an earlier RTL
+       and never on the LDPC files, ``make throughput`` or ``make
+       listen-power``.
+   * - Top-level checks
+     - The testbench checks RSSI and CFO for being known, not for their values,
+       and reads the duty counters without checking them (``doc/testbench.rst``).
+       The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
+       them channel smoothing at the top level, the uplink indication of the ID
+       filter, unsupported STBC, MU and NDP PPDUs at the top level, ``tkeep``
+       with three bytes, the ``IRQ_STATUS`` bits for carrier loss and
+       overflow, collisions of the status and counter registers with hardware
+       updates, configuration written during a PPDU and a pilot-table read
+       while the equalizer reads it.
+   * - Coverage of the gain loop
+     - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
+       RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
+       expression and state-machine coverage are not collected.
+   * - Tools of the CI machine
+     - ``.ci/run`` installs its Debian and Python packages. The simulators, the
+       proof tools, slang and the vendor tools come with the machine image and
+       are only checked, so a machine without them fails CI at its first step.
    * - Layout
      - All 44 layout blocks met every check of ``make pnr`` on the
        release 1.0 RTL. The runs were made block by block
@@ -237,8 +265,9 @@ Weaknesses found by reasoning or by probes
        bits of 64 and 256-QAM differ by up to 22 of 31 LSB on noise-free
        points. Its effect on sensitivity is part of the measured figures only.
    * - Mutants
-     - M11 survives and is waived (``dv/mutants/waivers.txt``), because it
-       is equivalent in use but not proven so. M04 and M19 survive and are
+     - M11 and M29 survive and are waived (``dv/mutants/waivers.txt``), M11
+       because it is equivalent in use but not proven so, and M29 because it is
+       equivalent by an argument on the rotation shift that no tool checked. M04 and M19 survive and are
        proven equivalent on their expressions, and M31 on a miter of the
        LDPC status registers. M38 is killed by ``unit/mpdu`` only because the
        simulator does not ignore a write past the end of a word, as the
