@@ -973,13 +973,187 @@ station build), and no path misses the clock.
 The run above was made with ``SYNTH_THREADS=4`` on the RTL of both changes together, the same
 RTL as at the merge of the later branches up to ``8d469b2``. Both builds are within the budget
 of ``kd_ldpc`` and no path misses the clock. The reset cap of 2 MHz changed after it (Receive
-latency in ``doc/results.rst``), which moves no figure of this table by more than a few cells
-of the register block, but the table was not measured again.
+latency in ``doc/results.rst``), and the run of release 1.1 below holds it.
 
 An earlier run of the same target on the same bank lines, before the spare line numbers were
 read as zero (below), gave 260,942 and 193,997 cells for ``kd_ldpc``. Units that neither run
-changed differed by up to 464 cells between the two runs, so a figure varies by up to about one
-percent from run to run.
+changed differed by up to 464 cells between the two runs, so a change of the text moves the
+cells of units that it does not touch by up to about one percent (release 1.1 below).
+
+``make synth SYNTH_THREADS=4`` at the release commit ``e389405`` gave the figures below. Both
+builds meet the 32 MHz clock, and ``kd_ldpc`` is within its budget with 35,345 cells (12%) to
+spare in the access point build and 24,325 cells (11%) in the station build. The access point
+build took 4.0 minutes (301 s of CPU) and the station build 3.9 minutes (244 s of CPU) on a
+shared machine.
+
+.. list-table:: Synthesis of release 1.1 (``make synth``, ``e389405``)
+   :header-rows: 1
+
+   * - Figure
+     - Access point
+     - Station
+   * - Cells
+     - 555,859
+     - 425,461
+   * - Registers
+     - 80,105
+     - 77,663
+   * - Macros
+     - 126
+     - 112
+   * - Area (um2), macros included
+     - 95,796 (15,993 in macros)
+     - 74,371 (11,819 in macros)
+   * - Worst setup slack of port paths (ps)
+     - 4,702 (``pslverr``)
+     - 4,679 (``pslverr``)
+   * - Worst setup slack of internal paths (ps)
+     - 14,312 (``u_ldpc.u_assemble.seal_ahead``)
+     - 14,923 (``u_ldpc.u_assemble.seal_ahead``)
+   * - ``kd_ldpc`` cells, budget
+     - 264,655, 300,000
+     - 195,675, 220,000
+   * - ``u_ldpc.u_assemble`` cells
+     - 11,532
+     - 10,639
+   * - ``u_core.u_banks`` cells
+     - 50,597
+     - 43,788
+
+The only RTL change since ``2647c1d`` is the reset value of the 2 MHz cap of ``LDPC_CFG`` in
+``kd_ctl`` (12 to 11). Every unit kept the same register bits as in the run of ``2647c1d``, and
+the register records of the two runs differ only in the reset values of
+``u_ctl.u_regs.ldpc_cap_2mhz[2:0]``. The logic cells moved in every unit, as the table below
+shows, so the netlists of the builds do not differ in ``kd_ctl`` alone, and the worst slacks
+moved by -16 to +136 ps. Synthesis gives the same netlist for the same text (``make
+synth-kd_ctl_ap_pnr`` gave the same netlist byte for byte at one and two threads), so the moves
+come from the change of text, which redraws the order in which the gates of the whole build are
+taken. Synthesized alone at both commits, the ``kd_mpdu_pnr`` block gave the same netlist and
+``kd_ctl_ap_pnr`` went from 9,820 to 9,818 cells. The change columns are against the run of
+``2647c1d``.
+
+.. list-table:: Cells and register bits of each unit (``make synth``, ``e389405``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells, access point
+     - Change
+     - Registers, access point
+     - Cells, station
+     - Change
+     - Registers, station
+   * - ``kd_ldpc``
+     - 264,655
+     - +67
+     - 43,775
+     - 195,675
+     - -419
+     - 43,493
+   * - ``kd_eq``
+     - 60,010
+     - -147
+     - 6,308
+     - 56,157
+     - +32
+     - 6,037
+   * - ``kd_fft``
+     - 51,765
+     - -229
+     - 7,064
+     - 35,123
+     - +65
+     - 6,748
+   * - ``kd_chest``
+     - 46,691
+     - +67
+     - 5,842
+     - 39,913
+     - -43
+     - 7,660
+   * - ``kd_vit``
+     - 32,741
+     - -146
+     - 1,577
+     - 21,095
+     - +34
+     - 1,653
+   * - ``kd_sync``
+     - 27,122
+     - -58
+     - 4,749
+     - 17,592
+     - +5
+     - 3,138
+   * - ``kd_det``
+     - 20,905
+     - -118
+     - 2,887
+     - 15,581
+     - -66
+     - 2,447
+   * - ``kd_dint``
+     - 11,961
+     - +1
+     - 2,785
+     - 7,730
+     - +13
+     - 1,919
+   * - ``kd_sig``
+     - 10,174
+     - -235
+     - 1,136
+     - 10,348
+     - +76
+     - 1,136
+   * - ``kd_demap``
+     - 8,384
+     - -34
+     - 242
+     - 8,264
+     - -46
+     - 240
+   * - ``kd_ctl``
+     - 7,318
+     - -53
+     - 2,026
+     - 7,429
+     - -6
+     - 1,997
+   * - ``kd_agc``
+     - 5,775
+     - -3
+     - 737
+     - 3,087
+     - -30
+     - 413
+   * - ``kd_mpdu``
+     - 3,740
+     - -75
+     - 561
+     - 3,738
+     - -81
+     - 561
+   * - ``kd_ring``
+     - 1,118
+     - +3
+     - 416
+     - 609
+     - -8
+     - 221
+   * - ``kd_rx_core`` and the top, own cells
+     - 3,500
+     - -51
+     - 0
+     - 3,120
+     - -27
+     - 0
+   * - Total
+     - 555,859
+     - -1,011
+     - 80,105
+     - 425,461
+     - -501
+     - 77,663
 
 Each line's registers are now a flip-flop per bit and one ``ICGx1_ASAP7_75t_R`` per line. The
 merge adds one two-way select per lane and column group, shared by the lines of the group.
@@ -2883,3 +3057,51 @@ The read enable of the pilot table (``kd_ctl_tables``) takes the table width fro
 equalizer, which decodes it from ``fit_size_log2``. That register had no reset and was first
 loaded by the first symbol, so the enable was unknown between ``rx_start`` and the SIG field.
 It is now reset.
+
+``make gate-sim`` was run on the netlists of the release synthesis at ``e389405`` (Synthesis
+above). The log, capture and capture plan of every test are the same, byte for byte, as those
+of the run at ``2647c1d``, and ``dv/tb/pcap_check.py`` passed on every capture. The RTL runs of
+the two LDPC tests by ``dv/run_tests.py`` passed with the same check counts and gave the last
+byte and ``rx_end`` of every PPDU at the same cycles as the netlists. Their logs stamp the note
+of a checked MPDU one cycle later than the gate-level logs, because the two simulators run the
+stream sink and the scoreboard of one clock edge in opposite order. The four runs took 2.8 to 11.7 minutes each, one at a time, on a
+shared machine.
+
+.. list-table:: Gate-level runs of release 1.1 (``make gate-sim``, ``e389405``)
+   :header-rows: 1
+
+   * - Build
+     - Test
+     - Checks passed
+     - Checks failed
+     - Macro assertions
+     - Last byte and ``rx_end`` after the last sample (cycles)
+     - Result
+   * - Access point
+     - ``ldpc_w4_repeat``
+     - 860
+     - 0
+     - none fired
+     - 300 and 303, then 309 and 310
+     - pass
+   * - Access point
+     - ``mcs0_clean``
+     - 809
+     - 0
+     - none fired
+     - 142 and 142
+     - pass
+   * - Station
+     - ``sta_ldpc_w4_repeat``
+     - 844
+     - 0
+     - none fired
+     - 327 and 330, then 334 and 335
+     - pass
+   * - Station
+     - ``sta_mcs0_clean``
+     - 793
+     - 0
+     - none fired
+     - 141 and 141
+     - pass
