@@ -9,8 +9,22 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-No test is listed as failing. A failing test is entered here as a table row with the
-test's name and the reason, which the test runner reads.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top/reset_sens_mcs0_ppdu0``
+     - PPDU 0 of the two-chain BCC stimulus of ``make sensitivity`` at 2 MHz MCS 0
+       (4.02 dB per chain, noise 50.0 dB at the ADC at the reset index 64) is never
+       detected with the gain loop on. The noise lies within 2.5 dB of the gain target of
+       51 dB, where the listen rules of ``doc/agc.rst`` lower it only by the back-off of
+       1 dB per millisecond. The first STF window attacks chain 0 by 6 dB and chain 1 by
+       4 dB, which puts the STF back at the level of the noise before it, and at the
+       STF's last sample the power rise is 1.0 dB against the 3 dB of ``DET_CFG.RISE``,
+       with a normalized correlation of 0.77. With the manual gain index 64 the same
+       file is received.
 
 Missed targets and checks not run
 ---------------------------------

@@ -543,6 +543,12 @@ The self-test decodes each case with the MCS limit of every build it holds for.
        energy detect at 127 dB, above the PPDU
      - RX_EN
      - good
+   * - ``reset_sens_mcs0_ppdu0``
+     - PPDU 0 of the two-chain 2 MHz MCS 0 BCC stimulus of ``make sensitivity``, at 4.02 dB
+       on each chain, from the first sample of the stimulus (the STF starts at line 940),
+       with energy detect at 127 dB. Access-point build only.
+     - RX_EN
+     - good
    * - ``snr_steps_sig_smoothing``
      - MCS 0, 100 bytes, traveling pilots and the SIG smoothing bit set, at 10, 20, 30 and
        40 dB SNR, each PPDU in 300 samples of its own noise, +20 kHz CFO
@@ -608,7 +614,10 @@ last run, which is the floating-point 10 % point plus 1 dB (16.18 dB at MCS 4 an
 22.82 dB at MCS 7). The generator keeps the two 10 % points to full precision and
 runs that script's own stimulus function, so the samples are exactly those of the
 run. Each cut starts four symbols of noise before the padding of its first PPDU and
-ends at the end of the stimulus.
+ends at the end of the stimulus. ``reset_sens_mcs0_ppdu0`` is drawn from the
+two-chain stimulus of the access-point run instead, at its own 10 % point plus 1 dB
+(4.02 dB on each chain), and starts at the first sample of the stimulus, so that its
+STF comes as long after reset as in that run.
 
 The ``random_ldpc_`` cases of ``dv/model/gen_random.py`` draw like the ``random_``
 cases and code each valid PPDU with LDPC with probability one half, from their own

@@ -91,6 +91,10 @@ Reception
        sensitivity`` (2 MHz MCS 4 PPDU 106 after PPDU 105, MCS 7 PPDU 33 after
        PPDUs 31 and 32)
      - ``sta_agc_sens_mcs4_ppdu106``, ``sta_agc_sens_mcs7_ppdu33``
+   * - Detection with the gain loop from reset of the first PPDU of the two-chain 2 MHz
+       MCS 0 BCC run of ``make sensitivity``, whose noise lies 1 dB below the gain target at
+       the reset index
+     - ``reset_sens_mcs0_ppdu0`` (fails, ``doc/known_issues.rst``)
    * - ``rxv_snr`` and ``rxv_sfo`` within the model's tolerance at 10, 20, 30 and
        40 dB SNR, fixed and traveling pilots
      - ``snr_steps``, ``sta_snr_steps``

@@ -95,6 +95,8 @@ class Recorded:
     mcs: int
     index: int
     history: int
+    chains: int = 1
+    from_start: bool = False
 
 
 def plain(frame, index=0):
@@ -265,6 +267,7 @@ def case_list():
     out.extend(noise_rise_cases())
     out.extend(end_and_smoothing_cases())
     out.extend(ldpc_cases())
+    out.extend(reset_cases())
     return out
 
 
@@ -510,46 +513,60 @@ def sweep_cases():
     ]
 
 
-# Floating-point 10 % points of the make sensitivity search at 2 MHz, to full precision
+# Floating-point 10 % points of the make sensitivity search at 2 MHz with BCC, to full
+# precision, for one chain and for two
 SENSITIVITY_POINT_DB = {0: 5.8474756500557605, 4: 15.180299604485349, 7: 21.817634039536074}
+SENSITIVITY_TWO_CHAIN_POINT_DB = {0: 3.023054875552305}
 
 
-def sensitivity_snr(mcs):
+def sensitivity_snr(mcs, chains=1):
     """SNR of the make sensitivity stimulus: the 10 % point plus its margin."""
     sys.path.insert(0, TARGETS_DIR)
     import sensitivity
-    return SENSITIVITY_POINT_DB[mcs] + sensitivity.MARGIN_DB
+    points = SENSITIVITY_POINT_DB if chains == 1 else SENSITIVITY_TWO_CHAIN_POINT_DB
+    return points[mcs] + sensitivity.MARGIN_DB
 
 
-def sensitivity_case(name, seed, mcs, index, history=0, suffix="", **options):
+def sensitivity_case(name, seed, mcs, index, history=0, suffix="", chains=1, from_start=False,
+                     **options):
     """PPDUs index - history to index of the make sensitivity stimulus at 2 MHz, as it draws them."""
     if history:
         stretch, them = f"PPDUs {index - history} to {index}", "them"
     else:
         stretch, them = f"PPDU {index}", "it"
+    around = f"the noise around {them}"
+    if from_start:
+        around = "the noise from the start of the stimulus"
+    snr = sensitivity_snr(mcs, chains)
+    if chains == 1:
+        on_chains, per_chain, own_noise = "", "", ""
+    else:
+        on_chains, per_chain = " on two chains", " on each chain"
+        own_noise = " and noise of its own on each chain"
     return Case(
         name, seed,
-        f"{stretch} of the make sensitivity stimulus at 2 MHz MCS {mcs}, as it draws {them}, "
-        f"with the noise around {them}{suffix}",
-        builds=("sta", "ap"), segments=[Recorded(mcs, index, history)], drawn=True,
-        snr_db=sensitivity_snr(mcs),
-        channel_note=f"SNR {sensitivity_snr(mcs):.2f} dB, +50 kHz or -50 kHz CFO drawn per PPDU, "
-                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase, as "
-                     "dv/targets/sensitivity.py draws them",
+        f"{stretch} of the make sensitivity stimulus at 2 MHz MCS {mcs}{on_chains}, as it draws "
+        f"{them}, with {around}{suffix}",
+        builds=("sta", "ap") if chains == 1 else ("ap",),
+        segments=[Recorded(mcs, index, history, chains, from_start)], drawn=True, chains=chains,
+        snr_db=snr,
+        channel_note=f"SNR {snr:.2f} dB{per_chain}, +50 kHz or -50 kHz CFO drawn per PPDU, "
+                     "25 ppm SFO, a second tap at -10 dB one sample late with a drawn phase"
+                     f"{own_noise}, as dv/targets/sensitivity.py draws them",
         **options)
 
 
-def sensitivity_window(mcs, index, history):
+def sensitivity_window(mcs, index, history, chains=1, from_start=False):
     """PPDU index of the make sensitivity stimulus and those before it, with their noise."""
     sys.path.insert(0, TARGETS_DIR)
     import sensitivity
     table = tables.load()
     width = 2
     rng = np.random.default_rng(sensitivity.STIMULUS_SEED + width * 16 + mcs)
-    stim = sensitivity.stimulus(f"{width}mhz_mcs{mcs}", width, mcs, 1, sensitivity_snr(mcs),
-                                index + 1, table, rng)
+    stim = sensitivity.stimulus(f"{width}mhz_mcs{mcs}", width, mcs, chains,
+                                sensitivity_snr(mcs, chains), index + 1, table, rng)
     gap = 4 * (phy.PLANS[width].n_fft + phy.PLANS[width].guard)
-    first = stim.placed[index - history].start - SENSITIVITY_LEAD - gap
+    first = 0 if from_start else stim.placed[index - history].start - SENSITIVITY_LEAD - gap
     placed = []
     for placed_item in stim.placed[index - history:]:
         item = Item(placed_item.ppdu, placed_item.reason, list(placed_item.mpdus))
@@ -663,7 +680,8 @@ def build_drawn(case, table):
             block = np.stack([channel.noise(rng, segment[1], 10 ** (noise_db / 10))
                               for _ in range(case.chains)], axis=1)
         elif isinstance(segment, Recorded):
-            block, placed = sensitivity_window(segment.mcs, segment.index, segment.history)
+            block, placed = sensitivity_window(segment.mcs, segment.index, segment.history,
+                                               segment.chains, segment.from_start)
             for item, result, start, end in placed:
                 expected.append(expected_ppdu(len(expected), item, result, position + start,
                                               position + end))
@@ -859,6 +877,17 @@ def end_and_smoothing_cases():
         quality_rule="interface",
         channel_note="CFO +20 kHz, AWGN at each PPDU's own SNR from 300 samples before it to 300 "
                      "samples after it"))
+    return out
+
+
+def reset_cases():
+    out = []
+
+    # The first PPDU after reset in the two-chain BCC run of make sensitivity at 2 MHz MCS 0,
+    # from the first sample of the stimulus, with energy detect idle as that run sets it. Its
+    # noise of 50.2 dB at the antenna lies 0.8 dB below the gain target at the reset index.
+    out.append(sensitivity_case("reset_sens_mcs0_ppdu0", 156, 0, 0, chains=2, from_start=True,
+                                suffix=", and energy detect idle", energy_threshold_db=127))
     return out
 
 
