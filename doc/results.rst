@@ -8,12 +8,10 @@ the MPDU stream and from the counters read over APB at the end of the run. Every
 script prints its progress, ends with the measured figure and ``PASS`` or ``FAIL``
 against the requirement, and exits with a nonzero status on ``FAIL``.
 
-The throughput, listen-power and false-detection figures were measured at commit 16b647e, and
-the sensitivity figures at the commits that their section names, on the RTL with the LDPC
-decoder rebuilt on line ports and before its bank lines were clock-gated. The latency figures
-were measured at commit 16b647e. Commit 70a7992 lowers the 2 MHz reset cap of ``LDPC_CFG``
-from 12 to 11, and the station build, the 2 MHz LDPC files of the access-point build and its
-``checks hold`` files were measured again there (section Latency). Run the make targets again after any RTL change.
+The listen-power, false-detection, latency and throughput figures were measured at commit
+e389405, the release commit, whose RTL has the LDPC decoder on line ports, the clock gates of its
+bank lines and the 2 MHz reset cap of 11 in ``LDPC_CFG``. The sensitivity figures were measured at
+the commits that their section names. Run the make targets again after any RTL change.
 
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
@@ -32,24 +30,25 @@ stimuli, the detail of every run and what was not run.
      - ``make sensitivity``
    * - Listen power, release 1.0 mix and the same mix LDPC-coded
      - Post-FFT duty with filters on 25 % or less of filters off
-     - LDPC mix 23.9 %, release 1.0 mix 22.4 %, on both builds, PASS
+     - LDPC mix 23.9 %, release 1.0 mix 22.4 %, on both builds, PASS (e389405)
      - ``make listen-power``
    * - False detection on 100 ms of noise
      - At most 1
-     - 0 on both builds, PASS
+     - 0 on both builds, PASS (e389405)
      - ``make false-detect``
    * - Latency, station build, BCC and LDPC
      - 768 cycles or less
      - 742 cycles at 2 MHz with LDPC, the last codeword at the cap of 11 with its checks
-       holding, PASS. BCC 465 cycles at 4 MHz MCS 7
+       holding, PASS with 26 cycles of margin. BCC 465 cycles at 4 MHz MCS 7 (e389405)
      - ``make latency``
    * - Latency, access-point build, BCC and LDPC
      - 768 cycles or less
-     - 729 cycles at 8 MHz BCC MCS 9, PASS. LDPC 693 cycles at 8 MHz at the cap
+     - 729 cycles at 8 MHz BCC MCS 9, PASS with 39 cycles of margin. LDPC 693 cycles at
+       8 MHz at the cap of 5 (e389405)
      - ``make latency``
    * - Throughput, LDPC A-MPDU of 511 symbols at 8 MHz MCS 9 with short GI
      - No stall of pass 2 at the LDPC decoder, every MPDU with a good FCS
-     - 0 stall cycles, 62 of 62 MPDUs good, PASS
+     - 0 stall cycles, 62 of 62 MPDUs good, PASS (e389405)
      - ``make throughput``
 
 Running the measurements
@@ -71,19 +70,20 @@ the repository.
        simulations of 3.3 to 12.9 million cycles (8 to 30 minutes each on the shared machine)
    * - ``make listen-power``
      - ``dv/targets/listen_power.py``
-     - Four simulations per build of 12.9 and 13.0 million cycles (51 minutes each for the
-       station build's LDPC mix on a loaded machine)
+     - Four simulations per build of 12.9 and 13.0 million cycles, two at a time (15 to 31
+       minutes each on a loaded machine, 41 minutes in all for the station build and 55 for
+       the access-point build)
    * - ``make false-detect``
      - ``dv/targets/false_detect.py``
-     - Two simulations of 3.3 million cycles (13 and 19 minutes on a loaded machine)
+     - Two simulations of 3.3 million cycles (2 and 3 minutes on a loaded machine)
    * - ``make latency``
      - ``dv/targets/latency.py``
-     - Five BCC simulations of about 0.3 million cycles (about 10 to 50 seconds each) and 15
-       LDPC simulations of 0.05 to 1.5 million cycles (7 to 280 seconds each), about 15
-       minutes in all
+     - Five BCC simulations of 0.23 to 0.29 million cycles (11 to 28 seconds each) and 15
+       LDPC simulations of 0.05 to 1.5 million cycles (4 to 131 seconds each), 6 minutes in
+       all on a loaded machine
    * - ``make throughput``
      - ``dv/targets/throughput.py``
-     - One simulation of 0.6 million cycles (about 40 seconds)
+     - One simulation of 0.6 million cycles (40 seconds)
    * - ``make targets-ci``
      - The BCC latency sweep at 2 MHz and 20,000 samples of noise, on both builds
      - About 10 minutes on a loaded machine, most of it in the two bench builds
@@ -130,9 +130,11 @@ design, and the scripts list them per check. The bench ends a run that has faile
 checks with a fatal error after its summary line, and the scripts do not count that
 error as an assertion stop.
 
-The bench of each build takes about 2 minutes to compile. The runs below used one
-build of each bench for every target (``--reuse-bench``), so that all figures come
-from the same RTL.
+The bench of each build took 4 minutes (station) and 5 minutes (access point) to compile on
+the loaded machine. On commit e389405 the listen-power runs compiled both benches, and the
+latency, false-detection and throughput runs were given copies of those two binaries in their
+own work folders, so that these four targets ran the same benches. The sensitivity section says
+how its benches were built.
 
 Sensitivity
 -----------
@@ -672,30 +674,38 @@ first codeword.
      - Release 1.0 (BCC)
      - 20.2 %
      - 22.4 %, PASS
-     - Commit 16b647e
+     - Commit e389405
      - 25 % or less
    * - Station
      - LDPC
      - 20.2 %
      - 23.9 %, PASS
-     - Commit 16b647e
+     - Commit e389405
      - 25 % or less
    * - Access point
      - Release 1.0 (BCC)
      - 20.2 %
      - 22.4 %, PASS
-     - Commit 16b647e
+     - Commit e389405
      - 25 % or less
    * - Access point
      - LDPC
      - 20.2 %
      - 23.9 %, PASS
-     - Commit 16b647e
+     - Commit e389405
      - 25 % or less
+
+These figures replace those measured at commit 16b647e, before the clock gates of the LDPC bank
+lines and the 2 MHz reset cap of 11, and every duty sum came out the same to the cycle. The runs
+were made with the script of ``make listen-power`` once per build, so that both builds ran at
+once, with the arguments that ``make listen-power LISTEN_BUILDS=sta`` and ``LISTEN_BUILDS=ap``
+pass and a work folder of their own (``python3 dv/targets/listen_power.py --build
+build/targets_sta --builds sta`` and the same for ``ap``). Each simulation took 15 to 22 minutes
+in the station build and 19 to 31 minutes in the access-point build, two at a time per build.
 
 Both mixes hold 20 addressed PPDUs, 68 with a foreign ID and 12 with a foreign receiver
 address. In all eight runs every PPDU ended with its expected reason and no check of the
-scoreboard failed. On the release 1.0 RTL the release 1.0 mix gave 22.3 % on both builds.
+scoreboard failed.
 
 .. list-table:: Post-FFT duty sums of the full mixes, in cycles
    :header-rows: 1
@@ -718,10 +728,11 @@ scoreboard failed. On the release 1.0 RTL the release 1.0 mix gave 22.3 % on bot
 
 The LDPC mix spends more of its duty with the filters on than the BCC mix, 23.9 % against
 22.4 % in the station build, because a PPDU to a foreign receiver address is decoded up to
-the end of its first codeword before the filter can act. In the station build the LDPC
-decoder's own counter reads 2,501,817 cycles with the filters on and 11,277,368 with them
-off, the same as the MPDU unit's. In the BCC runs it counts only the flushes of the back end
-(24 cycles with the filters on), which ``doc/ctl.rst`` gives for every coding.
+the end of its first codeword before the filter can act. The LDPC decoder's own counter reads
+the same as the MPDU unit's, 2,501,817 cycles with the filters on and 11,277,368 with them off
+in the station build, and 2,500,549 and 11,273,196 in the access-point build. In the BCC runs
+it counts only the flushes of the back end (24 cycles with the filters on), which
+``doc/ctl.rst`` gives for every coding.
 
 False detection
 ---------------
@@ -733,7 +744,7 @@ samples of noise end the file. The figure is the number of ``rx_start`` pulses a
 the detection counter (event counter 0), each less the one detection of that PPDU. A
 run in which that PPDU is not detected is not measured.
 
-.. list-table:: False detection, ``make false-detect``, commit 16b647e
+.. list-table:: False detection, ``make false-detect``, commit e389405
    :header-rows: 1
 
    * - Build
@@ -746,10 +757,11 @@ run in which that PPDU is not detected is not measured.
      - 0 ``rx_start``, 0 detections, PASS
      - At most 1
 
-The marker PPDU was detected and received in both runs, and no check of the scoreboard
-failed. The runs took 795 s (station) and 1,146 s (access point) on the loaded machine. The
-configuration is that of release 1.0, with ``CTRL.LDPC_EN`` clear, because detection comes
-before the SIG and does not depend on it. Only the one noise level and the 2 MHz width were
+These figures replace those measured at commit 16b647e, before the clock gates of the LDPC bank
+lines and the 2 MHz reset cap of 11. The marker PPDU was detected and received in both runs, and
+no check of the scoreboard failed. The runs took 118 s (station) and 193 s (access point) on the
+loaded machine. The configuration is that of release 1.0, with ``CTRL.LDPC_EN`` clear, because
+detection comes before the SIG and does not depend on it. Only the one noise level and the 2 MHz width were
 run, and the manual gain was not run.
 
 Latency
@@ -801,23 +813,22 @@ bytes (1,314 of 1,494) and 8 MHz MCS 9 with 194 bytes and the bit set (1,860 of 
 access-point build. A PSDU of 0 bytes is not run, because an unaggregated LDPC SIG with LENGTH 0
 is unsupported and has no data field to decode.
 
-.. list-table:: Latency, ``make latency``, clean, gain loop on
+.. list-table:: Latency, ``make latency``, commit e389405, clean, gain loop on
    :header-rows: 1
 
    * - Build
      - Worst latency
      - Required
-   * - Station (2 and 4 MHz, MCS 0 to 7), commit 70a7992
-     - 742 cycles at 2 MHz, LDPC MCS 0 at the cap of 11 with its checks holding, PASS. BCC
-       465 cycles at 4 MHz MCS 7. 77 of 77 PPDUs measured
+   * - Station (2 and 4 MHz, MCS 0 to 7)
+     - 742 cycles at 2 MHz, LDPC MCS 0 at the cap of 11 with its checks holding, PASS with 26
+       cycles of margin. BCC 465 cycles at 4 MHz MCS 7. 77 of 77 PPDUs measured
      - 768 cycles or less
-   * - Access point (2, 4 and 8 MHz, MCS 0 to 9), commit 16b647e, 2 MHz LDPC and
-       ``checks hold`` files at 70a7992
-     - 729 cycles at 8 MHz BCC MCS 9, PASS. LDPC 693 cycles at 8 MHz at the cap of 5. 121 of
-       121 PPDUs measured
+   * - Access point (2, 4 and 8 MHz, MCS 0 to 9)
+     - 729 cycles at 8 MHz BCC MCS 9, PASS with 39 cycles of margin. LDPC 693 cycles at 8 MHz
+       at the cap of 5. 121 of 121 PPDUs measured
      - 768 cycles or less
 
-.. list-table:: Worst latency per width and case, clean, gain loop on, in cycles
+.. list-table:: Worst latency per width and case, commit e389405, clean, gain loop on, in cycles
    :header-rows: 1
 
    * - Build and width
@@ -827,7 +838,7 @@ is unsupported and has no data field to decode.
      - LDPC, checks hold at the cap
    * - Station, 2 MHz
      - 255 (MCS 7)
-     - 274 (MCS 2, 3 x 1,944)
+     - 274 (MCS 2 and 4, 3 x 1,944)
      - 698 (11 iterations)
      - 742 (11 iterations)
    * - Station, 4 MHz
@@ -837,7 +848,7 @@ is unsupported and has no data field to decode.
      - 728 (8 iterations)
    * - Access point, 2 MHz
      - 205 (MCS 8)
-     - 231 (MCS 2, 3 x 1,944)
+     - 231 (MCS 2, 4 and 8, 3 x 1,944)
      - 430 (11 iterations)
      - 452 (11 iterations)
    * - Access point, 4 MHz
@@ -851,50 +862,42 @@ is unsupported and has no data field to decode.
      - 671 (5 iterations)
      - 693 (5 iterations)
 
+These figures replace those measured at commit 16b647e, before the clock gates of the LDPC bank
+lines and the 2 MHz reset cap of 11, and at commit 70a7992, whose RTL is that of e389405, and
+every cell came out the same. The run was ``make latency`` with no ``TARGET_ARGS``,
+so every width, MCS and coding of both builds, clean with the gain loop on. Its 20 simulations
+took 4 to 131 s each and 6 minutes in all, and every one completed.
+
 At 40 dB the last codeword of every sweep PPDU stopped after one or two iterations with its
-checks holding. The shortest PSDUs gave at most 200 cycles (``rx_end``) and the PPDUs with the
-most repeated bits at most 331 cycles in the station build and 592 in the access-point build.
-All three PPDUs of every ``checks hold`` file ended at the cap with ``parity_ok`` 1 and every
-byte right. The spliced PPDUs ended at the cap with ``parity_ok`` 0, and their MPDU arrived
-with a bad FCS and wrong bytes as intended, so the scoreboard reports two ``mpdu_bytes``
-failures in each of these runs and no other. Every other PPDU ended good with its MPDU whole.
+checks holding. The shortest PSDUs gave at most 200 cycles (``rx_end``, 7 to 9 cycles after
+their last byte) and the PPDUs with the most repeated bits at most 331 cycles in the station
+build and 592 in the access-point build. All three PPDUs of every ``checks hold`` file ended at
+the cap with ``parity_ok`` 1 and their MPDU whole with a good FCS. The spliced PPDUs ended at the
+cap with ``parity_ok`` 0, and their MPDU arrived with a bad FCS and wrong bytes as intended, so
+the scoreboard reports two ``mpdu_bytes`` failures in each of these runs and no other. Every
+other PPDU ended good with its MPDU whole. Apart from the shortest PSDUs, the last byte and
+``rx_end`` came in the same cycle.
 
-The tightest case is the station build at 2 MHz. Its decoder takes 48 cycles per iteration
-of a 1,944-bit codeword at rate 1/2 (``LDPC_ITERATION_CYCLES_2``), and the check pass after a
-cap that ends with holding checks reads the 12 layers once more, 44 cycles more than a pass
-that stops at a failing layer. At commit 16b647e, with a 2 MHz reset cap of 12, the
-``checks hold`` PPDU took 790 cycles and missed the target, and the spliced one took 746.
-One iteration less takes 48 cycles off both, to 742 and 698 cycles at commit 70a7992, which
-leaves 26 cycles of margin. The 4 MHz PPDU at its cap of 8 takes 728 cycles. The 2 MHz reset
-cap applies to both builds, so the access-point build also runs 11 iterations at 2 MHz. Its
-``checks hold`` file took 452 cycles and its spliced file 430 (476 and 454 at the cap of 12).
+The tightest LDPC case is the station build at 2 MHz. Its decoder takes 48 cycles per iteration
+of a 1,944-bit codeword at rate 1/2 (``LDPC_ITERATION_CYCLES_2``), so a cap of 12 written to
+``LDPC_CFG`` would add 48 cycles and exceed the limit (reasoned, not run at this commit). After a cap that ends with holding checks the
+check pass reads the 12 layers once more, which costs 44 cycles more than a pass that stops at a
+failing layer (742 against 698 cycles). The 4 MHz PPDU at its cap of 8 takes 728 cycles. The
+access-point build also runs 11 iterations at 2 MHz and takes 452 cycles there. At 8 MHz the BCC
+latency grows with the MCS, from 548 cycles at MCS 0 to 729 cycles at MCS 9. The worst PPDU
+carries a 388-byte PSDU in two data symbols with 2 pad bits. S1G_LONG and aggregated PPDUs are
+not part of the sweep.
 
-At commit 16b647e every file was run clean with the gain loop on. The LDPC files were
-also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel on each build
-(``TARGET_ARGS="--builds sta --coding ldpc --cfo 50e3 --ppm 25 --two-tap"`` and the same for
-``ap``), and every LDPC cell of the table above came out the same as clean at that commit, the
-790 cycles of the station build at 2 MHz included. Every PPDU whose last codeword was to
-converge at the cap still did. At commit 70a7992 the station build was run clean with
-``make latency TARGET_ARGS="--builds sta"``, the ``checks hold`` files of both builds with
-``TARGET_ARGS="--only hold --coding ldpc"``, and the 2 MHz LDPC files of the access-point
-build with ``TARGET_ARGS="--builds ap --widths 2 --coding ldpc"``. The 2 MHz LDPC files of
-the station build were also run with +50 kHz CFO, 25 ppm SFO and the two-tap channel
-(``TARGET_ARGS="--builds sta --widths 2 --coding ldpc --cfo 50e3 --ppm 25 --two-tap"``) and
-gave 742 and 698 cycles as clean, with all three ``checks hold`` PPDUs at the cap of 11 with ``parity_ok`` 1. The 4 MHz
-files and the access-point build were not run impaired at that commit. On release 1.0 the BCC
-sweep was run four times: clean with the gain loop on, clean at the manual gain, with +50 kHz
-CFO, 25 ppm SFO and the two-tap channel with the gain loop on (``TARGET_ARGS="--cfo 50e3 --ppm
-25 --two-tap"``), and with -50 kHz CFO, 25 ppm SFO and the two-tap channel at the manual gain.
-Every run gave the same worst cases (466 and 729 cycles), and the last byte and ``rx_end``
-differed by at most one cycle. At 8 MHz the BCC latency grows with the MCS, from 548 cycles at MCS 0 to 729 cycles at
-MCS 9, which leaves 39 cycles of margin. The worst PPDU carries a 388-byte PSDU in two data
-symbols with 2 pad bits. S1G_LONG and aggregated PPDUs are not part of the sweep.
-``top/latency_w8_mcs9_sgi`` runs that worst case in CI, at +50 kHz and -50 kHz with 25 ppm SFO
-and two taps, and its scoreboard fails above 768 cycles.
+Only the clean run with the gain loop on was made at e389405. The runs with +50 kHz or -50 kHz
+CFO, 25 ppm SFO and the two-tap channel (``TARGET_ARGS="--cfo 50e3 --ppm 25 --two-tap"``) and the
+runs at the manual gain (``TARGET_ARGS="--gain manual"``), which earlier commits had, were not
+repeated, so no figure of this commit covers those conditions. ``top/latency_w8_mcs9_sgi`` runs
+the worst BCC case in CI, at +50 kHz and -50 kHz with 25 ppm SFO and two taps, and its
+scoreboard fails above 768 cycles.
 
-``make targets-ci`` runs the BCC sweep at 2 MHz only (``--coding bcc``). The LDPC files at
-2 MHz took 107 to 276 s of simulation each on the loaded machine, and the 2 MHz ``checks hold``
-file of the station build fails, so they were not added to CI.
+``make targets-ci`` runs the BCC sweep at 2 MHz only (``--coding bcc``). The 2 MHz LDPC sweep
+files took 54 s (station) and 131 s (access point) of simulation in this run, and the 2 MHz
+``checks hold`` files 34 and 58 s. They are not run in CI.
 
 Throughput
 ----------
@@ -909,7 +912,7 @@ of the equalizer, and also the cycles in which the equalizer offers a tone that 
 does not take. An MPDU counts as good when it arrives whole with the FCS flag good and a CRC-32
 that ``zlib`` confirms.
 
-.. list-table:: Throughput, ``make throughput``, commit 16b647e
+.. list-table:: Throughput, ``make throughput``, commit e389405
    :header-rows: 1
 
    * - Figure
@@ -931,8 +934,10 @@ that ``zlib`` confirms.
      - 593 cycles
      - 768 cycles or less
 
-The run took 41 s and no check of the scoreboard failed. At 40 dB the decoder stops after one
-or two iterations, so the run does not show the decoder at its cap of 5. At the cap a 1,944-bit
+These figures replace those measured at commit 16b647e, before the clock gates of the LDPC bank
+lines and the 2 MHz reset cap of 11, and every one came out the same. The run took 40 s and no
+check of the scoreboard failed. At 40 dB the decoder stops after one or two iterations, so the
+run does not show the decoder at its cap of 5. At the cap a 1,944-bit
 codeword at rate 5/6 takes about 100 cycles to decode against the 1,152 cycles of one short-GI
 symbol, which carries about one codeword at this MCS (reasoned from ``doc/ldpc.rst``, not
 run).
