@@ -39,7 +39,7 @@ Missed targets and checks not run
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
        clean and impaired, with the gain loop and with manual gain, and 729 and
-       465 clean with the gain loop at commit 16b647e. The stages are still over the plan's
+       465 clean with the gain loop at the release commit e389405. The stages are still over the plan's
        budgets, whose worst case was about 720 cycles. Before the second
        attempt the FFT's last tone came 236 cycles after the last sample
        (budget 208) and the first column group reached the decoder at 318
@@ -48,9 +48,9 @@ Missed targets and checks not run
        second attempt moved the window burst 13 to 16 cycles earlier.
    * - Targets in CI
      - ``make targets-ci`` runs the BCC latency sweep at 2 MHz and 20,000
-       samples of noise on both builds. The LDPC latency files at 2 MHz take
-       107 to 276 s of simulation each, more than CI has room for, and are not
-       run there. ``make sensitivity``, ``make listen-power``, ``make
+       samples of noise on both builds. The LDPC latency files at 2 MHz took
+       54 s (station) and 131 s (access point) of simulation each on a loaded
+       machine at e389405, more than CI has room for, and are not run there. ``make sensitivity``, ``make listen-power``, ``make
        false-detect``, ``make latency`` and ``make throughput`` run outside CI,
        because together they take over an hour. ``doc/results.rst`` says which of
        them were run on the final RTL.
