@@ -800,7 +800,8 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
      - ``make test-sim-ci``
      - The top-level tests of ``dv/tests/sim4_ci.txt`` in the four-state simulator, with
        the design compiled once for each build and set of simulator options.
-       ``make test-sim`` runs all of them outside CI.
+       ``make test-sim`` runs all of them outside CI (162 of 162 passed at e389405, in
+       17 minutes and 36 minutes of CPU time with two jobs).
    * - mutants
      - ``make mutants``
      - The mutants, each against the test of its row, after those tests pass on the
