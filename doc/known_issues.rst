@@ -68,7 +68,7 @@ Missed targets and checks not run
        floating-point receiver lost more SIGs than the RTL, which lowers the
        SNR that the RTL is held to. ``make false-detect`` plays one noise level
        at 2 MHz with the gain loop on. ``make latency`` plays S1G_SHORT PPDUs
-       without aggregation only, and its LDPC files with the gain loop only.
+       without aggregation only.
        The ``--echo`` checks of the target scripts were made on an earlier RTL
        and never on the LDPC files, ``make throughput`` or ``make
        listen-power``.
@@ -390,7 +390,7 @@ Features not yet built or not shown
    * - LDPC targets
      - ``make latency``, ``make throughput`` and ``make listen-power`` run LDPC
        PPDUs (``doc/results.rst``). ``make sensitivity`` runs them too. The LDPC latency files were run clean and with +50 kHz CFO,
-       25 ppm SFO and two taps, with the gain loop only, not at the manual gain.
+       25 ppm SFO and two taps with the gain loop, and clean at the manual gain.
        The throughput run was made at 40 dB only, where the decoder stops after
        one or two iterations.
    * - LDPC proof
