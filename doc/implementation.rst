@@ -1051,6 +1051,9 @@ line numbers from zero entries, and the finding is gone.
 Layout
 ~~~~~~
 
+The figures of the release commit ``e389405`` are in Layout of release 1.1 below, and the older
+tables of the layout sections are kept as the record of earlier commits.
+
 Each block was run by ``make pnr-<block> PNR_CORES=2``, two blocks at a time. The table is the
 summary that ``make pnr`` prints at its end, with the commit and source hash of each run (Sources
 of a layout above). The slack columns are the worst over all paths at that corner, and the reset
@@ -1851,6 +1854,1330 @@ Two reduced forms of the channel estimation were synthesized as layout blocks ea
 out larger than the whole unit: one receive chain of two gave 54,072 cells, and FFTs of up to
 128 points gave 74,711. Both halve the hold and weight memories, which then fall under the
 4,096 bits of a macro and go to flip-flops. A unit is therefore split into modules, not reduced.
+
+Layout of release 1.1
+~~~~~~~~~~~~~~~~~~~~~
+
+Every block of ``make pnr`` was laid out on the release commit ``e389405`` by
+``make pnr-<block> PNR_CORES=2``, two blocks at a time on a machine shared with other runs, with
+the flow settings of their earlier attempts given in ``PNR_FLOW_ARGS`` to the blocks below.
+
+.. list-table:: Flow settings of the release runs (``PNR_FLOW_ARGS``)
+   :header-rows: 1
+
+   * - Blocks
+     - Settings
+   * - ``kd_ldpc_write_ap_pnr``, ``kd_ldpc_write_sta_pnr``
+     - ``CORE_UTILIZATION=8 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
+       POST_CTS_TCL=$(pwd)/syn/hold_repair_rounds.tcl``
+   * - ``kd_ldpc_slot_ap_pnr``, ``kd_ldpc_slot_sta_pnr``
+     - ``CORE_UTILIZATION=8 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'``
+   * - ``kd_ldpc_read_ap_pnr``, ``kd_ldpc_read_sta_pnr``
+     - ``PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'``
+   * - ``kd_ldpc_line_select_ap_pnr``, ``kd_ldpc_line_select_sta_pnr``
+     - ``CORE_UTILIZATION=1 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'``
+   * - ``kd_ldpc_messages_ap_pnr``, ``kd_ldpc_messages_sta_pnr``
+     - ``CORE_UTILIZATION=8 CORE_ASPECT_RATIO=7
+       PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
+       POST_CTS_TCL=$(pwd)/syn/hold_repair_rounds.tcl``
+   * - ``kd_mpdu_pnr``
+     - ``CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2``
+
+The table is the summary of ``make pnr-summary`` over these runs. The run time of each block is
+the wall-clock time of its target, from the start of synthesis to the end of the equivalence
+check, in whole minutes. The two ``kd_ldpc_messages`` blocks were run one after the other beside
+the two-at-a-time runs, so three layouts ran at once for about 8 minutes.
+
+.. list-table:: Layout of release 1.1 (``make pnr-summary``, ``e389405``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Reset paths, worst (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - Result
+     - Run time (min)
+     - Commit
+     - Sources
+   * - ``kd_ctl_ap_pnr``
+     - 9,818
+     - 16,147
+     - 6
+     - 6,393
+     - 4,792
+     - 68
+     - 5,403
+     - 17
+     - 66
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``c76a5ffb0c5b``
+   * - ``kd_ctl_sta_pnr``
+     - 9,714
+     - 16,330
+     - 6
+     - 6,345
+     - 4,806
+     - 66
+     - 5,419
+     - 5
+     - 32
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``c1ee3b93ef7d``
+   * - ``kd_agc_ap_pnr``
+     - 5,905
+     - 6,840
+     - 0
+     - 2,893
+     - 5,874
+     - 51
+     - 5,915
+     - 12
+     - 29
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``8f4a2d916ca9``
+   * - ``kd_agc_sta_pnr``
+     - 3,171
+     - 3,778
+     - 0
+     - 1,646
+     - 5,755
+     - 51
+     - 5,861
+     - 13
+     - 41
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``55a93aa360b6``
+   * - ``kd_ring_ap_pnr``
+     - 1,703
+     - 4,991
+     - 6
+     - 8,514
+     - 5,488
+     - 60
+     - 5,735
+     - 21
+     - 58
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``b52f66af9dce``
+   * - ``kd_ring_sta_pnr``
+     - 918
+     - 1,982
+     - 2
+     - 3,262
+     - 5,609
+     - 69
+     - 5,784
+     - 16
+     - 37
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``098fc92cd09b``
+   * - ``kd_det_ap_pnr``
+     - 18,826
+     - 23,370
+     - 0
+     - 9,663
+     - 5,391
+     - 50
+     - 5,692
+     - 11
+     - 36
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``cc838ce8d3c4``
+   * - ``kd_det_sta_pnr``
+     - 14,515
+     - 17,539
+     - 0
+     - 7,558
+     - 5,541
+     - 52
+     - 5,761
+     - 12
+     - 26
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``b6297d3b2562``
+   * - ``kd_sync_ap_pnr``
+     - 24,098
+     - 30,989
+     - 0
+     - 12,357
+     - 5,348
+     - 57
+     - 5,667
+     - 15
+     - 34
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``1d57b1ce8543``
+   * - ``kd_sync_sta_pnr``
+     - 16,657
+     - 21,074
+     - 0
+     - 8,620
+     - 5,319
+     - 54
+     - 5,646
+     - 15
+     - 45
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``cc997af08b31``
+   * - ``kd_fft_frame_ap_pnr``
+     - 1,429
+     - 2,367
+     - 0
+     - 823
+     - 5,743
+     - 28
+     - 5,848
+     - 14
+     - 16
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``1eaee5ac778b``
+   * - ``kd_fft_frame_sta_pnr``
+     - 1,008
+     - 1,650
+     - 0
+     - 622
+     - 5,644
+     - 42
+     - 5,803
+     - 14
+     - 24
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``ebc0dc948e6d``
+   * - ``kd_fft_first_stages_ap_pnr``
+     - 7,792
+     - 10,867
+     - 4
+     - 7,624
+     - 14,496
+     - 74
+     - 16,571
+     - 23
+     - 47
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``f4df89abef29``
+   * - ``kd_fft_first_stages_sta_pnr``
+     - 15,141
+     - 17,726
+     - 0
+     - 7,994
+     - 14,653
+     - 41
+     - 16,639
+     - 12
+     - 33
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``e7fdcbd4eb43``
+   * - ``kd_fft_middle_stages_ap_pnr``
+     - 24,509
+     - 32,083
+     - 0
+     - 12,790
+     - 14,486
+     - 54
+     - 16,570
+     - 14
+     - 39
+     - 0
+     - 0
+     - proven
+     - met
+     - 3
+     - ``e38940543``
+     - ``cfd0f35d3112``
+   * - ``kd_fft_middle_stages_sta_pnr``
+     - 12,329
+     - 14,993
+     - 0
+     - 6,544
+     - 14,546
+     - 63
+     - 16,573
+     - 18
+     - 35
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``a10ab713a5e5``
+   * - ``kd_fft_last_stages_ap_pnr``
+     - 13,610
+     - 17,582
+     - 0
+     - 6,906
+     - 3,909
+     - 55
+     - 4,954
+     - 14
+     - 34
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``0c13f60f72f8``
+   * - ``kd_fft_last_stages_sta_pnr``
+     - 6,761
+     - 8,196
+     - 0
+     - 3,510
+     - 4,003
+     - 54
+     - 5,008
+     - 14
+     - 34
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``3f9a5e32d670``
+   * - ``kd_chest_front_ap_pnr``
+     - 12,735
+     - 17,072
+     - 2
+     - 8,486
+     - 5,843
+     - 57
+     - 5,898
+     - 15
+     - 42
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``13a0a2dd9370``
+   * - ``kd_chest_front_sta_pnr``
+     - 24,616
+     - 28,489
+     - 0
+     - 12,666
+     - 5,846
+     - 56
+     - 5,900
+     - 15
+     - 62
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``9f484bcdac8e``
+   * - ``kd_chest_weights_ap_pnr``
+     - 33,067
+     - 39,088
+     - 3
+     - 20,364
+     - 5,713
+     - 55
+     - 5,832
+     - 14
+     - 60
+     - 0
+     - 0
+     - proven
+     - met
+     - 5
+     - ``e38940543``
+     - ``dc316a11971b``
+   * - ``kd_chest_weights_sta_pnr``
+     - 15,288
+     - 19,147
+     - 1
+     - 9,136
+     - 5,679
+     - 57
+     - 5,820
+     - 15
+     - 61
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``b7e9d5d9f7ed``
+   * - ``kd_eq_combine_ap_pnr``
+     - 5,277
+     - 6,906
+     - 0
+     - 2,825
+     - 5,666
+     - 53
+     - 5,817
+     - 13
+     - 23
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``3c429bcdfdcd``
+   * - ``kd_eq_combine_sta_pnr``
+     - 3,429
+     - 4,532
+     - 0
+     - 1,861
+     - 5,803
+     - 41
+     - 5,879
+     - 16
+     - 16
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``750a174884d2``
+   * - ``kd_eq_buffer_ap_pnr``
+     - 308
+     - 2,236
+     - 4
+     - 4,374
+     - 17,393
+     - 105
+     - 17,843
+     - 40
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``375d4258b56e``
+   * - ``kd_eq_buffer_sta_pnr``
+     - 197
+     - 1,438
+     - 2
+     - 2,314
+     - 17,402
+     - 86
+     - 17,869
+     - 33
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``a63192b6ac88``
+   * - ``kd_eq_rotation_ap_pnr``
+     - 3,877
+     - 4,547
+     - 0
+     - 2,158
+     - 13,992
+     - 60
+     - 16,311
+     - 14
+     - 36
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``02343592b4b2``
+   * - ``kd_eq_rotation_sta_pnr``
+     - 3,877
+     - 4,547
+     - 0
+     - 2,158
+     - 13,992
+     - 60
+     - 16,311
+     - 14
+     - 36
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``f335616d71ae``
+   * - ``kd_eq_schedule_ap_pnr``
+     - 1,384
+     - 2,778
+     - 0
+     - 833
+     - 5,434
+     - 28
+     - 5,704
+     - 11
+     - 32
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``96b6d5d91714``
+   * - ``kd_eq_schedule_sta_pnr``
+     - 1,208
+     - 2,317
+     - 0
+     - 731
+     - 5,462
+     - 36
+     - 5,718
+     - 12
+     - 26
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``1438af2fdb01``
+   * - ``kd_eq_pilot_ap_pnr``
+     - 28,032
+     - 33,410
+     - 0
+     - 14,192
+     - 5,683
+     - 56
+     - 5,825
+     - 15
+     - 54
+     - 0
+     - 0
+     - proven
+     - met
+     - 5
+     - ``e38940543``
+     - ``641c3ea78b6d``
+   * - ``kd_eq_pilot_sta_pnr``
+     - 27,491
+     - 32,642
+     - 0
+     - 13,902
+     - 5,689
+     - 56
+     - 5,828
+     - 14
+     - 60
+     - 0
+     - 0
+     - proven
+     - met
+     - 5
+     - ``e38940543``
+     - ``44f431894225``
+   * - ``kd_eq_reorder_ap_pnr``
+     - 20,733
+     - 26,066
+     - 0
+     - 10,863
+     - 5,821
+     - 53
+     - 5,885
+     - 13
+     - 38
+     - 0
+     - 0
+     - proven
+     - met
+     - 4
+     - ``e38940543``
+     - ``21c000af95e7``
+   * - ``kd_eq_reorder_sta_pnr``
+     - 21,034
+     - 26,242
+     - 0
+     - 10,963
+     - 5,701
+     - 54
+     - 5,830
+     - 13
+     - 35
+     - 0
+     - 0
+     - proven
+     - met
+     - 4
+     - ``e38940543``
+     - ``0a3cdc80f869``
+   * - ``kd_eq_quality_ap_pnr``
+     - 1,375
+     - 1,821
+     - 0
+     - 780
+     - 14,756
+     - 40
+     - 16,690
+     - 15
+     - 15
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``c6eb5171a1cb``
+   * - ``kd_eq_quality_sta_pnr``
+     - 1,375
+     - 1,821
+     - 0
+     - 780
+     - 14,756
+     - 40
+     - 16,690
+     - 15
+     - 15
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``68e4ae65ccbc``
+   * - ``kd_demap_pnr``
+     - 6,776
+     - 8,141
+     - 0
+     - 3,499
+     - 5,626
+     - 49
+     - 5,794
+     - 15
+     - 27
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``a16358c11220``
+   * - ``kd_dint_ap_pnr``
+     - 11,960
+     - 14,949
+     - 0
+     - 6,322
+     - 5,526
+     - 72
+     - 5,748
+     - 22
+     - 39
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``31d907bf071c``
+   * - ``kd_dint_sta_pnr``
+     - 7,784
+     - 9,851
+     - 0
+     - 4,258
+     - 5,556
+     - 60
+     - 5,761
+     - 21
+     - 31
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``efec946c079a``
+   * - ``kd_vit_ap_pnr``
+     - 32,384
+     - 41,380
+     - 24
+     - 22,487
+     - 5,128
+     - 55
+     - 5,557
+     - 14
+     - 45
+     - 0
+     - 0
+     - proven
+     - met
+     - 6
+     - ``e38940543``
+     - ``e72951329ae4``
+   * - ``kd_vit_sta_pnr``
+     - 20,694
+     - 28,705
+     - 24
+     - 17,855
+     - 4,985
+     - 65
+     - 5,494
+     - 19
+     - 86
+     - 0
+     - 0
+     - proven
+     - met
+     - 3
+     - ``e38940543``
+     - ``c8e08c070f10``
+   * - ``kd_sig_ap_pnr``
+     - 13,161
+     - 16,546
+     - 0
+     - 6,172
+     - 10,978
+     - 59
+     - 14,867
+     - 16
+     - 37
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``86b2b47ff6ea``
+   * - ``kd_sig_sta_pnr``
+     - 13,131
+     - 16,008
+     - 0
+     - 6,179
+     - 11,197
+     - 60
+     - 14,972
+     - 16
+     - 27
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``bad4a1e272bd``
+   * - ``kd_mpdu_pnr``
+     - 3,731
+     - 7,490
+     - 8
+     - 13,445
+     - 15,017
+     - 65
+     - 16,789
+     - 12
+     - 61
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``1020236fd915``
+   * - ``kd_ldpc_handoff_ap_pnr``
+     - 472
+     - 1,292
+     - 0
+     - 361
+     - 5,700
+     - 31
+     - 5,829
+     - 10
+     - 12
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``d46ab6a335b7``
+   * - ``kd_ldpc_handoff_sta_pnr``
+     - 472
+     - 1,292
+     - 0
+     - 361
+     - 5,700
+     - 31
+     - 5,829
+     - 10
+     - 12
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``a6c5cac90903``
+   * - ``kd_ldpc_assemble_ap_pnr``
+     - 17,385
+     - 20,978
+     - 0
+     - 8,098
+     - 2,307
+     - 56
+     - 4,193
+     - 15
+     - 42
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``b4559e14085f``
+   * - ``kd_ldpc_assemble_sta_pnr``
+     - 17,607
+     - 21,543
+     - 0
+     - 8,097
+     - 2,375
+     - 58
+     - 4,218
+     - 16
+     - 63
+     - 0
+     - 0
+     - proven
+     - met
+     - 3
+     - ``e38940543``
+     - ``c2420c4f0029``
+   * - ``kd_ldpc_output_ap_pnr``
+     - 1,331
+     - 1,981
+     - 0
+     - 751
+     - 4,565
+     - 38
+     - 5,275
+     - 13
+     - 15
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``438cc214eb04``
+   * - ``kd_ldpc_output_sta_pnr``
+     - 1,318
+     - 1,960
+     - 0
+     - 741
+     - 4,155
+     - 34
+     - 5,080
+     - 13
+     - 18
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``2b196f1d22d9``
+   * - ``kd_ldpc_decode_ap_pnr``
+     - 4,218
+     - 4,836
+     - 0
+     - 1,645
+     - 5,702
+     - 53
+     - 5,829
+     - 23
+     - 27
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``a773dc8e6a92``
+   * - ``kd_ldpc_decode_sta_pnr``
+     - 8,172
+     - 8,682
+     - 0
+     - 3,005
+     - 5,731
+     - 68
+     - 5,843
+     - 27
+     - 28
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``9ffc503520fc``
+   * - ``kd_ldpc_line_select_ap_pnr``
+     - 2,951
+     - 13,771
+     - 0
+     - 40,361
+     - 5,116
+     - 107
+     - 5,529
+     - 63
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``70167da3f3b9``
+   * - ``kd_ldpc_line_select_sta_pnr``
+     - 1,476
+     - 7,539
+     - 0
+     - 20,451
+     - 5,277
+     - 92
+     - 5,621
+     - 56
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``ca308cee35c5``
+   * - ``kd_ldpc_lines_bank0_group0_ap_pnr``
+     - 9,403
+     - 21,208
+     - 0
+     - 6,870
+     - 5,039
+     - 40
+     - 5,502
+     - 16
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``0a34578c164e``
+   * - ``kd_ldpc_lines_bank0_group1_ap_pnr``
+     - 9,402
+     - 19,013
+     - 0
+     - 6,870
+     - 5,125
+     - 79
+     - 5,541
+     - 35
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``9e3a374f9c3f``
+   * - ``kd_ldpc_lines_bank0_group2_ap_pnr``
+     - 9,402
+     - 19,012
+     - 0
+     - 6,870
+     - 5,148
+     - 82
+     - 5,549
+     - 37
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``3c78762d4707``
+   * - ``kd_ldpc_lines_bank0_group3_ap_pnr``
+     - 9,402
+     - 21,587
+     - 0
+     - 6,869
+     - 4,601
+     - 45
+     - 5,294
+     - 16
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``3d5e5f79832e``
+   * - ``kd_ldpc_lines_bank1_group0_ap_pnr``
+     - 9,401
+     - 19,274
+     - 0
+     - 6,870
+     - 5,047
+     - 75
+     - 5,510
+     - 28
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``f860bfdf6215``
+   * - ``kd_ldpc_lines_bank1_group1_ap_pnr``
+     - 9,401
+     - 19,097
+     - 0
+     - 6,869
+     - 5,079
+     - 87
+     - 5,508
+     - 39
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``b1b6e1f0ab17``
+   * - ``kd_ldpc_lines_bank1_group2_ap_pnr``
+     - 9,401
+     - 20,753
+     - 0
+     - 6,869
+     - 4,903
+     - 49
+     - 5,440
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``0296873a4ac6``
+   * - ``kd_ldpc_lines_bank1_group3_ap_pnr``
+     - 9,400
+     - 19,139
+     - 0
+     - 6,869
+     - 5,148
+     - 75
+     - 5,552
+     - 34
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 1
+     - ``e38940543``
+     - ``7f805467a132``
+   * - ``kd_ldpc_lines_bank0_group0_sta_pnr``
+     - 17,277
+     - 30,898
+     - 0
+     - 12,548
+     - 4,883
+     - 91
+     - 5,436
+     - 37
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 3
+     - ``e38940543``
+     - ``7d81b392c933``
+   * - ``kd_ldpc_lines_bank0_group1_sta_pnr``
+     - 17,277
+     - 30,074
+     - 0
+     - 12,549
+     - 4,902
+     - 97
+     - 5,422
+     - 36
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 4
+     - ``e38940543``
+     - ``9adb3c8e255a``
+   * - ``kd_ldpc_lines_bank1_group0_sta_pnr``
+     - 17,271
+     - 32,024
+     - 0
+     - 12,553
+     - 4,802
+     - 64
+     - 5,400
+     - 27
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 3
+     - ``e38940543``
+     - ``b17b599236b3``
+   * - ``kd_ldpc_lines_bank1_group1_sta_pnr``
+     - 17,277
+     - 31,491
+     - 0
+     - 12,548
+     - 4,764
+     - 56
+     - 5,371
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 2
+     - ``e38940543``
+     - ``92f72b9fbff4``
+   * - ``kd_ldpc_messages_ap_pnr``
+     - 71
+     - 77,229
+     - 69
+     - 91,706
+     - 17,355
+     - 171
+     - 17,916
+     - 50
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 4
+     - ``e38940543``
+     - ``209ae79acb69``
+   * - ``kd_ldpc_messages_sta_pnr``
+     - 71
+     - 77,229
+     - 69
+     - 91,706
+     - 17,355
+     - 171
+     - 17,916
+     - 50
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 4
+     - ``e38940543``
+     - ``d6b49abd762a``
+   * - ``kd_ldpc_read_ap_pnr``
+     - 34,285
+     - 57,184
+     - 0
+     - 15,335
+     - 3,350
+     - 65
+     - 4,683
+     - 21
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 6
+     - ``e38940543``
+     - ``e0c77b0a4650``
+   * - ``kd_ldpc_read_sta_pnr``
+     - 24,824
+     - 45,111
+     - 0
+     - 11,578
+     - 3,833
+     - 22
+     - 4,921
+     - 4
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 4
+     - ``e38940543``
+     - ``1b524c0e3693``
+   * - ``kd_ldpc_slot_ap_pnr``
+     - 25,294
+     - 46,566
+     - 0
+     - 43,494
+     - 1,616
+     - 160
+     - 3,844
+     - 89
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 6
+     - ``e38940543``
+     - ``7a9aed4a0526``
+   * - ``kd_ldpc_slot_sta_pnr``
+     - 25,294
+     - 46,566
+     - 0
+     - 43,494
+     - 1,616
+     - 160
+     - 3,844
+     - 89
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 16
+     - ``e38940543``
+     - ``73b07f9fcbb5``
+   * - ``kd_ldpc_write_ap_pnr``
+     - 19,007
+     - 118,255
+     - 0
+     - 37,300
+     - 17,391
+     - 70
+     - 17,948
+     - 10
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 5
+     - ``e38940543``
+     - ``9816e757c04d``
+   * - ``kd_ldpc_write_sta_pnr``
+     - 19,007
+     - 118,255
+     - 0
+     - 37,300
+     - 17,391
+     - 70
+     - 17,948
+     - 10
+     - none
+     - 0
+     - 0
+     - proven
+     - met
+     - 6
+     - ``e38940543``
+     - ``738baa0ba6e1``
+
+Every block met every check in these runs, so none was run a second time, and every equivalence
+check gave its answer. The message store blocks took the settings of their passing attempt
+(Hold at the message store below). ``make pnr-summary`` ended with ``pnr: 74 of 74 blocks met
+every check``, and ``make pnr-status`` with ``pnr: 74 of 74 blocks laid out on the current
+sources``, every line reading ``current`` at commit ``e38940543``.
+
+Of the 74 blocks, 72 repeated the figures of their last earlier rows exactly. The two ``kd_ctl``
+blocks came out 2 and 27 cells smaller after synthesis and 461 and 965 cells larger after
+layout, and the station block's hold slack at ``BC`` fell from 15 to 5 ps. Their earlier rows
+were laid out on commit ``c73d44cf8``, and the only change to their sources since then is the
+reset value of the 2 MHz iteration cap in ``rtl/pkg/kd_pkg.sv``, lowered from 12 to 11.
 
 Blocks after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~
