@@ -2057,6 +2057,9 @@ the flow settings of their earlier attempts given in ``PNR_FLOW_ARGS`` to the bl
    * - ``kd_mpdu_pnr``
      - ``CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2``
 
+These settings are now kept in ``syn/block_settings.mk``, which ``make pnr`` applies to the same
+blocks, so a plain ``make pnr`` repeats these runs.
+
 The table is the summary of ``make pnr-summary`` over these runs. The run time of each block is
 the wall-clock time of its target, from the start of synthesis to the end of the equivalence
 check, in whole minutes. The two ``kd_ldpc_messages`` blocks were run one after the other beside
