@@ -91,35 +91,25 @@ Missed targets and checks not run
        proof tools, slang and the vendor tools come with the machine image and
        are only checked, so a machine without them fails CI at its first step.
    * - Layout
-     - All 44 layout blocks met every check of ``make pnr`` on the
-       release 1.0 RTL. The runs were made block by block
+     - All 74 layout blocks met every check of ``make pnr`` on the RTL of
+       release 1.1 (commit e389405). The runs were made block by block
        (``make pnr-<block>``), two at a time, and their summary was printed with
-       ``make pnr-summary``. One call of ``make pnr`` over every block
-       was not run. Every block elaborates ``rtl/pkg/kd_pkg.sv``, so the
-       LDPC definitions added there left all of these layouts stale. The
-       blocks of ``kd_ctl``, ``kd_demap``, ``kd_mpdu``, ``kd_vit`` and
-       ``kd_eq_pilot`` were laid out again, twice with the same figures,
-       and met every check (``doc/implementation.rst``, Blocks after
-       release 1.0). ``kd_mpdu_pnr`` needed a second attempt with a
-       taller core both times, because its eight register files no
-       longer fit in the edge columns and the macro placer's placement
-       left 1,349 router faults at their pins. 33 of the other 36
-       blocks, ``kd_sig`` among them, were laid out again and met every
-       check, and so did ``kd_fft_middle_stages_ap_pnr``,
-       ``kd_chest_front_sta_pnr`` and ``kd_chest_weights_ap_pnr`` at
-       commit ``2846b22``. Every layout named here and in the LDPC layout
-       row below was made before the 2 MHz reset cap in
-       ``rtl/pkg/kd_pkg.sv`` was lowered to 11, so ``make pnr-status``
-       shows each of them as laid out on other sources. The change alters
-       one reset value of the register block, but no layout was run
-       again after it, and a release needs every block laid out on its
-       own commit.
+       ``make pnr-summary``. One call of ``make pnr`` over every block was not
+       run. The thinnest hold slack is 4 ps at ``BC`` (``kd_ldpc_read_sta_pnr``)
+       and 5 ps (``kd_ctl_sta_pnr``).
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
        between them, and the frame's ``advance`` and ``clear`` reach the
        registers of every range within the cycle. No run times such a path
-       across the blocks.
+       across the blocks. Timed alone with an ideal clock at their ports, the
+       ``kd_ldpc_write`` blocks (about 99,000 of 118,255 cells) and the
+       ``kd_ldpc_messages`` blocks (56,880 of 77,229 cells) are mostly hold
+       buffers, which stand in for the clock delay of the registers that drive
+       them in the core. ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no
+       register, so their paths run from port to port (1,616 ps of setup slack
+       in the slot block after its layout alone), which the wires between blocks
+       may use up.
    * - Macro placement
      - ``syn/macro_place.tcl`` places macros only where they fit in two
        columns on the core edges. The Viterbi decoder and the access point
@@ -129,8 +119,9 @@ Missed targets and checks not run
        meet the corner spacing faults of the first FFT attempt.
    * - Source hash of a layout
      - The hash follows module, interface and package names through the
-       file list. It does not cover the synthesis script, the flow or the
-       tool versions, and it would miss a file that the RTL reads by
+       file list. It does not cover the synthesis script, the flow, the
+       settings of single blocks in ``syn/block_settings.mk`` or the tool
+       versions, and it would miss a file that the RTL reads by
        ``include`` or ``$readmemh`` (the RTL has none today).
    * - Equivalence of the full builds
      - Each layout block's routed netlist is checked against its RTL. Neither
@@ -388,11 +379,16 @@ Features not yet built or not shown
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).
    * - LDPC targets
-     - ``make latency``, ``make throughput`` and ``make listen-power`` run LDPC
-       PPDUs (``doc/results.rst``). ``make sensitivity`` runs them too. The LDPC latency files were run clean and with +50 kHz CFO,
-       25 ppm SFO and two taps with the gain loop, and clean at the manual gain.
-       The throughput run was made at 40 dB only, where the decoder stops after
-       one or two iterations.
+     - Every target of ``doc/results.rst`` runs LDPC PPDUs and met its figure
+       on the RTL of release 1.1. The LDPC latency files were run clean and with
+       +50 kHz CFO, 25 ppm SFO and two taps with the gain loop, and clean at the
+       manual gain. The throughput run was made at 40 dB only, where the decoder
+       stops after one or two iterations, so it does not show throughput at the
+       cap.
+   * - LDPC proof stand-in
+     - The handoff proofs read a pass-through stand-in for ``kd_clock_gate``,
+       with every posterior held at zero, so the gated clocks of the bank lines
+       take part in no proof. The gates run in every simulation.
    * - LDPC proof
      - The bank handoff of ``kd_ldpc`` is proven by ``make formal`` with the
        assembly, the decoder and the output replaced by environments that keep
@@ -411,28 +407,3 @@ Features not yet built or not shown
        cover module reads ``kd_ldpc_assemble`` (``bypass``, ``write_constant``,
        ``write_repeat``) and ``kd_ldpc_decode`` by name, so a rename there breaks its
        bind.
-   * - LDPC layout
-     - ``kd_ldpc`` is split into 17 layout blocks in the access point build and 13 in
-       the station build. The blocks of the assembly, handoff, output, decoder
-       control, line select and row read met every check of ``make pnr-<block>``
-       in both builds, the line select and the row read at the second attempt with
-       more pin positions (``doc/implementation.rst``, Blocks after release 1.0).
-       Every ``kd_ldpc_lines`` block of both builds, and the ``kd_ldpc_slot`` and
-       ``kd_ldpc_write`` blocks, met every check on the clock-gated bank lines
-       (``doc/implementation.rst``, Blocks of the decoder core). The slot and write
-       blocks needed a core at 8% utilization for their pins, and the write
-       blocks a third attempt with the hook ``syn/hold_repair_rounds.tcl``,
-       because their 6,318 registers take their data from the ports while the
-       clock reaches them over 300 ps late. About 99,000 of the 118,255 cells of
-       each routed write block are hold buffers that only the block's own ports
-       call for. The two ``kd_ldpc_messages`` blocks miss hold by up to 282 ps at
-       the pins of their 69 register files, which their ports drive directly
-       while the clock reaches the macros 274 ps late, and the repair stops at
-       its buffer limit. In the second attempt at ``kd_ldpc_messages_sta_pnr``
-       the same hook met hold after clock tree synthesis, but global routing
-       stopped on congestion next to the register files, so that block still
-       has no layout. The access point block was not tried again.
-       ``kd_ldpc_slot`` and ``kd_ldpc_line_select`` hold no register, so their
-       paths run from port to port (741 ps of slack when the slot block is
-       synthesized for layout, 1,616 ps after its layout alone), which the wires
-       between blocks may use up.
