@@ -224,8 +224,10 @@ Weaknesses found by reasoning or by probes
      - PPDU 122 of ``make sensitivity`` at 2 MHz MCS 0 once ended SIG CRC on
        the access-point build, because one faded SIG1 pilot tilted the pilot
        fit. The SIG common phase is now the angle of the CSI-weighted pilot
-       sum, the rule of the reference model (``doc/eq.rst``), and no SIG was
-       lost in the 2 MHz MCS 0 run of ``make sensitivity`` on either build.
+       sum, the rule of the reference model (``doc/eq.rst``). In the 2 MHz MCS 0
+       runs of ``make sensitivity`` at e389405 no SIG was lost in the BCC runs of
+       either build or in the access point's LDPC run, and one SIG of the
+       station's LDPC run was read as another format and ended unsupported.
        The fine CFO still comes from 12 STF pairs where the model uses 64,
        and it was 991 Hz from the model's on this PPDU (-48,742 Hz against
        -49,734 Hz, with -50 kHz sent). A SIG pilot whose equalized value
