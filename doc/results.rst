@@ -168,11 +168,12 @@ points on either side of 10 %. A coarse search starts 1 dB lower for LDPC than f
 binomial interval of a 400-PPDU estimate at 10 % (7.1 % to 12.9 %) mapped through that
 interpolation. The search does not depend on the RTL. Its results are kept in
 ``build/targets/sensitivity`` and read again by later runs, unless ``--search-again`` is
-given. All 14 searches below were run afresh on commit ``4b16a03``, two at a time
-in worker processes, in 28 minutes on the shared machine. The four BCC points that the
-earlier search had (one chain at 2 MHz, two chains at 8 MHz) came out as before.
+given. All 14 searches below were run afresh by ``make sensitivity`` on commit
+``e389405``, two at a time in worker processes, in about 14 minutes on the shared machine.
+Every PER of the fine grids, and so every 10 % point, came out the same as in the searches
+behind the earlier figures.
 
-.. list-table:: Floating-point 10 % points, ``make sensitivity``
+.. list-table:: Floating-point 10 % points, ``make sensitivity``, commit e389405
    :header-rows: 1
 
    * - Point
@@ -265,25 +266,14 @@ The LDPC runs set ``CTRL.LDPC_EN`` and leave ``LDPC_CFG`` at its reset value, so
 stops a codeword after at most 11 iterations at 2 MHz and 5 at 8 MHz
 (``doc/registers.rst``). The BCC runs leave ``CTRL.LDPC_EN`` clear.
 
-The runs were made with ``make sensitivity`` on commit ``e78621e``, one point, coding and build
-at a time through ``SENSITIVITY_BUILDS`` and ``TARGET_ARGS`` (for example
-``make sensitivity SENSITIVITY_BUILDS=ap TARGET_ARGS="--points 2mhz_mcs0 --coding ldpc
---reuse-bench --float-sig"``), at most two simulations at once. The RTL of that commit is the
-RTL of ``c6bb2a6``. The two 2 MHz MCS 0 station runs were made together by the script with
-the arguments that ``make sensitivity SENSITIVITY_BUILDS=sta`` passes, on commit ``4b16a03``,
-whose script differs only in the argument order of one function. Each build's bench was
-compiled once and used for every run. The 14 runs took 8 to 30 minutes each on the shared
-machine. All of them had a 2 MHz reset cap of 12.
+The runs below were made by one ``make sensitivity`` on commit ``e389405``, with the
+arguments of the Makefile and no ``TARGET_ARGS``. It compiled each build's bench once (6 and
+7 minutes) and ran the 14 simulations two at a time, in 2 to 22 minutes each on the shared
+machine, 87 minutes for the whole target. These figures replace those of the earlier runs,
+which were measured before the LDPC bank lines were clock-gated and the 2 MHz reset cap was
+lowered to 11, except for three station runs made again at the lower cap.
 
-Commit 70a7992 lowers the 2 MHz reset cap to 11. The three 2 MHz LDPC runs of the station
-build were made again at that commit with ``make sensitivity SENSITIVITY_BUILDS=sta
-TARGET_ARGS="--coding ldpc --points 2mhz_mcs0 2mhz_mcs4 2mhz_mcs7"``, on the kept
-floating-point points, in 6 to 15 minutes each. They received the same number of PPDUs as
-with the cap of 12 (193, 194 and 199 of 200), with the same ``rx_end`` reasons, and the
-tables below give these runs. The three 2 MHz LDPC runs of the access-point build were not
-made again, so their rows are still from the cap of 12.
-
-.. list-table:: Sensitivity, ``make sensitivity``, gain loop on
+.. list-table:: Sensitivity, ``make sensitivity``, commit e389405, gain loop on
    :header-rows: 1
 
    * - Point
@@ -368,7 +358,7 @@ made again, so their rows are still from the cap of 12.
      - access point, 2
      - 10.63 dB
      - 11.63 dB
-     - 0.020, PASS
+     - 0.025, PASS
      - 0.10 or less
    * - 2 MHz MCS 7
      - LDPC
@@ -392,7 +382,7 @@ made again, so their rows are still from the cap of 12.
      - 0.020, PASS
      - 0.10 or less
 
-.. list-table:: Outcome of every PPDU of the RTL runs, ``make sensitivity``
+.. list-table:: Outcome of every PPDU of the RTL runs, ``make sensitivity``, commit e389405
    :header-rows: 1
 
    * - Point
@@ -400,116 +390,176 @@ made again, so their rows are still from the cap of 12.
      - Build
      - Received
      - Detected, then ``rx_end`` reasons
-     - SIG lost by the RTL, the floating-point receiver, both
+     - Not detected or SIG lost
    * - 2 MHz MCS 0
      - BCC
      - station
      - 190
      - 200, 200 good
-     - 0, 3, 0
+     - 0
    * - 2 MHz MCS 0
      - BCC
      - access point
      - 194
      - 199, 199 good
-     - 1, 0, 0
+     - 1
    * - 2 MHz MCS 4
      - BCC
      - station
      - 192
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 4
      - BCC
      - access point
      - 193
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 7
      - BCC
      - station
      - 196
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 7
      - BCC
      - access point
      - 191
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 8 MHz MCS 9
      - BCC
      - access point
      - 194
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 0
      - LDPC
      - station
      - 193
      - 200, 199 good, 1 unsupported
-     - 1, 5, 1
+     - 1
    * - 2 MHz MCS 0
      - LDPC
      - access point
      - 198
      - 199, 199 good
-     - 1, 1, 0
+     - 1
    * - 2 MHz MCS 4
      - LDPC
      - station
      - 194
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 4
      - LDPC
      - access point
-     - 196
+     - 195
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 7
      - LDPC
      - station
      - 199
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 2 MHz MCS 7
      - LDPC
      - access point
      - 198
      - 200, 200 good
-     - 0, 0, 0
+     - 0
    * - 8 MHz MCS 9
      - LDPC
      - access point
      - 196
      - 200, 200 good
-     - 0, 0, 0
+     - 0
 
 No MPDU was flagged good with a CRC-32 that ``zlib`` rejected. Every lost PPDU of a run
 delivered its MPDU with the FCS flag bad, except these three:
 
 * 2 MHz MCS 0 LDPC, station: PPDU 83 ended unsupported, because its SIG was read as the
-  S1G_LONG format. The floating-point receiver lost the SIG of the same PPDU.
-* 2 MHz MCS 0 BCC and LDPC, access point: PPDU 0, the first of the file, was never detected,
-  while the floating-point receiver decoded it. Played alone with the same lead of noise, it
-  was missed again with the gain loop on and received with the manual gain, so the loss comes
-  from the gain loop's start after reset (``doc/known_issues.rst``).
+  S1G_LONG format. The front then sleeps to the end computed from that SIG, which lies after
+  the true end, so the scoreboard also fails this PPDU's ``listen_status`` and ``cca_bound``
+  checks, and the event counters read one good PPDU less and one unsupported PPDU more than it
+  expects.
+* 2 MHz MCS 0 BCC and LDPC, access point: PPDU 0, the first of the file, was never detected
+  again, as in the runs before (``doc/known_issues.rst``). Both losses count in the figures.
 
-At 2 MHz MCS 0 the floating-point receiver lost more SIGs than the RTL on the same samples
-(3 against 0 in the station BCC run and 5 against 1 in the station LDPC run), so part of its
-10 % PER at that point comes from SIGs that the RTL decodes, which makes the target a little
-easier to meet there.
+This run did not play the PPDUs through the floating-point receiver (``--float-sig``), so
+the SIGs that it loses on the same samples are not compared with those of the RTL here.
 
-The LDPC losses were not split into codewords that failed at the iteration cap and other
-causes, because the bench does not read ``LDPC_FAILED`` and ``LDPC_ITERATIONS``.
+Each LDPC PPDU holds one codeword. Every LDPC PPDU lost with a bad FCS had its codeword stop
+at the iteration cap with its checks failing, as the status interface of ``kd_ldpc`` reports
+it.
+
+.. list-table:: LDPC codewords of the RTL runs, ``make sensitivity``, commit e389405
+   :header-rows: 1
+
+   * - Point
+     - Build
+     - Codewords
+     - At the cap (iterations)
+     - Checks failing
+     - Lost with a bad FCS
+   * - 2 MHz MCS 0
+     - station
+     - 199
+     - 6 (11)
+     - 6
+     - 6
+   * - 2 MHz MCS 0
+     - access point
+     - 199
+     - 2 (11)
+     - 1
+     - 1
+   * - 2 MHz MCS 4
+     - station
+     - 200
+     - 6 (11)
+     - 6
+     - 6
+   * - 2 MHz MCS 4
+     - access point
+     - 200
+     - 6 (11)
+     - 5
+     - 5
+   * - 2 MHz MCS 7
+     - station
+     - 200
+     - 1 (11)
+     - 1
+     - 1
+   * - 2 MHz MCS 7
+     - access point
+     - 200
+     - 3 (11)
+     - 2
+     - 2
+   * - 8 MHz MCS 9
+     - access point
+     - 200
+     - 30 (5)
+     - 9
+     - 4
+
+At 8 MHz MCS 9 five codewords ended at the cap of 5 with failing checks and still gave a good
+FCS, so their wrong bits lay outside the MPDU. The 2 MHz MCS 4 LDPC run of the access-point
+build received one PPDU fewer than the earlier run, which had the 2 MHz reset cap of 12 (195
+against 196). The lower cap can explain that, but the PPDU was not examined. The other 13 runs
+received as many PPDUs as the earlier runs, with the same ``rx_end`` reasons and the same
+range of ``cca_busy`` falls. In none of the seven LDPC runs did ``kd_ldpc`` hold back an LLR
+beat.
 
 Energy detect was held idle (threshold 127 dB), so that the fall of ``cca_busy`` shows the
 computed end, and every decoded PPDU was checked against its true end. The window of
 ``doc/interface.rst`` is two samples either side plus the 1 to 4 cycles to the fall, -31 to
 36 cycles at 2 MHz and -7 to 12 at 8 MHz.
 
-.. list-table:: Fall of ``cca_busy`` against the true end, ``make sensitivity``
+.. list-table:: Fall of ``cca_busy`` against the true end, ``make sensitivity``, commit e389405
    :header-rows: 1
 
    * - Point
@@ -570,7 +620,7 @@ computed end, and every decoded PPDU was checked against its true end. The windo
    * - 2 MHz MCS 4
      - LDPC
      - access point
-     - 196
+     - 195
      - -13 to 19, PASS
    * - 2 MHz MCS 7
      - LDPC
