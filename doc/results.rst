@@ -26,7 +26,7 @@ stimuli, the detail of every run and what was not run.
    * - Sensitivity at 2 MHz MCS 0, 4 and 7 and 8 MHz MCS 9, BCC and LDPC
      - PER 0.10 or less at 1 dB above the floating-point 10 % point
      - 0.020 to 0.050 with BCC and 0.005 to 0.035 with LDPC over the 14 runs of both builds,
-       PASS
+       PASS (e389405)
      - ``make sensitivity``
    * - Listen power, release 1.0 mix and the same mix LDPC-coded
      - Post-FFT duty with filters on 25 % or less of filters off
@@ -66,8 +66,9 @@ the repository.
      - Run time (8 shared cores)
    * - ``make sensitivity``
      - ``dv/targets/sensitivity.py``
-     - About 30 minutes for the 14 floating-point searches, two at a time, then 14
-       simulations of 3.3 to 12.9 million cycles (8 to 30 minutes each on the shared machine)
+     - About 14 minutes for the 14 floating-point searches, two at a time, then 14
+       simulations of 3.3 to 12.9 million cycles, two at a time (2 to 22 minutes each on a
+       loaded machine, 87 minutes in all)
    * - ``make listen-power``
      - ``dv/targets/listen_power.py``
      - Four simulations per build of 12.9 and 13.0 million cycles, two at a time (15 to 31
