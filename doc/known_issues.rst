@@ -227,7 +227,10 @@ Weaknesses found by reasoning or by probes
        sum, the rule of the reference model (``doc/eq.rst``). In the 2 MHz MCS 0
        runs of ``make sensitivity`` at e389405 no SIG was lost in the BCC runs of
        either build or in the access point's LDPC run, and one SIG of the
-       station's LDPC run was read as another format and ended unsupported.
+       station's LDPC run (PPDU 83) passed its CRC-4 but was read as S1G_LONG and
+       ended unsupported. The receiver then slept to the end computed from that
+       SIG, which lies after the true end, so the PPDU also failed the
+       testbench's listen and ``cca_busy`` bounds.
        The fine CFO still comes from 12 STF pairs where the model uses 64,
        and it was 991 Hz from the model's on this PPDU (-48,742 Hz against
        -49,734 Hz, with -50 kHz sent). A SIG pilot whose equalized value
