@@ -122,15 +122,16 @@ the newest complete word:
   samples are read for the first 4 blocks, both the newest and the lagged samples for the next
   9 blocks, and all four taps from then on.
 
-The depth is the largest that keeps every tap read inside the ring. The oldest read is that of
-tap 3 (10 blocks back) when the subtraction starts, 13 blocks into the rebuild, and by then the
-writer has moved on by the words that arrived during the catch-up. The detector fetches a word
-with four taps in at most 11 cycles (10, plus one grant lost to a ring write), and at 8 MHz a word
-arrives every 16 cycles, so a rebuild of 13 blocks would read up to about 265 words back from a
-256-word ring. The depth is computed at elaboration from the ring size, so the station's 128-word
-ring keeps 13 blocks at 4 MHz. The checker asserts that no granted read is 256 words (the ring
-size) or more behind the newest complete word. At 8 MHz the shallower rebuild does not delay
-``ready``, because the fetch rate, not the history, bounds the catch-up.
+  The depth is the largest that keeps every tap read inside the ring. The oldest read is that of
+  tap 3 (10 blocks back) when the subtraction starts, 13 blocks into the rebuild, and by then the
+  writer has moved on by the words that arrived during the catch-up. The detector fetches a word
+  with four taps in at most 11 cycles (10, plus one grant lost to a ring write), and at 8 MHz a word
+  arrives every 16 cycles, so a rebuild of 13 blocks would read up to about 265 words back from a
+  256-word ring. The depth is computed at elaboration from the ring size, so the station's 128-word
+  ring keeps 13 blocks at 4 MHz. The checker asserts that no granted read is 256 words (the ring
+  size) or more behind the newest complete word. At 8 MHz the shallower rebuild does not delay
+  ``ready``, because the fetch rate, not the history, bounds the catch-up.
+
 * Otherwise (after reset, a width change or a time with the receiver off) the ring history is
   not trusted, and the detector starts at the next block boundary, so ``ready`` comes 13 blocks
   (13 L samples) after the first sample.
