@@ -887,8 +887,16 @@ up to about a quarter slower (``doc/known_issues.rst``, CPU time of CI). The two
 benches compile at ``-O1`` in the coverage run. The same run at ``0da6ab5``, with the machine
 loaded for its first four steps, took 8,418 s of CPU time.
 
+The same command at ``3965db0``, whose RTL is that of release 1.1 (``e389405``) and whose tests
+add ``top/reset_sens_mcs0_ppdu0``, passed in 824 s (13.7 minutes) and 4,680 s (78 minutes) of
+CPU time, with the load average at 2 to 7 from other runs. Its steps took 17 s of CPU time
+(lint), 2 (elab), 72 (formal), 384 (test-sim), 1,379 (mutants), 322 (targets) and 2,499
+(coverage). Every step took less CPU time than at ``dd1f728`` on the same RTL, the targets and
+mutant steps by a third or more, so the machine of this run was faster, and the two runs do not
+measure a change of the design.
+
 The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time, with little
-margin on the CPU time. CPU time is user plus system time of every process of the run, and
+margin on the CPU time of the slower machine. CPU time is user plus system time of every process of the run, and
 grows when the machine is loaded. A run on two cores was not measured; its CPU time bounds it
 at about 59 minutes of compute plus the serial parts.
 
