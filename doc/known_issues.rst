@@ -359,6 +359,7 @@ Weaknesses found by reasoning or by probes
    * - CPU time of CI
      - ``.ci/run`` took 7,050 s (117.5 minutes) of CPU time at commit
        ``dd1f728`` on a quiet machine, close to the aim of 120 minutes, and
+       4,680 s on the same RTL at ``3965db0`` on a faster machine, and
        8,418 s at ``0da6ab5`` while the machine was loaded for half of the run
        (``doc/test_plan.rst``, CI). The coverage step took 3,800 s against
        3,507 s at ``f39920e``. Top-level simulations became slower in
