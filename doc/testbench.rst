@@ -199,11 +199,14 @@ the specification, never from the receiver.
      - What it compares
    * - ``mpdu_bytes``
      - Bytes of every MPDU with the expected MPDU. An expected MPDU marked truncated,
-       and under overflow an MPDU delivered as truncated, may be a prefix.
+       and under overflow an MPDU delivered as truncated, may be a prefix. In a PPDU
+       whose ``ldpc`` line allows failed codewords, an MPDU with ``fcs_ok`` low is paired
+       with the next expected MPDU of its PPDU, and only its length is compared.
    * - ``mpdu_subframe``, ``mpdu_aggregated``, ``mpdu_resync``
      - ``tuser`` subframe index, aggregated and resynchronized flags
    * - ``mpdu_fcs``, ``mpdu_truncated``
-     - ``fcs_ok`` and ``truncated`` of the last beat
+     - ``fcs_ok`` and ``truncated`` of the last beat. In a PPDU that may fail codewords,
+       ``fcs_ok`` must be high exactly when the bytes equal the expected ones.
    * - ``mpdu_seq``
      - ``tuser`` sequence number against ``rxv_seq`` of the PPDU. A delivered MPDU is paired
        only with an expected MPDU of a PPDU whose ``rxv_seq`` equals its sequence number, the
@@ -264,10 +267,12 @@ the specification, never from the receiver.
        a fall in the first cycle that shows ``cca_busy`` low. Each fall is printed with its
        offset.
    * - ``latency_end``
-     - ``rx_end`` at most 768 cycles after the PPDU's last sample
+     - ``rx_end`` at most 768 cycles after the PPDU's last sample. The limit holds for the
+       reset caps of ``LDPC_CFG``, so it is printed only for a PPDU that may fail codewords
+       at a cap above the reset cap of its width.
    * - ``latency_byte``
      - Last byte of the PPDU's last MPDU at most 768 cycles after its last sample.
-       With stalls it is printed only.
+       With stalls, or under the same exception as ``latency_end``, it is printed only.
    * - ``reset_outputs``, ``axis_reset``
      - From the second reset cycle on, every output that the specification names is
        low, and the gain index is 64
@@ -286,6 +291,10 @@ the specification, never from the receiver.
      - At the end of every scenario but ``overflow``, each event counter equals the
        number of PPDUs since the last reset with that outcome (detections in counter
        0), and ``ERR_STATUS`` is 0
+   * - ``ldpc_counters``
+     - At the end of every scenario, for a case whose PPDUs carry ``ldpc`` lines,
+       ``LDPC_CODEWORDS`` and ``LDPC_FAILED`` within the sums of the bounds of the PPDUs
+       since the last reset, and ``LDPC_ITERATIONS`` within the bounds given below
    * - ``irq``
      - With ``+irq``, two cycles after each ``rx_end`` the ``irq`` line is high and
        ``IRQ_STATUS`` holds exactly the bits of that PPDU's outcome. Writing them back
@@ -320,6 +329,36 @@ the specification, never from the receiver.
        bytes written to it
    * - ``scenario``
      - Scenario name known
+
+LDPC counters
+~~~~~~~~~~~~~
+
+The ``ldpc`` line of each PPDU in the ``.exp`` file (see the reference model document) gives
+the codewords that the receiver decodes of it, how many of them may fail, and the iteration
+cap of its width. At the end of the run the testbench reads the three counters and sums the
+bounds of every PPDU since the last reset over every play, so the counters restart at a reset
+and add up over ``+repeat``. A PPDU that ended in overflow, or was never detected, may have
+decoded any number of its codewords up to its maximum, and may have failed none. With
+``codewords`` and ``failed`` as read, and the smallest and largest cap among the PPDUs that
+decode codewords:
+
+* ``codewords`` lies within the summed codeword bounds,
+* ``failed`` lies within the summed failure bounds and is at most ``codewords``,
+* ``LDPC_ITERATIONS`` is at least ``codewords + failed (cap_min - 1)``, because every codeword
+  runs one iteration and a failed one runs to its cap,
+* and at most ``codewords cap_max`` and the sum over the PPDUs of their cap times their largest
+  codeword count.
+
+With a cap of 1 the iterations must therefore equal the codewords. A case without ``ldpc``
+lines skips the check and says so in the log, and a case that gives them for only some PPDUs
+fails it. The check does not tell which PPDU a codeword came from.
+
+The bytes of an MPDU that holds the wrong bits of a failed codeword cannot be predicted. Such
+an MPDU leaves with ``fcs_ok`` low, and the scoreboard then compares its length and ``tuser``
+fields but not its bytes, and prints that it did not. The rule is written for unaggregated
+PPDUs, whose MPDU length comes from the SIG. A failed codeword in an A-MPDU can also corrupt a
+delimiter, which no case does. The capture check applies the same rule and then only requires
+the radiotap bad-FCS flag to agree with the dissector's own FCS result.
 
 The ``STATUS`` probe is skipped for a PPDU when the next PPDU of the case is already
 in the air 64 cycles after its computed end. A PPDU counts as in the air from its
@@ -488,8 +527,9 @@ place of the device. It pulses ``rx_start`` 100 sample periods into each PPDU an
 ``rxv_sig_valid`` 300 sample periods in, holds ``cca_busy`` to the computed end,
 ends the PPDU 200 cycles after its computed end (at once after the SIG for a PPDU
 that ends early), streams the expected MPDUs, and answers APB transfers from a
-register model of the reset values and access rules. With ``+echo`` the device is
-held in reset and its APB select is low. The behavioural receiver has no output
+register model of the reset values and access rules. Its LDPC counters add up the fewest
+codewords, failures and iterations that the ``ldpc`` line of each ended PPDU allows. With
+``+echo`` the device is held in reset and its APB select is low. The behavioural receiver has no output
 buffer, so it never overflows.
 
 With ``+break_check=<check>`` the scoreboard corrupts one expectation of that check,

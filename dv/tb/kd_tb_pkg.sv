@@ -52,6 +52,12 @@ package kd_tb_pkg;
     real     snr_tolerance_db;
     real     sfo_ppm;
     real     sfo_tolerance_ppm;
+    bit      ldpc_given;
+    int      ldpc_codewords_min;
+    int      ldpc_codewords_max;
+    int      ldpc_failed_min;
+    int      ldpc_failed_max;
+    int      ldpc_cap;
 
     // Filled in as the PPDU is played and received
     longint  start_cycle;
@@ -333,6 +339,7 @@ package kd_tb_pkg;
     int subframe, aggregated, resync, fcs, truncated;
     int index, start_line, bw, mcs, length, agg, sgi, id, uplink, n_sym, end_line;
     real snr, snr_tolerance, sfo, sfo_tolerance;
+    int codewords_min, codewords_max, failed_min, failed_max, cap;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       check(0, "file", $sformatf("cannot open %s", path));
@@ -435,6 +442,20 @@ package kd_tb_pkg;
         ppdu.snr_tolerance_db = snr_tolerance;
         ppdu.sfo_ppm = sfo;
         ppdu.sfo_tolerance_ppm = sfo_tolerance;
+      end else if (word == "ldpc") begin
+        count = $sscanf(body, "ldpc codewords %d %d failed %d %d cap %d", codewords_min,
+                        codewords_max, failed_min, failed_max, cap);
+        if (count != 5 || ppdu == null || codewords_min > codewords_max || failed_min > failed_max
+            || cap < 1) begin
+          check(0, "file", $sformatf("%s:%0d unparsed ldpc line '%s'", path, line_number, body));
+          continue;
+        end
+        ppdu.ldpc_given = 1'b1;
+        ppdu.ldpc_codewords_min = codewords_min;
+        ppdu.ldpc_codewords_max = codewords_max;
+        ppdu.ldpc_failed_min = failed_min;
+        ppdu.ldpc_failed_max = failed_max;
+        ppdu.ldpc_cap = cap;
       end else if (word == "endppdu") begin
         ppdu = null;
       end else begin

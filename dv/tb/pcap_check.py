@@ -15,15 +15,24 @@ FIELDS = ["frame.len", "radiotap.length", "radiotap.flags.badfcs", "wlan.fc.type
 def read_expected(path):
     """Return the MPDUs of the expected-result file in air order."""
     mpdus = []
+    first = 0
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         words = line.split("#", 1)[0].split()
+        if words and words[0] == "ppdu":
+            first = len(mpdus)
+        if words and words[0] == "ldpc":
+            # Codewords that may fail leave wrong bits in the MPDUs of their PPDU
+            if len(words) != 9:
+                raise ValueError(f"{path}:{number}: unparsed ldpc line")
+            for mpdu in mpdus[first:]:
+                mpdu["may_fail"] = int(words[6]) > 0
         if not words or words[0] != "mpdu":
             continue
         if len(words) != 11:
             raise ValueError(f"{path}:{number}: unparsed mpdu line")
         data = bytes.fromhex(words[10])
         mpdus.append({"length": len(data), "fcs": words[7] == "1", "truncated": words[9] == "1",
-                      "control": data[0] if data else None})
+                      "control": data[0] if data else None, "may_fail": False})
     return mpdus
 
 
@@ -110,15 +119,23 @@ def main():
         problems = []
         if length != frame["length"] and not (frame["truncated"] and 0 < length < frame["length"]):
             problems.append(f"length {length}, expected {frame['length']}")
-        wanted = type_subtype(frame["control"])
-        if wanted is not None and row[3] and not frame["truncated"] and int(row[3], 0) != wanted:
-            problems.append(f"type/subtype {row[3]}, expected 0x{wanted:04x}")
         fcs_good = row[4] == "1"
-        if not frame["truncated"] and fcs_good != frame["fcs"]:
-            problems.append(f"FCS status {row[4] or 'none'}, expected {'good' if frame['fcs'] else 'bad'}")
         marked_bad = row[2] in ("1", "True")
-        if marked_bad == frame["fcs"] and not frame["truncated"]:
-            problems.append("radiotap bad-FCS flag disagrees with the expected FCS")
+        wrong_bits = frame["may_fail"] and not fcs_good
+        wanted = type_subtype(frame["control"])
+        if (wanted is not None and row[3] and not frame["truncated"] and not wrong_bits
+                and int(row[3], 0) != wanted):
+            problems.append(f"type/subtype {row[3]}, expected 0x{wanted:04x}")
+        if frame["may_fail"] and not frame["truncated"]:
+            # A bad FCS is allowed here, but the receiver's flag must agree with the dissector
+            if marked_bad == fcs_good:
+                problems.append("radiotap bad-FCS flag disagrees with the dissector's FCS status")
+        else:
+            if not frame["truncated"] and fcs_good != frame["fcs"]:
+                problems.append(f"FCS status {row[4] or 'none'}, expected "
+                                f"{'good' if frame['fcs'] else 'bad'}")
+            if marked_bad == frame["fcs"] and not frame["truncated"]:
+                problems.append("radiotap bad-FCS flag disagrees with the expected FCS")
         state = "ok" if not problems else "ERROR " + ", ".join(problems)
         print(f"pcap_check: frame {number}: {length} bytes, type/subtype {row[3] or '-'}, "
               f"FCS status {row[4] or '-'}: {state}")

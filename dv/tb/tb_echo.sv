@@ -73,6 +73,7 @@ module tb_echo
   logic [APB_DATA_W-1:0] registers[int];
   logic [IRQ_BITS-1:0] irq_status;
   int unsigned events[NUM_EVENT_COUNTERS];
+  int unsigned ldpc_counts[3];
 
   // Take one play of the case
   function automatic void schedule_play(longint first_cycle, int cycles_per_sample);
@@ -103,6 +104,7 @@ module tb_echo
     if (!rst_n) begin
       irq_status <= '0;
       foreach (events[k]) events[k] = 0;
+      foreach (ldpc_counts[k]) ldpc_counts[k] = 0;
       next_plan = plans.size();
       open_plan = -1;
       stream_queue.delete();
@@ -131,6 +133,13 @@ module tb_echo
         if (cycle == plans[open_plan].end_event_cycle) begin
           rx_end <= 1'b1;
           events[1+int'(ppdu.reason)]++;
+
+          // Count the fewest codewords, failures and iterations the case allows
+          if (ppdu.ldpc_given) begin
+            ldpc_counts[0] += ppdu.ldpc_codewords_min;
+            ldpc_counts[1] += ppdu.ldpc_failed_min;
+            ldpc_counts[2] += ppdu.ldpc_codewords_min + ppdu.ldpc_failed_min * (ppdu.ldpc_cap - 1);
+          end
           irq_status[IRQ_RX_END] <= 1'b1;
           if (ppdu.reason != REASON_GOOD) irq_status[IRQ_RX_ERROR] <= 1'b1;
           if (ppdu.reason == REASON_OVERFLOW) irq_status[IRQ_OVERFLOW] <= 1'b1;
@@ -249,6 +258,9 @@ module tb_echo
     if (address >= REG_EVENT_BASE && address < REG_EVENT_BASE + 4 * NUM_EVENT_COUNTERS) begin
       return events[(address-REG_EVENT_BASE)/4];
     end
+    if (address == REG_LDPC_CODEWORDS) return ldpc_counts[0];
+    if (address == REG_LDPC_FAILED) return ldpc_counts[1];
+    if (address == REG_LDPC_ITERATIONS) return ldpc_counts[2];
     if (registers.exists(address)) return registers[address];
     if (reset_values.exists(address)) return reset_values[address];
     return '0;

@@ -350,8 +350,13 @@ module tb_scoreboard
     end
     latency = cycle - ppdu.last_sample_cycle;
     limit   = corrupt("latency_end") ? 0 : LATENCY_LIMIT_CYCLES;
-    check(latency <= limit, "latency_end", $sformatf(
-          "%s: rx_end %0d cycles after the last sample, limit %0d", where, latency, limit));
+    if (latency_free(ppdu)) begin
+      note($sformatf("%s: rx_end %0d cycles after the last sample, not checked at an iteration cap of %0d",
+                     where, latency, ppdu.ldpc_cap));
+    end else begin
+      check(latency <= limit, "latency_end", $sformatf(
+            "%s: rx_end %0d cycles after the last sample, limit %0d", where, latency, limit));
+    end
     note($sformatf(
          "rx_end for %s, reason %s, %0d cycles after its last sample",
          where,
@@ -360,6 +365,22 @@ module tb_scoreboard
          ),
          latency
          ));
+  endfunction
+
+  // A PPDU whose codewords may run to a cap above the reset cap of its width
+  function automatic bit latency_free(exp_ppdu ppdu);
+    int reset_cap;
+    case (ppdu.bw_mhz)
+      2: reset_cap = int'(LDPC_CAP_2MHZ_RESET);
+      4: reset_cap = int'(LDPC_CAP_4MHZ_RESET);
+      default: reset_cap = int'(LDPC_CAP_8MHZ_RESET);
+    endcase
+    return ppdu.ldpc_given && ppdu.ldpc_failed_max > 0 && ppdu.ldpc_cap > reset_cap;
+  endfunction
+
+  // A PPDU whose MPDUs may carry the wrong bits of a failed codeword
+  function automatic bit may_fail(exp_ppdu ppdu);
+    return ppdu.ldpc_given && ppdu.ldpc_failed_max > 0;
   endfunction
 
   // Hold cca_busy from detection to the computed end. The receiver's end comes from its own
@@ -585,6 +606,8 @@ module tb_scoreboard
     exp_ppdu ppdu;
     bit truncated = mpdu.last_user[TUSER_TRUNCATED] === 1'b1;
     bit matched;
+    bit wrong_bits;
+    bit same;
     string where;
     longint latency;
 
@@ -606,13 +629,17 @@ module tb_scoreboard
     position = find_mpdu(mpdu, expect_overflow && truncated);
     matched = position >= 0;
     if (!matched) position = pending_of(int'(mpdu.first_user[TUSER_SEQ_LSB+:TAG_W]));
+
+    // Pair an MPDU with a bad FCS with the next one of a PPDU that may fail codewords
+    wrong_bits = !matched && position >= 0 && may_fail(ppdus[mpdus[position].ppdu])
+                 && mpdu.last_user[TUSER_FCS_OK] === 1'b0;
     if (position < 0) begin
       check(0, "mpdu_unexpected", $sformatf(
             "MPDU of %0d bytes with sequence number %0d after every expected MPDU of a PPDU with that rxv_seq",
             mpdu.data.size(), mpdu.first_user[TUSER_SEQ_LSB+:TAG_W]));
       return;
     end
-    if (!matched) begin
+    if (!matched && !wrong_bits) begin
       check(0, "mpdu_bytes", $sformatf(
             "%0d bytes %s match no expected MPDU; next expected of its PPDU %0d bytes %s",
             mpdu.data.size(),
@@ -657,10 +684,17 @@ module tb_scoreboard
 
     // Bytes and status
     if (corrupt("mpdu_bytes")) wanted.data[0] ^= 8'h01;
-    check(same_bytes(mpdu.data, wanted.data, wanted.truncated || (expect_overflow && truncated),
-                     cut_extra(wanted)),
-          "mpdu_bytes", $sformatf(
-          "%s: bytes differ, %0d seen, %0d expected", where, mpdu.data.size(), wanted.data.size()));
+    same = same_bytes(mpdu.data, wanted.data, wanted.truncated || (expect_overflow && truncated),
+                      cut_extra(wanted));
+    if (wrong_bits) begin
+      check(mpdu.data.size() == wanted.data.size() || wanted.truncated || (expect_overflow && truncated),
+            "mpdu_bytes", $sformatf("%s: %0d bytes with a bad FCS, %0d expected", where,
+                                    mpdu.data.size(), wanted.data.size()));
+      note($sformatf("%s: FCS bad on a PPDU that may fail codewords, bytes not compared", where));
+    end else begin
+      check(same, "mpdu_bytes", $sformatf(
+            "%s: bytes differ, %0d seen, %0d expected", where, mpdu.data.size(), wanted.data.size()));
+    end
     check(!mpdu.user_changed ^ corrupt("axis_user"), "axis_user", $sformatf(
           "%s: tuser index, aggregation, resync or sequence changed inside the MPDU", where));
     check(mpdu.first_user[TUSER_SUBFRAME_LSB+:SUBFRAME_W] === SUBFRAME_W'(wanted.subframe + corrupt(
@@ -678,9 +712,10 @@ module tb_scoreboard
           "%s: resynchronized %b, expected %b", where, mpdu.first_user[TUSER_RESYNC], wanted.resync
           ));
     if (!(expect_overflow && truncated)) begin
-      check(mpdu.last_user[TUSER_FCS_OK] === (wanted.fcs_good ^ corrupt("mpdu_fcs")), "mpdu_fcs",
+      automatic bit fcs_wanted = (wanted.fcs_good && (same || !may_fail(ppdu))) ^ corrupt("mpdu_fcs");
+      check(mpdu.last_user[TUSER_FCS_OK] === fcs_wanted, "mpdu_fcs",
             $sformatf(
-            "%s: FCS good %b, expected %b", where, mpdu.last_user[TUSER_FCS_OK], wanted.fcs_good));
+            "%s: FCS good %b, expected %b", where, mpdu.last_user[TUSER_FCS_OK], fcs_wanted));
       check(truncated === (wanted.truncated ^ corrupt("mpdu_truncated")), "mpdu_truncated",
             $sformatf("%s: truncated %b, expected %b", where, truncated, wanted.truncated));
     end else begin
@@ -721,6 +756,9 @@ module tb_scoreboard
              where,
              latency
              ));
+      end else if (latency_free(ppdu)) begin
+        note($sformatf("%s: last byte %0d cycles after the last sample, not checked at an iteration cap of %0d",
+                       where, latency, ppdu.ldpc_cap));
       end else begin
         check(latency <= (corrupt("latency_byte") ? 0 : LATENCY_LIMIT_CYCLES), "latency_byte",
               $sformatf(
@@ -743,6 +781,43 @@ module tb_scoreboard
       counts[0]++;
       counts[1+int'(ppdus[i].reason)]++;
     end
+  endfunction
+
+  // Bounds of the LDPC counters since the last reset. A PPDU that ended in overflow may stop
+  // decoding anywhere, so only its maximum holds.
+  function automatic void expected_ldpc(output int given, output int counted,
+                                        output longint codewords_min, output longint codewords_max,
+                                        output longint failed_min, output longint failed_max,
+                                        output longint iterations_max, output int cap_min,
+                                        output int cap_max);
+    given = 0;
+    counted = 0;
+    codewords_min = 0;
+    codewords_max = 0;
+    failed_min = 0;
+    failed_max = 0;
+    iterations_max = 0;
+    cap_min = 32;
+    cap_max = 1;
+    foreach (ppdus[i]) begin
+      automatic exp_ppdu ppdu = ppdus[i];
+      automatic bit partial = ppdu.seen_reason == REASON_OVERFLOW || !ppdu.started;
+      if (ppdu.aborted || ppdu.start_cycle <= last_reset_cycle) continue;
+      if (i == 0 && optional_first && !ppdu.started) continue;
+      counted++;
+      if (!ppdu.ldpc_given) continue;
+      given++;
+      codewords_min += partial ? 0 : ppdu.ldpc_codewords_min;
+      codewords_max += ppdu.ldpc_codewords_max;
+      failed_min += partial ? 0 : ppdu.ldpc_failed_min;
+      failed_max += ppdu.ldpc_failed_max;
+      iterations_max += longint'(ppdu.ldpc_cap) * ppdu.ldpc_codewords_max;
+      if (ppdu.ldpc_codewords_max > 0) begin
+        if (ppdu.ldpc_cap < cap_min) cap_min = ppdu.ldpc_cap;
+        if (ppdu.ldpc_cap > cap_max) cap_max = ppdu.ldpc_cap;
+      end
+    end
+    if (cap_min > cap_max) cap_min = cap_max;
   endfunction
 
   // Outcome of every PPDU that ended in overflow

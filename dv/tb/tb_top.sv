@@ -807,6 +807,59 @@ module tb_top;
     note($sformatf("event counters read: %0d detections expected", expected[0]));
   endtask
 
+  // LDPC counters against the codeword counts of the case
+  task automatic check_ldpc_counters();
+    int given;
+    int counted;
+    int cap_min;
+    int cap_max;
+    longint codewords_min;
+    longint codewords_max;
+    longint failed_min;
+    longint failed_max;
+    longint iterations_max;
+    longint iterations_low;
+    longint iterations_high;
+    logic [APB_DATA_W-1:0] codewords;
+    logic [APB_DATA_W-1:0] failed;
+    logic [APB_DATA_W-1:0] iterations;
+    u_scoreboard.expected_ldpc(given, counted, codewords_min, codewords_max, failed_min, failed_max,
+                               iterations_max, cap_min, cap_max);
+    if (given == 0) begin
+      note("LDPC counters not checked: the case gives no codeword counts");
+      return;
+    end
+    if (given != counted) begin
+      check(0, "ldpc_counters", $sformatf("only %0d of %0d PPDUs give codeword counts", given, counted));
+      return;
+    end
+    if (corrupt("ldpc_counters")) codewords_min = codewords_max + 1;
+    u_apb.read(REG_LDPC_CODEWORDS, codewords, "ldpc_counters");
+    u_apb.read(REG_LDPC_FAILED, failed, "ldpc_counters");
+    u_apb.read(REG_LDPC_ITERATIONS, iterations, "ldpc_counters");
+    if ($isunknown({codewords, failed, iterations})) begin
+      check(0, "ldpc_counters", $sformatf("LDPC_CODEWORDS %h, LDPC_FAILED %h, LDPC_ITERATIONS %h not all known",
+                                          codewords, failed, iterations));
+      return;
+    end
+
+    // Each codeword runs one iteration at least, and a failed one runs to its cap
+    iterations_low = longint'(codewords) + longint'(failed) * (cap_min - 1);
+    iterations_high = longint'(codewords) * cap_max;
+    if (iterations_max < iterations_high) iterations_high = iterations_max;
+    check(codewords >= codewords_min && codewords <= codewords_max, "ldpc_counters",
+          $sformatf("LDPC_CODEWORDS %0d, expected %0d to %0d", codewords, codewords_min, codewords_max));
+    check(failed >= failed_min && failed <= failed_max && failed <= codewords, "ldpc_counters",
+          $sformatf("LDPC_FAILED %0d, expected %0d to %0d and at most LDPC_CODEWORDS", failed,
+                    failed_min, failed_max));
+    check(iterations >= iterations_low && iterations <= iterations_high, "ldpc_counters",
+          $sformatf("LDPC_ITERATIONS %0d, expected %0d to %0d for caps %0d to %0d", iterations,
+                    iterations_low, iterations_high, cap_min, cap_max));
+    note($sformatf("LDPC counters over %0d PPDUs: %0d codewords (%0d to %0d), %0d failed (%0d to %0d), %0d iterations (%0d to %0d)",
+                   counted, codewords, codewords_min, codewords_max, failed, failed_min, failed_max,
+                   iterations, iterations_low, iterations_high));
+  endtask
+
   // Interrupt status after each PPDU, then cleared
   task automatic check_interrupts(exp_ppdu ppdu);
     logic [APB_DATA_W-1:0] data;
@@ -1013,6 +1066,7 @@ module tb_top;
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
+      check_ldpc_counters();
     end
     finish_run();
   end
