@@ -564,6 +564,15 @@ the receiver is correct if it delivers any prefix of them. For a pair that does
 not exist, ``nsym`` and ``end`` are those of the transmitter, which the receiver
 cannot know.
 
+The ``.exp`` file of a case that enables LDPC or sends an LDPC PPDU gives an ``ldpc`` line
+in every PPDU, ``ldpc codewords <min> <max> failed <min> <max> cap <cap>``. It holds the
+codewords that the receiver decodes of the PPDU, how many of them may fail their parity
+checks, and the iteration cap of the PPDU's width, where a cap field of 0 is written as 1. A
+PPDU that is received whole decodes the N_CW of its layout. A PPDU that is not decoded
+(unsupported, SIG CRC, filtered by ID, BCC) decodes none. A PPDU filtered by receiver address
+decodes 1 to N_CW, because the address lies in codeword 0, and a PPDU cut by carrier loss 0 to
+N_CW. Other cases have no ``ldpc`` line, and the testbench then skips its counter check.
+
 A ``quality`` line after the MPDUs of a PPDU gives the ``rxv_snr`` in dB and
 ``rxv_sfo`` in ppm that the receiver must report, each with its tolerance. Only
 ``snr_steps``, ``snr_steps_sig_smoothing`` and ``quality_tag`` carry it. The expected SNR is the mean over the

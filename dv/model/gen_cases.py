@@ -10,7 +10,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from kdmodel import cases, channel, coding, ldpc, mac, phy, quality, tables, tx  # noqa: E402
+from kdmodel import (cases, channel, coding, ldpc, ldpc_fixed, mac, phy, quality, rx,  # noqa: E402
+                     tables, tx)
 
 OWN_ADDRESS = "02:00:00:00:00:01"
 PEER_ADDRESS = "02:00:00:00:00:10"
@@ -33,7 +34,15 @@ CTRL_RA_FILTER = 4
 CTRL_SMOOTHING = 8
 CTRL_LDPC_ENABLE = 32
 REG_LDPC_CFG = 0x04C
+LDPC_CFG_RESET = 0x0005080B
 AGC_CFG_RESET = 0x00402833
+
+# The demapper gives twice the max-log LLR with the sign of bit 1, the model's receiver the
+# max-log LLR with the sign of bit 0. The extra scales cover a receiver whose LLRs are off by a
+# factor of two either way.
+DEMAPPER_LLR_FACTOR = -2.0
+DEMAPPER_LLR_LIMIT = 31
+LLR_SCALES = (0.5, 1.0, 2.0)
 
 
 @dataclass
@@ -42,6 +51,7 @@ class Item:
     reason: str = "good"
     mpdus: list = field(default_factory=list)
     cut_after: int = None
+    ldpc_noisy: bool = False
 
 
 @dataclass
@@ -1312,7 +1322,72 @@ def build(case, table):
             rx_start + len(result.samples), mpdus))
         expected[-1].quality = expected_quality(
             case, item, result, quality.Link(case.snr_db, case.second_tap_db, ppm=case.ppm))
+        expected[-1].ldpc = expected_ldpc(case, item, result)
+    if any(item.ldpc_noisy for item, _, _ in placed):
+        least_failures(case, table, placed, expected, i_values, q_values)
     return i_values, q_values, expected
+
+
+def counts_ldpc(case):
+    """A case whose PPDUs carry the expected LDPC counters."""
+    return bool(case.ctrl & CTRL_LDPC_ENABLE) or any(
+        isinstance(s, Item) and (s.ppdu.ldpc or s.ppdu.extra.get("CODING")) for s in case.segments)
+
+
+def iteration_cap(case, width):
+    cfg = LDPC_CFG_RESET if case.ldpc_cfg is None else case.ldpc_cfg
+    return max(1, cfg >> {2: 0, 4: 8, 8: 16}[width] & 0x1F)
+
+
+def id_filtered(case, ppdu):
+    if not case.ctrl & CTRL_ID_FILTER or ppdu.uplink:
+        return False
+    return ppdu.id not in (OWN_ID, case.group_id)
+
+
+def expected_ldpc(case, item, result):
+    """Codewords the receiver decodes of one PPDU, and how many of them may fail."""
+    if not counts_ldpc(case):
+        return None
+    cap = iteration_cap(case, item.ppdu.width)
+    decoded = (item.ppdu.ldpc and result.ldpc_params is not None
+               and bool(case.ctrl & CTRL_LDPC_ENABLE)
+               and item.reason in ("good", "carrier_lost", "filtered")
+               and not (item.reason == "filtered" and id_filtered(case, item.ppdu)))
+    if not decoded:
+        return cases.ExpectedLdpc(0, 0, 0, 0, cap)
+    n_cw = result.ldpc_params.n_cw
+
+    # The receiver address sits in codeword 0, whose bits leave only after it is decoded.
+    # Neither a cut nor the address filter says how many codewords after that are decoded.
+    least = {"good": n_cw, "filtered": 1, "carrier_lost": 0}[item.reason]
+    return cases.ExpectedLdpc(least, n_cw, 0, n_cw if item.ldpc_noisy else 0, cap)
+
+
+def least_failures(case, table, placed, expected, i_values, q_values):
+    """Set the fewest failed codewords of each noisy PPDU from the model's LLRs.
+
+    The model's receiver gives the LLRs, and the fixed-point decoder runs them at the case's
+    iteration cap at each of LLR_SCALES. A PPDU expects the fewest failures seen.
+    """
+    config = rx.RxConfig.from_writes([(a, d) for a, d, _ in config_writes(case)],
+                                     max_mcs=rx.BUILD_MAX_MCS[case.builds[0]])
+    received = rx.Receiver(config, table).receive(channel.adc(i_values, q_values, 64))
+    for record, (item, result, _) in zip(expected, placed):
+        if not item.ldpc_noisy:
+            continue
+        found = [r for r in received if abs(int(r.start) - record.start) <= 4]
+        assert len(found) == 1 and found[0].ldpc_llrs is not None, (case.name, record.index)
+        llrs = found[0].ldpc_llrs
+        params = result.ldpc_params
+        assert len(llrs) == params.n_avbits, (case.name, record.index, len(llrs))
+        failures = []
+        for scale in LLR_SCALES:
+            quantized = np.clip(np.round(DEMAPPER_LLR_FACTOR * scale * llrs), -DEMAPPER_LLR_LIMIT,
+                                DEMAPPER_LLR_LIMIT).astype(np.int64)
+            _, words = ldpc_fixed.decode_ppdu(params, params.rate, quantized, record.ldpc.cap)
+            failures.append(sum(not word.parity_ok for word in words))
+        record.ldpc.failed_min = min(failures)
 
 
 def describe(case):

@@ -293,9 +293,17 @@ def check_case(name, directory, build="ap", receiver_class=rx.Receiver):
         assert got.reason == want.reason, f"{name}: reason {got.reason} for {want.reason}"
         assert got.fmt == want.fmt, f"{name}: format {got.fmt}"
         assert len(got.mpdus) == len(want.mpdus), f"{name}: {len(got.mpdus)} MPDUs"
+        may_fail = want.ldpc is not None and want.ldpc.failed_max > 0
         for want_mpdu, got_mpdu in zip(want.mpdus, got.mpdus):
             if want_mpdu.fcs_ok:
                 assert zlib.crc32(want_mpdu.data[:-4]).to_bytes(4, "little") == want_mpdu.data[-4:]
+            if may_fail and got_mpdu.data != want_mpdu.data:
+                # A failed codeword leaves wrong bytes of the same length and a bad FCS
+                assert (got_mpdu.index, got_mpdu.aggregated, got_mpdu.resync, got_mpdu.fcs_ok,
+                        got_mpdu.truncated, len(got_mpdu.data)) == (
+                            want_mpdu.index, want_mpdu.aggregated, want_mpdu.resync, False,
+                            want_mpdu.truncated, len(want_mpdu.data)), f"{name}: MPDU flags"
+                continue
             assert (got_mpdu.index, got_mpdu.aggregated, got_mpdu.resync, got_mpdu.fcs_ok,
                     got_mpdu.truncated) == (want_mpdu.index, want_mpdu.aggregated,
                                             want_mpdu.resync, want_mpdu.fcs_ok,

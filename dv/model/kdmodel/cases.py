@@ -37,6 +37,19 @@ class ExpectedQuality:
 
 
 @dataclass
+class ExpectedLdpc:
+    codewords_min: int
+    codewords_max: int
+    failed_min: int
+    failed_max: int
+    cap: int
+
+    def record(self):
+        return (f"ldpc codewords {self.codewords_min} {self.codewords_max} "
+                f"failed {self.failed_min} {self.failed_max} cap {self.cap}")
+
+
+@dataclass
 class ExpectedPpdu:
     index: int
     start: int
@@ -53,6 +66,7 @@ class ExpectedPpdu:
     end: int
     mpdus: list = field(default_factory=list)
     quality: "ExpectedQuality" = None
+    ldpc: "ExpectedLdpc" = None
 
     def record(self):
         lines = [
@@ -67,6 +81,8 @@ class ExpectedPpdu:
                 f"fcs {int(mpdu.fcs_ok)} trunc {int(mpdu.truncated)} {mpdu.data.hex()}")
         if self.quality is not None:
             lines.append(self.quality.record())
+        if self.ldpc is not None:
+            lines.append(self.ldpc.record())
         lines.append("endppdu")
         return lines
 
@@ -145,6 +161,9 @@ def read_expected(path):
             elif words[0] == "quality" and current is not None and len(words) == 7:
                 current.quality = ExpectedQuality(float(words[2]), float(words[3]),
                                                   float(words[5]), float(words[6]))
+            elif words[0] == "ldpc" and current is not None and len(words) == 9:
+                current.ldpc = ExpectedLdpc(int(words[2]), int(words[3]), int(words[5]),
+                                            int(words[6]), int(words[8]))
             elif words[0] == "endppdu" and current is not None:
                 ppdus.append(current)
                 current = None

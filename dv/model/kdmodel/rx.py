@@ -80,6 +80,7 @@ class RxPpdu:
     common_phase: list = field(default_factory=list)
     ldpc_params: object = None
     ldpc_failed: int = 0
+    ldpc_llrs: np.ndarray = None
 
 
 def ldpc_decode(params, llrs, iterations):
@@ -415,6 +416,7 @@ class Receiver:
             llrs.append(tone_llrs.reshape(-1)[order])
         decoded = len(equalized)
         if params is not None:
+            result.ldpc_llrs = np.concatenate(llrs)
             coded, failed, complete = ldpc_decode(params, np.concatenate(llrs),
                                                   self.config.ldpc_iterations)
             result.ldpc_failed = failed
