@@ -488,6 +488,18 @@ The self-test decodes each case with the MCS limit of every build it holds for.
        once, SNR 32 dB
      - RX_EN, LDPC
      - good twice
+   * - ``ldpc_cap1_w2``, ``ldpc_cap0_w4``, ``ldpc_cap4_w8``
+     - Three unaggregated LDPC PPDUs at MCS 5 of 100, 200 and 300 bytes at 2, 4 or 8 MHz,
+       SNR 18, 18 and 15 dB. ``LDPC_CFG`` holds caps of 1, 5 and 9, of 5, 0 and 9, and of 1,
+       0 and 4 at 2, 4 and 8 MHz, so the cap of the case's own width is 1, 0 (counted as 1)
+       and 4 (``ldpc_cap4_w8`` access point)
+     - RX_EN, LDPC
+     - good three times, and codewords that fail their parity checks
+   * - ``ldpc_low_snr_w2``
+     - The same three PPDUs at 2 MHz and SNR 12 dB, with a cap of 31 at 2 MHz and an
+       energy-detect threshold of 50 dB, above the 42 dB of its noise
+     - RX_EN, LDPC
+     - good three times, every codeword failed
    * - ``back_to_back_short``
      - A 60-byte MPDU at MCS 3, 80 samples (40 us) of noise, a 40-byte MPDU at
        MCS 0, SNR 30 dB
@@ -572,6 +584,17 @@ PPDU that is received whole decodes the N_CW of its layout. A PPDU that is not d
 (unsupported, SIG CRC, filtered by ID, BCC) decodes none. A PPDU filtered by receiver address
 decodes 1 to N_CW, because the address lies in codeword 0, and a PPDU cut by carrier loss 0 to
 N_CW. Other cases have no ``ldpc`` line, and the testbench then skips its counter check.
+
+The PPDUs of the ``ldpc_cap`` and ``ldpc_low_snr`` cases may fail codewords, so their
+``ldpc`` lines allow failures up to N_CW. The fewest failures come from the model. The
+generator decodes the case with the floating-point receiver, turns its LLRs into those of the
+demapper (twice the max-log LLR, positive for bit 1, saturated to 31) at scales of 0.5, 1 and
+2, runs ``ldpc_fixed`` at the case's cap on each, and writes the fewest failed codewords of
+the three. ``ldpc_cap1_w2``, ``ldpc_cap0_w4`` and ``ldpc_low_snr_w2`` fail every codeword
+that way, and ``ldpc_cap4_w8`` at least 4 of its 6. The floating-point receiver itself
+decodes every MPDU of the ``ldpc_cap`` cases and none of ``ldpc_low_snr_w2``, and the
+self-test accepts an MPDU of such a PPDU with other bytes of the same length when its FCS
+is bad.
 
 A ``quality`` line after the MPDUs of a PPDU gives the ``rxv_snr`` in dB and
 ``rxv_sfo`` in ppm that the receiver must report, each with its tolerance. Only

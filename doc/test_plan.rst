@@ -260,8 +260,14 @@ LDPC
 These tests play the ``ldpc_`` and ``random_ldpc_`` cases of the reference model
 (``doc/model.rst``) into both builds, which hold ``kd_ldpc``. Each case was decoded by the
 model's floating-point receiver with belief propagation, which delivers every MPDU of it as
-expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and writes
-``LDPC_CFG`` with an iteration cap of 16 at every width.
+expected, except ``ldpc_low_snr_w2``, whose MPDUs fail their FCS there too. Every case but
+``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and writes ``LDPC_CFG`` with an iteration
+cap of 16 at every width, except the ``ldpc_cap`` and ``ldpc_low_snr`` cases, whose caps are
+given below.
+
+Every test that plays an LDPC case reads ``LDPC_CODEWORDS``, ``LDPC_FAILED`` and
+``LDPC_ITERATIONS`` at its end and checks them against the ``ldpc`` lines of the case
+(``ldpc_counters`` in ``doc/testbench.rst``). In the clean cases no codeword may fail.
 
 .. list-table::
    :header-rows: 1
@@ -331,6 +337,29 @@ expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and wri
    * - Random sequences that mix BCC and LDPC
      - ``random_ldpc_ap_w2_s1``, ``random_ldpc_ap_w4_s1``, ``random_ldpc_ap_w8_s1``,
        ``random_ldpc_sta_w2_s1``, ``random_ldpc_sta_w4_s1``
+   * - LDPC counters: the codewords of each PPDU from its layout, none failed in a clean
+       case, and the iterations between the codewords and the caps' sum; none for a PPDU
+       that is unsupported, filtered by ID, BCC or LDPC with ``CTRL.LDPC_EN`` clear
+     - Every test of this section
+   * - LDPC counters after a reset mid-PPDU and over plays of one case
+     - ``ldpc_reset_mid_decode``, ``sta_ldpc_reset_mid_decode``, ``ldpc_overflow``,
+       ``sta_ldpc_overflow``
+   * - LDPC counters of a PPDU that stops early: 1 to N_CW codewords when filtered by
+       receiver address, 0 to N_CW when cut by carrier loss (bounds only)
+     - ``ldpc_filtered_ra``, ``ldpc_carrier_lost`` and their ``sta_`` versions, and the
+       PPDUs filtered by address in the ``random_ldpc_`` tests
+   * - A cap of 1, and a cap field of 0 counted as 1, at 18 dB SNR: codewords fail, the
+       iterations equal the codewords, the PPDUs end good, and each MPDU with wrong bits
+       leaves with ``fcs_ok`` low
+     - ``ldpc_cap1_w2``, ``ldpc_cap0_w4`` and their ``sta_`` versions
+   * - Caps that differ per width: the cap of the channel's width, not another field of
+       ``LDPC_CFG``, bounds the iterations of the failed codewords. The three cases hold
+       caps of 1, 5 and 9, of 5, 0 and 9, and of 1, 0 and 4 at 2, 4 and 8 MHz.
+     - ``ldpc_cap1_w2`` (2 MHz), ``ldpc_cap0_w4`` (4 MHz), ``ldpc_cap4_w8`` (8 MHz, cap 4,
+       at least 4 of 6 codewords failed at 15 dB, access point)
+   * - The largest cap, 31, at 12 dB SNR, where every codeword fails after 31 iterations and
+       every PPDU still ends good with one MPDU of bad FCS
+     - ``ldpc_low_snr_w2``, ``sta_ldpc_low_snr_w2``
    * - Bank handoff: one unit per bank, one writer per line port, every codeword decoded
        once and delivered in order, and a full or decoded bank passed on within its bound
      - ``kd_ldpc_handoff_check`` in every test above; ``make formal``
@@ -340,7 +369,7 @@ The reset lines put the reset shortly after a codeword has arrived, when the dec
 expected to be busy with it. They were chosen from the model's layout and the receiver's
 latency of about 700 cycles before the decoder, not from a run of ``kd_ldpc``.
 
-The tests above play about 4.0 million clock cycles of samples in all (each test's samples
+The tests above play about 4.5 million clock cycles of samples in all (each test's samples
 times its cycles per sample, times its plays), plus the drain after each:
 
 .. list-table::
@@ -371,6 +400,10 @@ times its cycles per sample, times its plays), plus the drain after each:
      - 263,000, 176,000 and 145,000
    * - ``random_ldpc_sta_w2_s1``, ``_w4_s1``
      - 335,000 and 228,000
+   * - ``ldpc_cap1_w2``, ``ldpc_low_snr_w2`` and their ``sta_`` versions
+     - 79,000 each
+   * - ``ldpc_cap0_w4``, ``sta_ldpc_cap0_w4``, ``ldpc_cap4_w8``
+     - 64,000, 64,000 and 60,000
 
 Targets
 -------

@@ -722,9 +722,17 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``
      - Scenario ``play`` expected to be unknown
      - ``scenario`` once
+   * - ``ldpc_counters``
+     - ``ldpc_cap4_w8``
+     - Fewest codewords set one above the most, and ``pslverr`` expected on its reads
+     - ``ldpc_counters`` 4 times (1 value and 3 reads)
 
 The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
 reported the frame count and the length as mismatches.
+
+The corrupted run of ``ldpc_counters`` was also run against the access-point design on
+``ldpc_w8_mcs9``, and on ``ldpc_w8_ampdu`` in the ``reset`` scenario with ``+reset_line=4200``,
+and failed 4 times in each. ``echo_ldpc_counters`` passes.
 
 The corrupted runs of ``mpdu_unexpected``, ``sig_known``, ``reg_write``,
 ``reg_table``, ``pcap``, ``axis_reset`` and ``apb_read`` were also run against the

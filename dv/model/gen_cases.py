@@ -278,6 +278,7 @@ def case_list():
     out.extend(end_and_smoothing_cases())
     out.extend(ldpc_cases())
     out.extend(reset_cases())
+    out.extend(ldpc_counter_cases())
     return out
 
 
@@ -1187,6 +1188,37 @@ def ldpc_cases():
         "each repeats all 648 bits of its codeword once",
         ctrl=LDPC_CTRL, width=4, segments=with_gaps(items, 400, 600, 600),
         cfo_hz=5e3, snr_db=32.0, ldpc_cfg=LDPC_CAPS))
+    return out
+
+
+def ldpc_counter_cases():
+    out = []
+
+    def noisy(width, mcs, length, sequence, seed):
+        item = ldpc_item(width, mcs, own_frame(length, sequence, 0x70 + sequence % 16), seed)
+        item.ldpc_noisy = True
+        return item
+
+    # The cap of the channel's width differs from the other two fields in every case. At 12 dB
+    # the noise lies 2 dB over the energy-detect threshold at reset, so that case raises it.
+    for name, seed, width, caps, snr_db, builds, note, threshold_db in (
+            ("ldpc_cap1_w2", 320, 2, (1, 5, 9), 18.0, ("ap", "sta"), "a cap of 1 at 2 MHz", None),
+            ("ldpc_cap0_w4", 321, 4, (5, 0, 9), 18.0, ("ap", "sta"),
+             "a cap field of 0 at 4 MHz, which counts as 1", None),
+            ("ldpc_cap4_w8", 322, 8, (1, 0, 4), 15.0, ("ap",), "a cap of 4 at 8 MHz", None),
+            ("ldpc_low_snr_w2", 323, 2, (31, 16, 16), 12.0, ("ap", "sta"),
+             "the largest cap, 31, at 2 MHz", 50)):
+        items = [noisy(width, 5, length, 400 + 4 * (seed - 320) + k, 0x41 + 3 * k)
+                 for k, length in enumerate((100, 200, 300))]
+        cfg = caps[0] | caps[1] << 8 | caps[2] << 16
+        out.append(Case(
+            name, seed,
+            f"Three LDPC PPDUs of 100, 200 and 300 bytes at {width} MHz MCS 5, SNR {snr_db:g} dB, "
+            f"with LDPC_CFG caps of {caps[0]}, {caps[1]} and {caps[2]} at 2, 4 and 8 MHz, so "
+            f"{note}; codewords may fail their parity checks",
+            ctrl=LDPC_CTRL, width=width, builds=builds,
+            segments=with_gaps(items, 200 * width, 200 * width, 200 * width),
+            snr_db=snr_db, ldpc_cfg=cfg, energy_threshold_db=threshold_db))
     return out
 
 
