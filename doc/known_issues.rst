@@ -148,6 +148,19 @@ Missed targets and checks not run
      - D_TM 6 and 9 at 4 and 8 MHz are the VHT 40 and 80 MHz values. No
        public statement of the S1G values themselves was found; D_TM 4 at
        2 MHz and the formula were.
+   * - Latency above the reset iteration caps
+     - The interface specification gives its 768-cycle limit for the reset caps of
+       ``LDPC_CFG``, and no limit for higher caps. ``latency_end`` and ``latency_byte``
+       are therefore printed only, not checked, for a PPDU that may fail codewords at a
+       cap above the reset cap of its width. At a cap of 31, ``rx_end`` came 909 to 926
+       cycles after the last sample in ``ldpc_low_snr_w2`` and 1,659 to 1,676 in
+       ``sta_ldpc_low_snr_w2``.
+   * - LDPC counters of a PPDU that stops early
+     - The specification does not say which codewords of a PPDU filtered by receiver
+       address, cut by carrier loss or ended by an overflow are decoded, so
+       ``ldpc_counters`` checks only bounds for them (1 to N_CW, 0 to N_CW and 0 to
+       N_CW). The check compares sums over a run and cannot tell which PPDU a codeword
+       came from.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -407,7 +420,9 @@ Features not yet built or not shown
      - Both banks busy (``cg_ldpc_banks``), the iteration cap reached, the stop rule
        in the iteration at the cap and the check pass (``cg_ldpc_outcomes``), and LLR
        and repetition lines written from a line register (``cg_ldpc_writes``) are hit
-       only by ``unit/ldpc``. No top-level case runs a codeword to its cap. Both banks
+       only by ``unit/ldpc``. The ``ldpc_cap`` and ``ldpc_low_snr`` tests run codewords to
+       their cap and through the check pass at the top level, but they have not been run
+       with ``make coverage``, so their bins there are not measured. Both banks
        busy cannot happen at the top level at any cap, by the reasoning in the test
        plan's cover points, which was not checked by a top-level run. The
        cover module reads ``kd_ldpc_assemble`` (``bypass``, ``write_constant``,
