@@ -6,7 +6,7 @@ module, ``tb_top``, instantiates the access-point receiver ``kd_rx_ap`` or, when
 define ``KD_BUILD_STA`` is set, the station receiver ``kd_rx_sta``. It plays a case
 written by the reference model (see the reference model document) into the ADC
 ports, boots the tables and the case's configuration over APB, takes the MPDU
-stream with a sink that stalls at random, and compares everything the receiver
+stream with a sink that stalls at random or in a fixed pattern, and compares everything the receiver
 reports with the case's expected-result file. Every test ends with one line of the
 form ``<test>: N passed, M failed``, and a failing test ends with ``$fatal``, so
 the simulator exits with a nonzero status.
@@ -64,7 +64,8 @@ four-state simulator, whose command is given in ``tools/README.rst``.
 Every run prints its progress with the cycle count in brackets: the boot, each play
 of the sample file, every ``rx_start``, the SIG fields, the quality fields, every
 ``rx_end`` with its reason and latency, every MPDU with its first bytes, and the
-time at which ``cca_busy`` fell. A failed check prints ``ERROR check <name>`` and a
+time at which ``cca_busy`` fell. At the end it prints how many last beats kept 1, 2, 3
+and 4 bytes. A failed check prints ``ERROR check <name>`` and a
 specific message. The first ten failures of each check are printed, and all are
 counted. At the end the failures are listed per check.
 
@@ -108,6 +109,17 @@ line. The test then fails on its exit status.
    * - ``+stall_seed=<n>``
      - 1
      - Seed of the stall pattern
+   * - ``+stall_low=<n>``
+     - 0
+     - With n above 0, ``m_axis_tready`` follows a fixed pattern in place of the random
+       stalls: n cycles low, then ``+stall_high`` cycles high, in turn
+   * - ``+stall_high=<n>``
+     - 1
+     - Cycles high in each period of the fixed pattern
+   * - ``+stall_runs=<n>``
+     - 0
+     - Low runs of the fixed pattern, after which ``m_axis_tready`` stays high. With 0 the
+       pattern repeats to the end of the run.
    * - ``+pre_lines=<n>``, ``+post_lines=<n>``
      - 0, 100
      - Sample periods of padding before the first play and after the last
@@ -182,7 +194,13 @@ file, then every line of the case's configuration file. Only transfers to the
 traveling-pilot table may have wait states.
 
 The sink drives ``m_axis_tready`` from a seeded xorshift generator, so the stall
-pattern is the same in every simulator. The ``overflow`` scenario holds
+pattern is the same in every simulator. With ``+stall_low`` it follows a fixed pattern
+instead, which holds ``tready`` low until the first cycle with ``tvalid`` high and then
+starts with its first low run. A period of one cycle low and one high toggles ``tready``
+every cycle, a long low run with one cycle high gives single-cycle pulses, and one low
+run (``+stall_runs=1``) holds the stream once for a given time. After every low run of
+256 cycles or more the sink prints how many beats left back to back once ``tready``
+rose. The ``overflow`` scenario holds
 ``tready`` low for whole plays.
 
 Checks
@@ -217,6 +235,8 @@ the specification, never from the receiver.
    * - ``axis_protocol``, ``axis_keep``, ``axis_user``
      - Beat stable while stalled, ``tkeep`` all ones except a low-aligned last beat,
        and ``tuser`` fields other than the last-beat status equal on every beat
+   * - ``axis_status``
+     - ``fcs_ok`` and ``truncated`` low on every beat of an MPDU but its last
    * - ``rx_end_reason``
      - Reason of every ``rx_end``
    * - ``rx_pair``
@@ -550,6 +570,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``mcs0_clean``, 50 % stalls
      - Held data expected to change
      - ``axis_protocol`` on every stalled beat
+   * - ``axis_status``
+     - ``mcs0_clean``
+     - Status bits required on every beat before the last
+     - ``axis_status`` on each of the 24 beats before the last
    * - ``rx_end_reason``, ``rx_pair``, ``sig_valid``, ``sig_hold``, ``quality``
      - ``mcs0_clean``
      - Expected value changed
@@ -687,8 +711,8 @@ The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` a
 reported the frame count and the length as mismatches.
 
 The corrupted runs of ``mpdu_unexpected``, ``sig_known``, ``reg_write``,
-``reg_table``, ``pcap``, ``axis_reset`` and ``apb_read`` were also run against the
-access-point design, and each failed the same number of times as against the
+``reg_table``, ``pcap``, ``axis_reset``, ``apb_read`` and ``axis_status`` were also run
+against the access-point design, and each failed the same number of times as against the
 behavioural receiver. A run with an unknown scenario name (``+scenario=bogus``)
 failed on ``scenario`` once.
 
@@ -699,7 +723,9 @@ simulator.
 
 The corrupted runs of ``mpdu_bytes``, ``mpdu_seq``, ``mpdu_order``, ``mpdu_once``,
 ``mpdu_missing``, ``mpdu_unexpected`` and ``missed_detection`` were run again after the
-MPDUs were paired by sequence number, and failed as in the table. ``echo_sigcrc_then_fcs_bad``
+MPDUs were paired by sequence number, and failed as in the table. The clean runs
+``echo_stall_hold``, ``echo_stall_pulse`` and ``echo_stall_toggle`` play ``ampdu`` with a
+hold of 5,000 cycles, a one-cycle pulse in every 16 and ``tready`` toggling, and pass. ``echo_sigcrc_then_fcs_bad``
 and ``echo_enable_before_stf`` pass. ``overflow_flag`` and ``overflow_full_start`` have no
 corrupted run, because the behavioural receiver never overflows, and no clean read-back run
 exists, because its register model keeps every bit written and answers ``SAMPLE_COUNT`` with

@@ -15,11 +15,24 @@ module tb_axis_sink
 );
 
   localparam logic [TUSER_W-1:0] BEAT_FIELDS = TUSER_W'((1 << TUSER_FCS_OK) | (1 << TUSER_TRUNCATED));
+  localparam longint LONG_LOW_CYCLES = 256;
 
   int unsigned                   stall_percent;
   int unsigned                   random_state = 32'h1234_5678;
   bit                            hold;
   bit                            protocol_break;
+
+  // Fixed stall pattern
+  int unsigned                   pattern_low;
+  int unsigned                   pattern_high;
+  int unsigned                   pattern_runs;
+  bit                            pattern_started;
+  int unsigned                   pattern_phase;
+  int unsigned                   runs_done;
+  longint                        low_since;
+  int unsigned                   release_beats;
+  bit                            release_counting;
+  int unsigned                   last_keep_counts[AXIS_KEEP_W+1];
 
   // Beat history for the stability check
   logic                          last_waiting;
@@ -40,6 +53,7 @@ module tb_axis_sink
     tready = 1'b0;
     last_waiting = 1'b0;
     last_reset = 1'b0;
+    low_since = -1;
   end
 
   task automatic configure(int unsigned percent, int unsigned seed);
@@ -47,11 +61,64 @@ module tb_axis_sink
     random_state  = (seed == 0) ? 32'h1234_5678 : seed;
   endtask
 
+  task automatic configure_pattern(int unsigned low, int unsigned high, int unsigned runs);
+    pattern_low  = low;
+    pattern_high = (high == 0) ? 1 : high;
+    pattern_runs = runs;
+  endtask
+
   // Draw the ready line
   always @(posedge clk) begin
     if (hold) tready <= 1'b0;
+    else if (pattern_low > 0) tready <= pattern_ready();
     else if (stall_percent == 0) tready <= 1'b1;
     else tready <= (xorshift(random_state) % 100) >= stall_percent;
+  end
+
+  // Step through the low and high runs, then stay ready after the last low run
+  function automatic bit pattern_ready();
+    bit ready;
+    if (!pattern_started) begin
+      if (rst_n !== 1'b1 || tvalid !== 1'b1) return 1'b0;
+      pattern_started = 1'b1;
+      pattern_phase = 0;
+      note($sformatf("stall pattern starts, tready low for %0d and high for %0d cycles in turn, %0s",
+                     pattern_low, pattern_high,
+                     pattern_runs == 0 ? "repeated" : $sformatf("%0d low runs", pattern_runs)));
+    end
+    if (pattern_runs > 0 && runs_done >= pattern_runs) return 1'b1;
+    ready = pattern_phase >= pattern_low;
+    pattern_phase++;
+    if (pattern_phase == pattern_low + pattern_high) begin
+      pattern_phase = 0;
+      runs_done++;
+    end
+    return ready;
+  endfunction
+
+  // Report each long low run and how many beats leave back to back after it
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && pattern_started) begin
+      if (tready !== 1'b1) begin
+        if (low_since < 0) low_since = cycle;
+        release_counting = 1'b0;
+      end else if (low_since >= 0) begin
+        if (cycle - low_since >= LONG_LOW_CYCLES) begin
+          note($sformatf("tready released after %0d cycles low", cycle - low_since));
+          release_beats = 0;
+          release_counting = 1'b1;
+        end
+        low_since = -1;
+      end
+      if (release_counting) begin
+        if (tvalid === 1'b1) begin
+          release_beats++;
+        end else begin
+          note($sformatf("%0d beats left back to back after the release", release_beats));
+          release_counting = 1'b0;
+        end
+      end
+    end
   end
 
   // Check reset and the handshake rules
@@ -125,6 +192,15 @@ module tb_axis_sink
           "tkeep %b with tlast %b", tkeep, tlast));
     if ((tuser & ~BEAT_FIELDS) !== (assembling.first_user & ~BEAT_FIELDS)) begin
       assembling.user_changed = 1'b1;
+    end
+
+    // Status bits belong to the last beat only
+    if (tlast !== 1'b1) begin
+      check(((tuser & BEAT_FIELDS) === '0) ^ corrupt("axis_status"), "axis_status", $sformatf(
+            "fcs_ok %b truncated %b on beat %0d of an MPDU before its last", tuser[TUSER_FCS_OK],
+            tuser[TUSER_TRUNCATED], assembling.data.size() / AXIS_KEEP_W));
+    end else if (keep_ok) begin
+      last_keep_counts[keep_count]++;
     end
     for (int lane = 0; lane < AXIS_KEEP_W; lane++) begin
       if (tkeep[lane] === 1'b1) assembling.data.push_back(tdata[8*lane+:8]);

@@ -734,6 +734,8 @@ module tb_top;
     write_plan();
     note($sformatf("stream: %0d beats, %0d stalled cycles, %0d partial MPDUs dropped by reset; APB: %0d transfers",
                    u_sink.beats, u_sink.stalled_cycles, u_sink.dropped_partial, u_apb.transfers));
+    note($sformatf("last beats with 1, 2, 3 and 4 bytes kept: %0d, %0d, %0d, %0d", u_sink.last_keep_counts[1],
+                   u_sink.last_keep_counts[2], u_sink.last_keep_counts[3], u_sink.last_keep_counts[4]));
     foreach (u_scoreboard.overflow_kinds[i]) u_cover.sample_overflow(u_scoreboard.overflow_kinds[i]);
     foreach (failures_by_check[name]) note($sformatf("check %s failed %0d times", name, failures_by_check[name]));
     $display("%s: %0d passed, %0d failed", test_name, pass_count, fail_count);
@@ -952,6 +954,16 @@ module tb_top;
       if (!$value$plusargs("stall_seed=%d", seed)) seed = 1;
       u_sink.configure(percent, seed);
       u_scoreboard.stream_stalled = (percent > 0);
+    end
+    begin
+      int low;
+      int high;
+      int runs;
+      if (!$value$plusargs("stall_low=%d", low)) low = 0;
+      if (!$value$plusargs("stall_high=%d", high)) high = 1;
+      if (!$value$plusargs("stall_runs=%d", runs)) runs = 0;
+      u_sink.configure_pattern(low, high, runs);
+      if (low > 0) u_scoreboard.stream_stalled = 1'b1;
     end
     note($sformatf("test %s, %s build, scenario %s, case %s", test_name, BUILD_NAME, scenario, case_stem));
     fill_reset_values();
