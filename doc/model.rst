@@ -488,6 +488,22 @@ The self-test decodes each case with the MCS limit of every build it holds for.
        once, SNR 32 dB
      - RX_EN, LDPC
      - good twice
+   * - ``ldpc_last_beat_w4``
+     - 4 MHz LDPC: PSDUs of 3 and 45 bytes at MCS 7, and of 134 (MCS 7), 107
+       (MCS 5) and 80 bytes (MCS 3) that fill their symbols with no pad bits.
+       Then three A-MPDUs whose last MPDU ends with the PSDU on a partial word
+       of 3, 2 and 1 bytes: MPDUs of 1, 2, 3 and 4 bytes, an ACK, 49, 50, 51
+       and 247 bytes at MCS 7, of 48, 45 and 134 bytes at MCS 4, and of 46, 53
+       and 45 bytes at MCS 5. -6 kHz CFO, SNR 32 dB
+     - RX_EN, LDPC
+     - good eight times, the MPDUs of 1 to 4 bytes with a bad FCS
+   * - ``ldpc_stall_w8``, ``ldpc_stall_w4``
+     - An LDPC A-MPDU at 8 MHz MCS 9 (22 symbols) or 4 MHz MCS 7 (62 symbols)
+       of nine MPDUs (an ACK, 997, 31, 998, 1, 999, 34, 1,000 and 4 bytes)
+       that take exactly 1,023 words of the output buffer, then a 203-byte
+       MPDU 200 us later, +4 kHz CFO, SNR 34 dB (``ldpc_stall_w8`` access point)
+     - RX_EN, LDPC
+     - good twice, the MPDUs of 1 and 4 bytes with a bad FCS
    * - ``back_to_back_short``
      - A 60-byte MPDU at MCS 3, 80 samples (40 us) of noise, a 40-byte MPDU at
        MCS 0, SNR 30 dB

@@ -268,6 +268,7 @@ def case_list():
     out.extend(end_and_smoothing_cases())
     out.extend(ldpc_cases())
     out.extend(reset_cases())
+    out.extend(ldpc_output_cases())
     return out
 
 
@@ -1177,6 +1178,98 @@ def ldpc_cases():
         "each repeats all 648 bits of its codeword once",
         ctrl=LDPC_CTRL, width=4, segments=with_gaps(items, 400, 600, 600),
         cfo_hz=5e3, snr_db=32.0, ldpc_cfg=LDPC_CAPS))
+    return out
+
+
+def exact_ampdu_item(width, mcs, n_sym_init, frames, seed):
+    """An LDPC A-MPDU whose last MPDU ends with the PSDU, so no EOF padding follows it."""
+    capacity = tx.ldpc_psdu_capacity(width, mcs, n_sym_init)
+    psdu = mac.build_ampdu(frames, capacity)
+    assert len(psdu) == capacity and psdu.endswith(frames[-1]), (mcs, capacity)
+    return Item(tx.Ppdu(width=width, mcs=mcs, id=OWN_ID, psdu=psdu, aggregation=True, seed=seed,
+                        ldpc=True),
+                mpdus=[cases.ExpectedMpdu(i, True, False, coding.fcs_ok(f), False, f)
+                       for i, f in enumerate(frames)])
+
+
+def checked_mpdus(item):
+    """Expected MPDUs of an A-MPDU item, confirmed by the model's deaggregator."""
+    parsed = mac.parse_ampdu(item.ppdu.psdu)
+    assert [(m.index, m.resync, m.fcs_ok, m.truncated, m.data) for m in item.mpdus] == parsed
+    return item
+
+
+def stall_frames(first_sequence):
+    """MPDUs of every last-beat size that fill exactly 1,023 buffer words."""
+    frames = [mac.ack_frame(OWN_ADDRESS)]
+    for index, length in enumerate((997, 31, 998)):
+        frames.append(own_frame(length, first_sequence + index, 0x21 + 0x10 * index))
+    frames.append(bytes((0x6D,)))
+    for index, length in enumerate((999, 34, 1000)):
+        frames.append(own_frame(length, first_sequence + 3 + index, 0x51 + 0x10 * index))
+    frames.append(bytes((0x15, 0x26, 0x37, 0x48)))
+    assert sum(-(-len(f) // 4) for f in frames) == BUFFER_WORDS
+    return frames
+
+
+def ldpc_output_cases():
+    out = []
+
+    # Unaggregated PSDUs with every last-beat size, some ending exactly with the data field
+    three = bytes((0xE5, 0x5E, 0x96))
+    single = [(7, three), (7, own_frame(45, 400, 0x81)), (7, own_frame(134, 401, 0x82)),
+              (5, own_frame(107, 402, 0x83)), (3, own_frame(80, 403, 0x84))]
+    items = []
+    for index, (mcs, frame) in enumerate(single):
+        items.append(Item(tx.Ppdu(width=4, mcs=mcs, id=OWN_ID, psdu=frame, seed=0x41 + index,
+                                  ldpc=True),
+                          mpdus=[cases.ExpectedMpdu(0, False, False, coding.fcs_ok(frame), False,
+                                                    frame)]))
+    for item in items[2:]:
+        n_dbps = phy.mcs_params(4, item.ppdu.mcs)[2]
+        assert (8 * len(item.ppdu.psdu) + phy.SERVICE_BITS) % n_dbps == 0
+
+    # A-MPDUs with MPDUs of 1 to 4 bytes, an ACK and padding of 0 to 3 bytes, whose last
+    # MPDU ends on a partial word of 3, 2 and 1 bytes with the PSDU
+    short = [bytes((0x5B,)), bytes((0xA6, 0x6A)), bytes((0x71, 0x17, 0x39)),
+             bytes((0x11, 0x22, 0x33, 0x44))]
+    first = short + [mac.ack_frame(OWN_ADDRESS)] + [
+        own_frame(length, 404 + k, 0x90 + k) for k, length in enumerate((49, 50, 51, 247))]
+    second = [own_frame(48, 408, 0xA0), own_frame(45, 409, 0xA1), own_frame(134, 410, 0xA2)]
+    third = [own_frame(46, 411, 0xB0), own_frame(53, 412, 0xB1), own_frame(45, 413, 0xB2)]
+    items += [checked_mpdus(exact_ampdu_item(4, 7, 7, first, 0x46)),
+              checked_mpdus(exact_ampdu_item(4, 4, 6, second, 0x47)),
+              checked_mpdus(exact_ampdu_item(4, 5, 3, third, 0x48))]
+    assert [len(i.ppdu.psdu) % 4 for i in items[5:]] == [3, 2, 1]
+    out.append(Case(
+        "ldpc_last_beat_w4", 320,
+        "LDPC PPDUs at 4 MHz whose MPDUs end on last beats of 1 to 4 bytes: PSDUs of 3, 45, 134, "
+        "107 and 80 bytes (the last three fill their symbols exactly), and three A-MPDUs with "
+        "MPDUs of 1 to 4 bytes, an ACK, delimiter padding of 0 to 3 bytes and a last MPDU that "
+        "ends with the PSDU on a partial word of 3, 2 and 1 bytes",
+        ctrl=LDPC_CTRL, width=4, segments=with_gaps(items), cfo_hz=-6e3, snr_db=32.0,
+        ldpc_cfg=LDPC_CAPS))
+
+    # A-MPDUs whose MPDUs fill exactly the 1,023 buffer words that a stalled MAC can leave
+    # waiting without an overflow, then a PPDU written after the buffer has wrapped
+    for name, seed, width, mcs, builds, sequence in (
+            ("ldpc_stall_w8", 321, 8, 9, ("ap",), 420),
+            ("ldpc_stall_w4", 322, 4, 7, ("ap", "sta"), 430)):
+        frames = stall_frames(sequence)
+        burst = ldpc_ampdu_item(width, mcs, frames, seed & 0x7F)
+        burst.mpdus = [cases.ExpectedMpdu(i, True, False, coding.fcs_ok(f), False, f)
+                       for i, f in enumerate(frames)]
+        checked_mpdus(burst)
+        after = own_frame(203, sequence + 6, 0xC0)
+        n_sym = ldpc_layout_of(burst).n_sym
+        out.append(Case(
+            name, seed,
+            f"An LDPC A-MPDU at {width} MHz MCS {mcs} ({n_sym} data symbols) of nine MPDUs of "
+            "1 to 1,000 bytes that fill exactly 1,023 buffer words, then a 203-byte MPDU",
+            ctrl=LDPC_CTRL, width=width, builds=builds,
+            segments=with_gaps([burst, ldpc_item(width, mcs, after, (seed + 1) & 0x7F)],
+                               200 * width, 200 * width, 200 * width),
+            cfo_hz=4e3, snr_db=34.0, ldpc_cfg=LDPC_CAPS))
     return out
 
 
