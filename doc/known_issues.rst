@@ -77,9 +77,8 @@ Missed targets and checks not run
        and reads the duty counters without checking them (``doc/testbench.rst``).
        The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
        them channel smoothing at the top level, the uplink indication of the ID
-       filter, unsupported STBC, MU and NDP PPDUs at the top level, ``tkeep``
-       with three bytes, the ``IRQ_STATUS`` bits for carrier loss and
-       overflow, collisions of the status and counter registers with hardware
+       filter, unsupported STBC, MU and NDP PPDUs at the top level, the
+       ``IRQ_STATUS`` bits for carrier loss and overflow, collisions of the status and counter registers with hardware
        updates, configuration written during a PPDU and a pilot-table read
        while the equalizer reads it.
    * - Coverage of the gain loop

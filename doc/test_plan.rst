@@ -18,7 +18,8 @@ the SIG fields at ``rxv_sig_valid`` are the expected ones, ``rxv_quality_valid``
 comes with ``rx_end``, the front state is LISTEN 64 cycles after the computed end,
 ``cca_busy`` is held from detection to the computed end and falls within 192 cycles of it
 when only noise follows, ``rx_end`` and the last byte arrive within 768 cycles of the
-last sample, the stream keeps its beat while stalled, the outputs are inactive in
+last sample, the stream keeps its beat while stalled, ``fcs_ok`` and ``truncated`` are low
+on every beat before an MPDU's last, the outputs are inactive in
 reset, every table and configuration write completes without error, there is no
 ``rx_start`` outside a PPDU of the case, and the capture passes ``pcap_check.py``.
 
@@ -198,7 +199,7 @@ Output stream and buffer
    * - ``tkeep`` on a last beat of 1 or 2 bytes
      - ``beacon`` (25 bytes), ``ampdu`` (a 50-byte MPDU)
    * - ``tkeep`` on a last beat of 3 bytes
-     - Not yet
+     - ``ldpc_last_beat_w4``, ``sta_ldpc_last_beat_w4`` (see LDPC)
 
 Reset, registers and interrupt
 ------------------------------
@@ -328,6 +329,23 @@ expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and wri
    * - Random MAC stalls on a decoded burst
      - ``ldpc_backpressure`` (50 % on ``ldpc_codes_w4``), and 30 % in the ``random_ldpc_``
        tests
+   * - MPDUs that end on last beats of 1, 2, 3 and 4 bytes, unaggregated and in A-MPDUs:
+       PSDUs of 3 and 45 bytes with pad bits behind them and of 134, 107 and 80 bytes that
+       end with the data field, MPDUs of 1 to 4 bytes and a 14-byte ACK as subframes,
+       delimiter padding of 0 to 3 bytes, and A-MPDUs whose last MPDU ends with the PSDU on
+       a partial word of 3, 2 and 1 bytes
+     - ``ldpc_last_beat_w4`` (no stall, so the last byte is held to 768 cycles),
+       ``sta_ldpc_last_beat_w4`` (``tready`` toggling every cycle)
+   * - A MAC that holds ``tready`` low from the first beat of a burst until after its
+       ``rx_end``, so that MPDUs of exactly 1,023 words wait in the buffer at once, the most
+       that the Output buffer section of the interface allows without an overflow. Then a
+       PPDU written after the pointers have passed the end of the buffer.
+     - ``ldpc_stall_hold`` (8 MHz MCS 9, held 34,000 cycles), ``sta_ldpc_stall_hold``
+       (4 MHz MCS 7, held 82,000 cycles). Both runs delivered the 1,023 beats back to back
+       once ``tready`` rose.
+   * - ``tready`` in single-cycle pulses and toggling every cycle on a decoded burst
+     - ``ldpc_stall_pulse`` (one cycle high in 32), ``ldpc_stall_toggle``,
+       ``sta_ldpc_last_beat_w4``
    * - Random sequences that mix BCC and LDPC
      - ``random_ldpc_ap_w2_s1``, ``random_ldpc_ap_w4_s1``, ``random_ldpc_ap_w8_s1``,
        ``random_ldpc_sta_w2_s1``, ``random_ldpc_sta_w4_s1``
@@ -340,7 +358,7 @@ The reset lines put the reset shortly after a codeword has arrived, when the dec
 expected to be busy with it. They were chosen from the model's layout and the receiver's
 latency of about 700 cycles before the decoder, not from a run of ``kd_ldpc``.
 
-The tests above play about 4.0 million clock cycles of samples in all (each test's samples
+The tests above play about 4.5 million clock cycles of samples in all (each test's samples
 times its cycles per sample, times its plays), plus the drain after each:
 
 .. list-table::
@@ -367,10 +385,29 @@ times its cycles per sample, times its plays), plus the drain after each:
      - 46,000 and 81,000
    * - ``ldpc_overflow``, ``sta_ldpc_overflow`` (five plays)
      - 115,000 and 202,000
+   * - ``ldpc_last_beat_w4``, ``sta_ldpc_last_beat_w4``
+     - 112,000 each
+   * - ``ldpc_stall_hold``, ``ldpc_stall_pulse``, ``ldpc_stall_toggle``,
+       ``sta_ldpc_stall_hold``
+     - 65,000 each, and 119,000
    * - ``random_ldpc_ap_w2_s1``, ``_w4_s1``, ``_w8_s1``
      - 263,000, 176,000 and 145,000
    * - ``random_ldpc_sta_w2_s1``, ``_w4_s1``
      - 335,000 and 228,000
+
+Beside these tests, the stall cases were run outside the list with ``dv/run_tests.py
+--tests`` on a list in the build folder, which is not committed. ``ldpc_stall_w8`` ran with
+pulses of one cycle in 3 and in 64, ``tready`` high for 2 and 3 cycles in every 3 and 4,
+95 % random stalls, one hold of 15,000 cycles that ends in the middle of the burst, and holds
+of 4,000 cycles with 200 cycles high between them. ``ldpc_stall_w4`` ran with the pulses of one
+cycle in 32 and the toggling in the station build and with the hold in the access-point build, and
+``ldpc_last_beat_w4`` with pulses of one cycle in 4 and with 90 % random stalls. Every run
+passed. A hold of 45,000 cycles on ``ldpc_stall_w8`` reaches into the second PPDU while the
+1,023 words still wait. That PPDU then delivered one beat with its first four bytes,
+``truncated`` set and ``fcs_ok`` clear, and ended with ``rx_end`` overflow, as the Output
+buffer section of ``doc/interface.rst`` requires, so one word more than the tests hold
+overflows the buffer. The six new tests also passed in the four-state simulator, run by the
+script of ``make test-sim`` with their names.
 
 Targets
 -------
