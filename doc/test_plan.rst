@@ -341,8 +341,9 @@ expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and wri
        that the Output buffer section of the interface allows without an overflow. Then a
        PPDU written after the pointers have passed the end of the buffer.
      - ``ldpc_stall_hold`` (8 MHz MCS 9, held 34,000 cycles), ``sta_ldpc_stall_hold``
-       (4 MHz MCS 7, held 82,000 cycles). Both runs delivered the 1,023 beats back to back
-       once ``tready`` rose.
+       (4 MHz MCS 7, held 82,000 cycles). In the last runs the hold ended 7,075 and 6,430
+       cycles after the burst's ``rx_end``, before the next PPDU wrote its first word, and the
+       1,023 beats then left back to back.
    * - ``tready`` in single-cycle pulses and toggling every cycle on a decoded burst
      - ``ldpc_stall_pulse`` (one cycle high in 32), ``ldpc_stall_toggle``,
        ``sta_ldpc_last_beat_w4``
