@@ -276,6 +276,15 @@ Weaknesses found by reasoning or by probes
        although every byte was delivered. A PPDU that starts while an earlier
        overflow word is still unread delivers nothing. Both follow the rule
        of ``doc/interface.rst``.
+   * - Stall tests
+     - The sink does not see how many words wait in the buffer, so the holds of
+       ``ldpc_stall_hold`` and ``sta_ldpc_stall_hold`` are cycle counts chosen from the
+       timing of their cases. If the time from the first beat to the burst's ``rx_end``
+       grew by more than about 6,400 cycles, the hold would end before the last words are
+       written, and the test would still pass with fewer words held at once. The log
+       gives both cycles. The rate at which held words leave after a
+       release is printed, not checked, because ``doc/interface.rst`` gives no figure
+       for it, and the last byte is not held to 768 cycles while the sink stalls.
    * - MPDU proof
      - The proofs of ``make formal`` run a four-word buffer, MPDUs under 16
        bytes and fewer than 63 MPDUs per PPDU. The checker's assertion that
