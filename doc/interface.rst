@@ -335,7 +335,9 @@ derived from the SIG length, MCS, aggregation setting and guard interval and
 counted from the timing measured on LTF1 (see Clear channel assessment). The
 receiver is back in listen within 64 cycles (2 us) of it. Decoding of the last
 symbols continues after that, and the last byte and ``rx_end`` arrive within
-768 cycles of the PPDU's last data sample.
+768 cycles of the PPDU's last data sample. This limit holds at the reset
+iteration caps of ``LDPC_CFG`` and for a MAC that takes each beat as it is
+offered. Under MAC stalls the bytes wait in the output buffer below.
 
 Carrier loss is judged against the noise floor that the receiver averages
 while it listens. The floor follows a rise of the noise by 10 dB to within 1

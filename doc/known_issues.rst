@@ -298,6 +298,10 @@ Weaknesses found by reasoning or by probes
        gives both cycles. The rate at which held words leave after a
        release is printed, not checked, because ``doc/interface.rst`` gives no figure
        for it, and the last byte is not held to 768 cycles while the sink stalls.
+   * - MPDU of four bytes
+     - By the residue rule of ``doc/mpdu.rst``, a four-byte MPDU that is the FCS
+       of no data (four zero bytes) leaves with ``fcs_ok`` set. No test plays one,
+       and ``doc/interface.rst`` does not state the case.
    * - MPDU proof
      - The proofs of ``make formal`` run a four-word buffer, MPDUs under 16
        bytes and fewer than 63 MPDUs per PPDU. The checker's assertion that

@@ -477,7 +477,8 @@ The LDPC decoder reports every codeword it has decoded, and three counters follo
        included
 
 A codeword counts in LDPC_FAILED exactly when the hard decisions that it delivers do not satisfy
-every parity check of its code, whether it stopped early or at its cap. Such a codeword still
+every parity check of its code. Only a codeword that runs to its cap can fail, because the early
+stop needs every check to hold. Such a codeword still
 delivers its hard decisions, and the PPDU goes on.
 The damage shows as ``fcs_ok`` low on the MPDU that holds the wrong bits, or as a failed CRC of an
 A-MPDU delimiter, after which the next MPDU is found by the signature scan (``resync``). The

@@ -471,6 +471,10 @@ committed with the generator. ``make random-long`` writes the longer set (seeds 
 
    make random-long BUILD=build JOBS=2
 
+On commit ``25a2920`` (the RTL of ``e389405``, the testbench before the LDPC counter and
+stall checks), ``make random-long`` ran 100 cases, 50 BCC and 50 with BCC and LDPC mixed, and
+all 100 passed in 16 minutes with 3 jobs.
+
 Cover points
 ------------
 
