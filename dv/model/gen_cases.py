@@ -1103,6 +1103,15 @@ def ldpc_cases():
         segments=with_gaps([ldpc_ampdu_item(4, 7, frames, 0x34)], lead=600, tail=600),
         cfo_hz=-4e3, snr_db=32.0, ldpc_cfg=LDPC_CAPS))
 
+    # The same A-MPDU with enough noise that some codewords take a second iteration
+    out.append(Case(
+        "ldpc_w4_ampdu_noisy", 330,
+        "A 4 MHz MCS 7 LDPC A-MPDU of three 400-byte MPDUs at 27 dB SNR, whose codewords need "
+        "more than one iteration, for the iteration-cap scenario of the station build",
+        ctrl=LDPC_CTRL | CTRL_ID_FILTER, width=4,
+        segments=with_gaps([ldpc_ampdu_item(4, 7, frames, 0x34)], lead=600, tail=600),
+        cfo_hz=-4e3, snr_db=27.0, ldpc_cfg=LDPC_CAPS))
+
     # A 1-byte and a 2-byte PSDU, whose constant lines are the most against the fewest LLRs
     one = bytes((0x5A,))
     two = bytes((0xC3, 0x3C))
