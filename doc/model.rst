@@ -463,6 +463,10 @@ The self-test decodes each case with the MCS limit of every build it holds for.
      - 4 MHz MCS 7 LDPC A-MPDU of three 400-byte MPDUs, six codewords, SNR 32 dB
      - RX_EN, ID filter, LDPC
      - good, three MPDUs
+   * - ``ldpc_w4_ampdu_noisy``
+     - The same A-MPDU at 27 dB SNR, where a codeword can need a second iteration
+     - RX_EN, ID filter, LDPC
+     - good, three MPDUs
    * - ``ldpc_w2_mcs7_1byte``
      - 2 MHz LDPC: a 1-byte PSDU at MCS 7 (one symbol and the extra one, a 648
        codeword with 280 shortened and 256 repeated bits), a 2-byte PSDU at
