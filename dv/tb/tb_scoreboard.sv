@@ -41,6 +41,7 @@ module tb_scoreboard
   int truncated_seen;
   int last_seq = -1;
   longint last_reset_cycle;
+  longint last_clear_cycle = -1;
   int plan_index[$];
   int plan_length[$];
   bit plan_truncated[$];
@@ -740,8 +741,10 @@ module tb_scoreboard
     foreach (ppdus[i]) begin
       if (ppdus[i].aborted || ppdus[i].start_cycle <= last_reset_cycle) continue;
       if (i == 0 && optional_first && !ppdus[i].started) continue;
-      counts[0]++;
-      counts[1+int'(ppdus[i].reason)]++;
+
+      // A COUNT_CLEAR write of the test drops the events before it
+      if (!ppdus[i].started || ppdus[i].rx_start_cycle > last_clear_cycle) counts[0]++;
+      if (!ppdus[i].ended || ppdus[i].rx_end_cycle > last_clear_cycle) counts[1+int'(ppdus[i].reason)]++;
     end
   endfunction
 

@@ -647,8 +647,6 @@ module tb_top;
 
   task automatic scenario_reset();
     logic [APB_DATA_W-1:0] data;
-    logic error;
-    bit timed_out;
     int line = reset_line;
     if (line < 0) line = (case_ppdus[0].start_line + case_ppdus[0].end_line) / 2;
     play_case(0);
@@ -665,12 +663,7 @@ module tb_top;
     end
     // Release reset and start an access in the same edge
     apply_reset(RESET_CYCLES);
-    u_apb.access(1'b0, REG_BUILD, '0, data, error, timed_out, 1'b1);
-    check(!timed_out && error === 1'b0, "apb_first_access",
-          $sformatf("first read after reset: timed out %b, PSLVERR %b", timed_out, error));
-    check(data === (reset_values[REG_BUILD] ^ 32'(corrupt("apb_first_access"))), "apb_first_access",
-          $sformatf("first read after reset: BUILD 0x%08x, expected 0x%08x", data, reset_values[REG_BUILD]));
-    note($sformatf("first access after reset read BUILD 0x%08x", data));
+    first_access();
 
     boot();
     play_case(1);
@@ -704,6 +697,471 @@ module tb_top;
     if (read_back_all) check_read_back();
     boot();
     scenario_play();
+  endtask
+
+  // Meetings of register writes and resets with an LDPC PPDU
+  string meet_kind;
+  int meet_codewords;
+  int meet_beat;
+  int meet_offsets[$];
+  int meet_seen;
+
+  // Read the meeting settings
+  task automatic read_meet_settings();
+    string text;
+    int first = 0;
+    if (!$value$plusargs("meet=%s", meet_kind)) meet_kind = "";
+    if (!$value$plusargs("meet_codewords=%d", meet_codewords)) meet_codewords = -1;
+    if (!$value$plusargs("meet_beat=%d", meet_beat)) meet_beat = 1;
+    if (!$value$plusargs("meet_offsets=%s", text)) text = "0";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        meet_offsets.push_back(text.substr(first, i - 1).atoi());
+        first = i + 1;
+      end
+    end
+  endtask
+
+  // Index of PPDU i of a play in the scoreboard
+  function automatic int meet_ppdu(int play, int index);
+    return play * case_ppdus.size() + index;
+  endfunction
+
+  // Wait for the next rx_start or rxv_sig_valid of the device
+  task automatic wait_rx_start();
+    @(posedge clk iff (rst_n === 1'b1 && rx_start === 1'b1));
+  endtask
+
+  task automatic wait_sig_valid();
+    @(posedge clk iff (rst_n === 1'b1 && rxv_sig_valid === 1'b1));
+  endtask
+
+  // Wait until the scoreboard has seen the PPDU's rx_end
+  task automatic wait_ppdu_end(int index);
+    while (!u_scoreboard.ppdus[index].ended && cycle < max_cycles) @(posedge clk);
+  endtask
+
+  // Write a register while a PPDU is open and read it back at once
+  task automatic meet_write(logic [APB_ADDR_W-1:0] address, logic [APB_DATA_W-1:0] value, int index,
+                            string what);
+    logic [APB_DATA_W-1:0] data;
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    longint started = cycle;
+    u_apb.write(address, value, "meet_write");
+    check(ppdu.started && !ppdu.ended, "meet_timing",
+          $sformatf("PPDU %0d of play %0d: %s came %s", ppdu.index, ppdu.play, what,
+                    ppdu.ended ? "after its rx_end" : "before its rx_start"));
+    u_apb.read(address, data, "meet_write");
+    check(data === value, "meet_write",
+          $sformatf("register 0x%03x reads 0x%08x right after writing 0x%08x", address, data, value));
+    meet_seen++;
+    note($sformatf("%s: 0x%03x = 0x%08x written at cycle %0d, %0d cycles after rx_start, %0d from the last sample",
+                   what, address, value, started, started - ppdu.rx_start_cycle,
+                   started - ppdu.last_sample_cycle));
+  endtask
+
+  // Poll STATUS after the air end until the front is back in LISTEN with the PPDU still open,
+  // so that a write after it meets the decoding of the last codewords
+  task automatic wait_decode_tail(int index);
+    logic [APB_DATA_W-1:0] data = '0;
+    bit seen = 1'b0;
+    while (cycle < u_scoreboard.ppdus[index].last_sample_cycle) @(posedge clk);
+    while (!seen && !u_scoreboard.ppdus[index].ended) begin
+      yield_to_probe();
+      u_apb.read(REG_STATUS, data, "meet_status");
+      seen = data[1:0] == 2'd0 && data[6] === 1'b1;
+    end
+    check(seen, "meet_timing", $sformatf("PPDU %0d: rx_end came before STATUS showed LISTEN with the PPDU open",
+                                         u_scoreboard.ppdus[index].index));
+    note($sformatf("STATUS 0x%08x %0d cycles after the last sample", data,
+                   cycle - u_scoreboard.ppdus[index].last_sample_cycle));
+  endtask
+
+  // Read the three LDPC counters
+  task automatic read_ldpc_counts(output logic [APB_DATA_W-1:0] codewords, output logic [APB_DATA_W-1:0] failed,
+                                  output logic [APB_DATA_W-1:0] iterations);
+    u_apb.read(REG_LDPC_CODEWORDS, codewords, "meet_counts");
+    u_apb.read(REG_LDPC_FAILED, failed, "meet_counts");
+    u_apb.read(REG_LDPC_ITERATIONS, iterations, "meet_counts");
+  endtask
+
+  // Counter growth over one PPDU, read after its rx_end
+  task automatic ppdu_counts(int index, input logic [APB_DATA_W-1:0] earlier[3],
+                             output logic [APB_DATA_W-1:0] delta[3]);
+    logic [APB_DATA_W-1:0] now[3];
+    wait_ppdu_end(index);
+    repeat (8) @(posedge clk);
+    read_ldpc_counts(now[0], now[1], now[2]);
+    foreach (delta[k]) delta[k] = now[k] - earlier[k];
+    note($sformatf("PPDU %0d of play %0d: %0d codewords, %0d failed, %0d iterations", u_scoreboard.ppdus[index].index,
+                   u_scoreboard.ppdus[index].play, delta[0], delta[1], delta[2]));
+  endtask
+
+  // Expect a PPDU of the case to end unsupported with nothing delivered
+  function automatic void expect_unsupported(int index);
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    ppdu.reason = REASON_UNSUPPORTED;
+    for (int k = 0; k < ppdu.mpdu_count; k++) u_scoreboard.mpdus[ppdu.mpdu_first+k].aborted = 1'b1;
+    note($sformatf("PPDU %0d of play %0d now expected unsupported", ppdu.index, ppdu.play));
+  endfunction
+
+  // Expect a PPDU of the case to go undetected
+  function automatic void expect_undetected(int index);
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    ppdu.aborted = 1'b1;
+    for (int k = 0; k < ppdu.mpdu_count; k++) u_scoreboard.mpdus[ppdu.mpdu_first+k].aborted = 1'b1;
+    note($sformatf("PPDU %0d of play %0d now expected undetected", ppdu.index, ppdu.play));
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] case_ctrl();
+    logic [APB_DATA_W-1:0] ctrl = 32'h1;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CTRL) ctrl = cfg_data[i];
+    return ctrl;
+  endfunction
+
+  // CTRL.LDPC_EN cleared and set during LDPC PPDUs, three plays of a one-PPDU case
+  task automatic meet_ldpc_enable();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl();
+    logic [APB_DATA_W-1:0] earlier[3];
+    logic [APB_DATA_W-1:0] delta[3];
+    int index;
+
+    // Clear it during the data field, the PPDU is decoded
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(0);
+    index = meet_ppdu(0, 0);
+    wait_sig_valid();
+    repeat (200) @(posedge clk);
+    meet_write(REG_CTRL, ctrl & ~(32'd1 << CTRL_LDPC_ENABLE), index, "CTRL.LDPC_EN cleared in the data field");
+    ppdu_counts(index, earlier, delta);
+    check(delta[0] == meet_codewords && delta[1] == 0, "meet_ldpc_en",
+          $sformatf("play 0: %0d codewords, %0d failed, expected %0d and 0", delta[0], delta[1], meet_codewords));
+    wait_play_done();
+
+    // Set it right after the detection of a PPDU that found it clear, which stays unsupported
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(1);
+    index = meet_ppdu(1, 0);
+    expect_unsupported(index);
+    wait_rx_start();
+    meet_write(REG_CTRL, ctrl, index, "CTRL.LDPC_EN set after rx_start");
+    ppdu_counts(index, earlier, delta);
+    check(delta[0] == 0 && delta[2] == 0, "meet_ldpc_en",
+          $sformatf("play 1: %0d codewords and %0d iterations for an unsupported PPDU", delta[0], delta[2]));
+    wait_play_done();
+
+    // Clear it while the last codewords are decoded after the front is back in LISTEN
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(2);
+    index = meet_ppdu(2, 0);
+    wait_decode_tail(index);
+    meet_write(REG_CTRL, ctrl & ~(32'd1 << CTRL_LDPC_ENABLE), index, "CTRL.LDPC_EN cleared in the decode tail");
+    ppdu_counts(index, earlier, delta);
+    check(delta[0] == meet_codewords && delta[1] == 0, "meet_ldpc_en",
+          $sformatf("play 2: %0d codewords, %0d failed, expected %0d and 0", delta[0], delta[1], meet_codewords));
+    wait_play_done();
+    drain();
+  endtask
+
+  // Check that the receiver has stopped after the rx_end of a PPDU that met a cleared RX_EN
+  task automatic check_stopped(int index);
+    logic [APB_DATA_W-1:0] data;
+    wait_ppdu_end(index);
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    u_apb.read(REG_STATUS, data, "meet_rx_en");
+    check(data[4] === 1'b1 && data[6] === 1'b0 && data[3:0] === 4'h0, "meet_rx_en",
+          $sformatf("STATUS 0x%08x %0d cycles after the rx_end, expected idle", data, LISTEN_LIMIT_CYCLES));
+    note($sformatf("STATUS 0x%08x %0d cycles after the rx_end, cca_busy %b", data, LISTEN_LIMIT_CYCLES, cca_busy));
+  endtask
+
+  // CTRL.RX_EN cleared during LDPC PPDUs, three plays of a one-PPDU case
+  task automatic meet_receive_enable();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1;
+    int index;
+
+    // Clear it in the data field, the PPDU completes and the receiver stops
+    play_case(0);
+    index = meet_ppdu(0, 0);
+    wait_sig_valid();
+    repeat (200) @(posedge clk);
+    meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the data field");
+    check_stopped(index);
+    wait_play_done();
+
+    // Play once with the receiver stopped, then set it again
+    play_case(1);
+    expect_undetected(meet_ppdu(1, 0));
+    wait_play_done();
+    u_apb.write(REG_CTRL, ctrl, "meet_write");
+    note($sformatf("CTRL.RX_EN set again, cca_busy %b", cca_busy));
+    repeat (IDLE_STREAM_CYCLES) @(posedge clk);
+    note($sformatf("cca_busy %b %0d cycles later", cca_busy, IDLE_STREAM_CYCLES));
+
+    // Clear it while the last codewords are decoded
+    play_case(2);
+    index = meet_ppdu(2, 0);
+    wait_decode_tail(index);
+    meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the decode tail");
+    check_stopped(index);
+    wait_play_done();
+    drain();
+  endtask
+
+  // LDPC_CFG written during LDPC PPDUs: the cap sampled at detection holds for every codeword
+  task automatic meet_iteration_cap();
+    logic [APB_DATA_W-1:0] low_cap = 32'h0001_0101;
+    logic [APB_DATA_W-1:0] high_cap = 32'h0010_1010;
+    logic [APB_DATA_W-1:0] earlier[3];
+    logic [APB_DATA_W-1:0] delta[3];
+    int index;
+    u_apb.write(REG_LDPC_CFG, low_cap, "meet_write");
+
+    // Cap 1 at detection, 16 written before the first codeword
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(0);
+    index = meet_ppdu(0, 0);
+    wait_rx_start();
+    meet_write(REG_LDPC_CFG, high_cap, index, "LDPC_CFG caps 16 after rx_start");
+    ppdu_counts(index, earlier, delta);
+    check(delta[0] == meet_codewords && delta[2] == delta[0], "meet_cap",
+          $sformatf("play 0 at cap 1: %0d codewords in %0d iterations, expected %0d codewords of one iteration",
+                    delta[0], delta[2], meet_codewords));
+    wait_play_done();
+
+    // Cap 16 at detection, 1 written before the first codeword
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(1);
+    index = meet_ppdu(1, 0);
+    wait_rx_start();
+    meet_write(REG_LDPC_CFG, low_cap, index, "LDPC_CFG caps 1 after rx_start");
+    ppdu_counts(index, earlier, delta);
+    check(delta[0] == meet_codewords && delta[2] > delta[0] && delta[1] == 0, "meet_cap",
+          $sformatf("play 1 at cap 16: %0d codewords in %0d iterations, %0d failed, expected %0d codewords and more iterations than one each",
+                    delta[0], delta[2], delta[1], meet_codewords));
+    wait_play_done();
+
+    // Cap 1 from the write, 16 written in the decode tail
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(2);
+    index = meet_ppdu(2, 0);
+    wait_decode_tail(index);
+    meet_write(REG_LDPC_CFG, high_cap, index, "LDPC_CFG caps 16 in the decode tail");
+    ppdu_counts(index, earlier, delta);
+    check(delta[0] == meet_codewords && delta[2] == delta[0], "meet_cap",
+          $sformatf("play 2 at cap 1: %0d codewords in %0d iterations, expected %0d codewords of one iteration",
+                    delta[0], delta[2], meet_codewords));
+    wait_play_done();
+    drain();
+  endtask
+
+  // Hold off while the listen probe of the scoreboard is about to read STATUS
+  task automatic yield_to_probe();
+    while (next_probe < u_scoreboard.ppdus.size()
+           && u_scoreboard.release_due(next_probe) - STATUS_READ_CYCLES - cycle inside {[-1 : 6]})
+      @(posedge clk);
+  endtask
+
+  // Run one transfer whose setup phase starts at a given edge of the play, and say whether it
+  // started there without another transfer in between. The call is made one edge early, so two
+  // transfers are at least three edges apart.
+  task automatic timed_access(bit write, logic [APB_ADDR_W-1:0] address, logic [APB_DATA_W-1:0] value,
+                              longint origin, longint tick, output logic [APB_DATA_W-1:0] data,
+                              output bit on_time);
+    logic error;
+    bit timed_out;
+    int unsigned transfers;
+    while (cycle - origin < tick - 1) @(posedge clk);
+    on_time = !u_apb.busy && cycle - origin == tick - 1;
+    transfers = u_apb.transfers;
+    u_apb.access(write, address, value, data, error, timed_out);
+    on_time &= u_apb.transfers == transfers + 1 && cycle - origin == tick + 2;
+    check(!timed_out && error === 1'b0, "meet_counts",
+          $sformatf("transfer to 0x%03x: timed out %b, PSLVERR %b", address, timed_out, error));
+  endtask
+
+  // Read LDPC_CODEWORDS on every third edge of one phase until the PPDU ends, and keep the
+  // edge of the first read that shows each codeword report
+  task automatic scan_reports(int index, longint origin, int phase, ref longint first_read[$]);
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] last;
+    bit on_time;
+    longint tick;
+    u_apb.read(REG_LDPC_CODEWORDS, last, "meet_counts");
+    tick = cycle - origin + 4;
+    while (tick % 3 != phase) tick++;
+    while (!u_scoreboard.ppdus[index].ended && cycle < max_cycles) begin
+      yield_to_probe();
+      while (cycle - origin > tick - 1) tick += 3;
+      timed_access(1'b0, REG_LDPC_CODEWORDS, '0, origin, tick, value, on_time);
+      if (value != last) begin
+        check(value == last + 1 && on_time, "meet_count_clear",
+              $sformatf("LDPC_CODEWORDS went from %0d to %0d at edge %0d of the play, on time %b", last, value,
+                        tick, on_time));
+        first_read.push_back(tick);
+      end
+      last = value;
+      tick += 3;
+    end
+    note($sformatf("%0d codeword reports found by reads on edges of phase %0d", first_read.size(), phase));
+  endtask
+
+  // COUNT_CLEAR written at edges around each codeword report. Three plays find the edge of the
+  // first read that shows each report, and the following plays clear at offsets d from it.
+  // Write and read take effect at the same edge of their transfer, so d = 0 or -1 puts the
+  // clear in the cycle of the report, depending on whether a read taken in that cycle already
+  // shows the count. The offsets 0 and below -1 have one outcome in either case.
+  task automatic meet_count_clear();
+    longint found[3][$];
+    longint scanned[$];
+    longint first_read[$];
+    longint origin;
+    int offsets[2][$] = '{'{-3, -2, -1, 0, 1, 2, 3}, '{-1, 0, -1, 0, -1, 0, -2}};
+    int index;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] final_counts[3];
+    bit on_time;
+    bit timed;
+
+    // Find the reports, reading on each phase of three edges in turn
+    for (int play = 0; play < 3; play++) begin
+      play_case(play);
+      origin = cycle;
+      index = meet_ppdu(play, 0);
+      wait_sig_valid();
+      scanned.delete();
+      scan_reports(index, origin, play, scanned);
+      found[play] = scanned;
+      wait_play_done();
+    end
+    foreach (found[phase]) begin
+      check(found[phase].size() == meet_codewords, "meet_count_clear",
+            $sformatf("%0d codeword reports found on phase %0d, expected %0d", found[phase].size(), phase,
+                      meet_codewords));
+    end
+    for (int k = 0; k < meet_codewords && k < found[0].size() && k < found[1].size() && k < found[2].size(); k++) begin
+      longint low = found[0][k];
+      longint high = found[0][k];
+      for (int phase = 1; phase < 3; phase++) begin
+        if (found[phase][k] < low) low = found[phase][k];
+        if (found[phase][k] > high) high = found[phase][k];
+      end
+      check(high - low == 2, "meet_timing",
+            $sformatf("report %0d first shown at edges %0d, %0d and %0d of the three phases", k, found[0][k],
+                      found[1][k], found[2][k]));
+      first_read.push_back(low);
+    end
+
+    // Clear at each offset from the first read that shows a report
+    for (int sweep = 0; sweep < 2; sweep++) begin
+      play_case(3 + sweep);
+      origin = cycle;
+      index = meet_ppdu(3 + sweep, 0);
+      foreach (first_read[k]) begin
+        automatic int offset = offsets[sweep][k % offsets[sweep].size()];
+        automatic longint tick = first_read[k] + offset;
+        timed_access(1'b0, REG_LDPC_CODEWORDS, '0, origin, tick - 3, data, timed);
+        timed_access(1'b1, REG_COUNT_CLEAR, 32'h1, origin, tick, data, on_time);
+        timed &= on_time;
+        u_scoreboard.last_clear_cycle = cycle;
+        timed_access(1'b0, REG_LDPC_CODEWORDS, '0, origin, tick + 16, final_counts[0], on_time);
+        timed_access(1'b0, REG_LDPC_FAILED, '0, origin, tick + 19, final_counts[1], on_time);
+        timed_access(1'b0, REG_LDPC_ITERATIONS, '0, origin, tick + 22, final_counts[2], on_time);
+        check(timed, "meet_timing", $sformatf("play %0d: clear of report %0d not at its edge", 3 + sweep, k));
+        check(final_counts[0] <= 1 && (final_counts[0] == 0) == (final_counts[2] == 0)
+              && final_counts[1] <= final_counts[0] && final_counts[2] <= 16 * final_counts[0],
+              "meet_count_clear", $sformatf("play %0d report %0d: after a clear at offset %0d, %0d codewords, %0d failed, %0d iterations",
+                                            3 + sweep, k, offset, final_counts[0], final_counts[1], final_counts[2]));
+        if (offset < -1) begin
+          check(final_counts[0] == 1, "meet_count_clear",
+                $sformatf("play %0d report %0d: clear %0d edges before its first read lost the count", 3 + sweep,
+                          k, -offset));
+        end else if (offset >= 0) begin
+          check(final_counts[0] == 0, "meet_count_clear",
+                $sformatf("play %0d report %0d: clear %0d edges after its first read kept the count", 3 + sweep,
+                          k, offset));
+        end
+        note($sformatf("play %0d report %0d: clear at offset %0d from its first read leaves %0d codewords, %0d iterations",
+                       3 + sweep, k, offset, final_counts[0], final_counts[2]));
+      end
+      wait_play_done();
+    end
+    drain();
+  endtask
+
+  // Reset at a point of an LDPC PPDU's decode, then an APB access in the first cycle after it.
+  // An offset at or above 0 counts from beat meet_beat of the play. A negative one places the
+  // reset before that beat, timed from a reference play, because the decoder's start shows at
+  // no port.
+  task automatic meet_reset();
+    longint reference = -1;
+    int first_play = 0;
+    int play = 0;
+    longint first_cycle;
+    int unsigned first_beat;
+    bit needs_reference = 1'b0;
+    foreach (meet_offsets[i]) if (meet_offsets[i] < 0) needs_reference = 1'b1;
+
+    // Reference play, received completely
+    if (needs_reference) begin
+      first_beat = u_sink.beats;
+      play_case(play);
+      first_cycle = cycle;
+      while (u_sink.beats < first_beat + meet_beat && cycle < max_cycles) @(posedge clk);
+      reference = cycle - first_cycle;
+      note($sformatf("reference play: beat %0d taken %0d cycles after the play began", meet_beat, reference));
+      wait_play_done();
+      play++;
+    end
+
+    foreach (meet_offsets[i]) begin
+      first_beat = u_sink.beats;
+      play_case(play);
+      first_cycle = cycle;
+      if (meet_offsets[i] < 0) begin
+        while (cycle < first_cycle + reference + meet_offsets[i]) @(posedge clk);
+      end else begin
+        while (u_sink.beats < first_beat + meet_beat && cycle < max_cycles) @(posedge clk);
+        repeat (meet_offsets[i]) @(posedge clk);
+      end
+      note($sformatf("reset at offset %0d from beat %0d, %0d beats of the play taken, rx_start %0d, rx_end %0d", meet_offsets[i],
+                     meet_beat, u_sink.beats - first_beat, u_scoreboard.starts, u_scoreboard.ends));
+      check(u_scoreboard.open_ppdu >= 0, "meet_timing",
+            $sformatf("reset at offset %0d found no PPDU open", meet_offsets[i]));
+      apply_reset(RESET_CYCLES);
+      first_access();
+      boot();
+      play++;
+    end
+
+    // Final play, received completely
+    play_case(play);
+    wait_play_done();
+    drain();
+  endtask
+
+  // Read BUILD in the first cycle after reset
+  task automatic first_access();
+    logic [APB_DATA_W-1:0] data;
+    logic error;
+    bit timed_out;
+    u_apb.access(1'b0, REG_BUILD, '0, data, error, timed_out, 1'b1);
+    check(!timed_out && error === 1'b0, "apb_first_access",
+          $sformatf("first read after reset: timed out %b, PSLVERR %b", timed_out, error));
+    check(data === (reset_values[REG_BUILD] ^ 32'(corrupt("apb_first_access"))), "apb_first_access",
+          $sformatf("first read after reset: BUILD 0x%08x, expected 0x%08x", data, reset_values[REG_BUILD]));
+    note($sformatf("first access after reset read BUILD 0x%08x", data));
+  endtask
+
+  task automatic scenario_meet();
+    case (meet_kind)
+      "ldpc_en": meet_ldpc_enable();
+      "rx_en": meet_receive_enable();
+      "cap": meet_iteration_cap();
+      "count_clear": meet_count_clear();
+      "reset": meet_reset();
+      default: check(0, "scenario", {"meeting ", meet_kind, " unknown"});
+    endcase
+    check(meet_seen > 0 || meet_kind inside {"count_clear", "reset"}, "meet_timing", "no write met a PPDU");
   endtask
 
   // List the captured MPDUs for the capture check
@@ -944,6 +1402,7 @@ module tb_top;
     if (!$value$plusargs("enable_line=%d", enable_line)) enable_line = -1;
     if (!$value$plusargs("disable_line=%d", disable_line)) disable_line = -1;
     if (!$value$plusargs("reset_state=%s", reset_state)) reset_state = "";
+    read_meet_settings();
     if (echo_mode) note("the behavioural receiver answers in place of the device");
     begin
       int percent;
@@ -994,7 +1453,7 @@ module tb_top;
     u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
 
     // Check the scenario name
-    scenario_known = scenario inside {"play", "overflow", "reset", "registers"};
+    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -1010,6 +1469,7 @@ module tb_top;
         "play": scenario_play();
         "overflow": scenario_overflow();
         "reset": scenario_reset();
+        "meet": scenario_meet();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
