@@ -25,6 +25,17 @@ Failing tests
        STF's last sample the power rise is 1.0 dB against the 3 dB of ``DET_CFG.RISE``,
        with a normalized correlation of 0.77. With the manual gain index 64 the same
        file is received.
+   * - ``top/ldpc_rx_en_meet``
+     - ``CTRL.RX_EN`` is cleared during an 8 MHz MCS 9 LDPC A-MPDU, 200 cycles after
+       ``rxv_sig_valid`` and again in the decode tail. The PPDU ends good with every MPDU and
+       ``STATUS`` reads idle 64 cycles after its ``rx_end`` (0x30), but ``cca_busy`` and
+       ``STATUS`` bit 5 stay high after the computed end, with only noise or nothing at the
+       antenna, and fall within 256 cycles once ``CTRL.RX_EN`` is set again. ``cca_bound``
+       and ``cca_release`` therefore fail twice each.
+       ``doc/interface.rst`` (Clear channel assessment) ties ``cca_busy`` to the PPDU and to
+       energy detect and gives no exception while the receiver is disabled. It does not say
+       whether energy detect runs while ``CTRL.RX_EN`` is clear, so the fault may lie in the
+       specification rather than in the design.
 
 Missed targets and checks not run
 ---------------------------------
@@ -79,9 +90,10 @@ Missed targets and checks not run
        them channel smoothing at the top level, the uplink indication of the ID
        filter, unsupported STBC, MU and NDP PPDUs at the top level, ``tkeep``
        with three bytes, the ``IRQ_STATUS`` bits for carrier loss and
-       overflow, collisions of the status and counter registers with hardware
-       updates, configuration written during a PPDU and a pilot-table read
-       while the equalizer reads it.
+       overflow, collisions of the status registers and of the event and duty
+       counters with hardware updates, configuration other than ``LDPC_CFG``
+       and ``CTRL.LDPC_EN`` written during a PPDU and a pilot-table read while
+       the equalizer reads it.
    * - Coverage of the gain loop
      - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
        RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
@@ -352,6 +364,21 @@ Weaknesses found by reasoning or by probes
        converges at the cap are found with the bit-exact decoder model on uniform
        LLR magnitudes, so a change in the demapper's LLR scale can make them converge
        earlier, and ``make latency`` then fails the file as not measured.
+   * - Register writes and resets that meet an LDPC PPDU
+     - The ``meet`` tests place their writes and resets from the ports, and no port shows
+       the decoder's start or a codeword report. ``ldpc_count_clear_meet`` times its clears
+       from reads of three reference plays and relies on the reports coming at the same
+       edge of every play, which it checks. A clear one edge before the first read that
+       shows a report left the report lost in all four runs, which matches the rule of
+       ``doc/registers.rst`` if a read in the report's cycle returns the count before it.
+       The specification does not say what such a read returns, so that outcome is printed,
+       not checked. ``ldpc_reset_first_decode`` resets 56 and 64 cycles before the first
+       beat of a reference play, an estimate of the decoder's start on the first codeword
+       from the 20 cycles per iteration of ``doc/ldpc.rst``, two iterations and the drain to
+       the stream. Offsets of 40 to 80 cycles in steps of 4 were run once outside CI and
+       passed. Only ``sta_ldpc_cap_meet`` and ``sta_ldpc_reset_last_codeword`` run the
+       station build. In the station's cap test one codeword of six takes a second
+       iteration at the cap of 16, so only that codeword tells the two caps apart.
    * - LDPC decoder core checks
      - The assertions of ``kd_ldpc_core_check`` run in simulation only, in
        ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``

@@ -242,12 +242,17 @@ Reset, registers and interrupt
      - Not yet
    * - Event counters, ``ERR_STATUS`` staying 0
      - Every test except ``overflow``
-   * - Collisions of ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware
-       updates
+   * - Collisions of ``COUNT_CLEAR`` with an LDPC codeword report
+     - ``ldpc_count_clear_meet`` (LDPC table below)
+   * - Collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates, and of
+       ``COUNT_CLEAR`` with the event and duty counters
      - Not yet
    * - Values of the duty counters
      - Not yet. ``reg_read_back`` reads them without checking them.
-   * - Configuration written during a PPDU, ``CTRL.RX_EN`` cleared during a PPDU
+   * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
+       during an LDPC PPDU
+     - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
+   * - Other configuration written during a PPDU, ``CTRL.RX_EN`` cleared during a BCC PPDU
      - Not yet
    * - Chain-1 strobe without a chain-0 strobe
      - Not yet
@@ -331,6 +336,31 @@ expected. Every case but ``ldpc_disabled`` sets ``CTRL.LDPC_EN`` (bit 5) and wri
    * - Random sequences that mix BCC and LDPC
      - ``random_ldpc_ap_w2_s1``, ``random_ldpc_ap_w4_s1``, ``random_ldpc_ap_w8_s1``,
        ``random_ldpc_sta_w2_s1``, ``random_ldpc_sta_w4_s1``
+   * - ``CTRL.LDPC_EN`` cleared 200 cycles after ``rxv_sig_valid`` and again once ``STATUS``
+       shows the front in LISTEN with the PPDU still open, each time with the PPDU decoded
+       whole and ``LDPC_CODEWORDS`` grown by its 7 codewords, and set right after the
+       ``rx_start`` of a PPDU that found it clear, which still ends unsupported with no codeword
+       counted (``doc/registers.rst``, Concurrent requests and LDPC_CFG)
+     - ``ldpc_en_meet`` (three plays of ``ldpc_w8_ampdu``)
+   * - ``LDPC_CFG`` written right after ``rx_start`` and in the decode tail: each codeword runs
+       under the cap that its PPDU found at detection, and the next PPDU takes the new cap. At a
+       cap of 1 every codeword counts exactly one iteration, and at 16 the same PPDU counts more
+       iterations than codewords.
+     - ``ldpc_cap_meet`` (``ldpc_w8_ampdu``, 7 codewords, 14 iterations at cap 16),
+       ``sta_ldpc_cap_meet`` (``ldpc_w4_ampdu_noisy``, 27 dB SNR)
+   * - ``COUNT_CLEAR`` written at edges from 3 before to 3 after the first read that shows each
+       codeword report, with the LDPC counters read 16 to 22 edges after the clear: the count
+       survives a clear 2 or more edges early and is lost at the edge of that read or later
+     - ``ldpc_count_clear_meet`` (five plays of ``ldpc_w8_ampdu``)
+   * - ``CTRL.RX_EN`` cleared 200 cycles after ``rxv_sig_valid`` and in the decode tail: the PPDU
+       ends good with every MPDU, ``STATUS`` is idle 64 cycles after its ``rx_end``, and a play
+       with the receiver off is not detected
+     - ``ldpc_rx_en_meet`` (fails, ``doc/known_issues.rst``)
+   * - Reset around the decoder's start on the first codeword, 56 and 64 cycles before the first
+       beat of a reference play, and while the last codeword is delivered (beat 290 of 300),
+       each with a read of ``BUILD`` in the first cycle after reset and a clean play after it
+     - ``ldpc_reset_first_decode``, ``ldpc_reset_last_codeword``,
+       ``sta_ldpc_reset_last_codeword``
    * - Bank handoff: one unit per bank, one writer per line port, every codeword decoded
        once and delivered in order, and a full or decoded bank passed on within its bound
      - ``kd_ldpc_handoff_check`` in every test above; ``make formal``
@@ -340,7 +370,7 @@ The reset lines put the reset shortly after a codeword has arrived, when the dec
 expected to be busy with it. They were chosen from the model's layout and the receiver's
 latency of about 700 cycles before the decoder, not from a run of ``kd_ldpc``.
 
-The tests above play about 4.0 million clock cycles of samples in all (each test's samples
+The tests above play about 4.7 million clock cycles of samples in all (each test's samples
 times its cycles per sample, times its plays), plus the drain after each:
 
 .. list-table::
@@ -363,6 +393,13 @@ times its cycles per sample, times its plays), plus the drain after each:
        ``sta_ldpc_w4_ampdu``, ``ldpc_w2_mcs7_1byte``, ``ldpc_w8_repeat``,
        ``ldpc_w4_repeat`` and the other ``sta_`` versions
      - 23,000 to 53,000 each
+   * - ``ldpc_en_meet``, ``ldpc_rx_en_meet``, ``ldpc_cap_meet`` (three plays each)
+     - 69,000 each
+   * - ``ldpc_count_clear_meet`` (five plays), ``ldpc_reset_first_decode`` (four plays),
+       ``ldpc_reset_last_codeword`` (two plays)
+     - 115,000, 92,000 and 46,000
+   * - ``sta_ldpc_cap_meet`` (three plays), ``sta_ldpc_reset_last_codeword`` (two plays)
+     - 121,000 and 81,000
    * - ``ldpc_reset_mid_decode``, ``sta_ldpc_reset_mid_decode`` (two plays)
      - 46,000 and 81,000
    * - ``ldpc_overflow``, ``sta_ldpc_overflow`` (five plays)

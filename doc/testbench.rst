@@ -91,7 +91,7 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset`` or ``registers``
+     - ``play``, ``overflow``, ``reset``, ``registers`` or ``meet``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -142,6 +142,18 @@ line. The test then fails on its exit status.
      - off
      - Checks the outcome of every PPDU that ended in overflow or started on a full buffer
        (``overflow_flag``, ``overflow_full_start``)
+   * - ``+meet=<kind>``
+     - none
+     - Meeting that the ``meet`` scenario provokes: ``ldpc_en``, ``rx_en``, ``cap``,
+       ``count_clear`` or ``reset``
+   * - ``+meet_codewords=<n>``
+     - none
+     - LDPC codewords of the case's PPDU, which the counter checks of ``meet`` expect
+   * - ``+meet_beat=<n>``, ``+meet_offsets=<d,...>``
+     - 1, 0
+     - In ``meet=reset``, one reset per offset, each in its own play. An offset of 0 or more
+       counts cycles from beat n of the play. A negative one counts back from beat n of a
+       reference play played first.
    * - ``+read_back_all``
      - off
      - The ``registers`` scenario also writes ones and zeros to every writable register and
@@ -285,7 +297,8 @@ the specification, never from the receiver.
    * - ``event_count``
      - At the end of every scenario but ``overflow``, each event counter equals the
        number of PPDUs since the last reset with that outcome (detections in counter
-       0), and ``ERR_STATUS`` is 0
+       0), and ``ERR_STATUS`` is 0. A ``COUNT_CLEAR`` write of the ``meet`` scenario drops
+       the detections and ends before it.
    * - ``irq``
      - With ``+irq``, two cycles after each ``rx_end`` the ``irq`` line is high and
        ``IRQ_STATUS`` holds exactly the bits of that PPDU's outcome. Writing them back
@@ -311,6 +324,30 @@ the specification, never from the receiver.
        all ones and then 0 (0 for ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR``), and
        ``SAMPLE_COUNT`` advances by 64 +/- 1 over 64 sample periods. The duty counters are read
        but their values are not checked.
+   * - ``meet_write``
+     - A write of the ``meet`` scenario completes without ``pslverr`` and reads back at once
+   * - ``meet_timing``
+     - The write met the PPDU it was aimed at (after its ``rx_start``, before its ``rx_end``),
+       ``STATUS`` showed the decode tail before the ``rx_end``, a reset found a PPDU open, and a
+       timed transfer started at its edge. The codeword reports come at the same edges in
+       every play (see ``meet``).
+   * - ``meet_status``, ``meet_counts``
+     - Reads of ``STATUS`` and of the LDPC counters made by ``meet`` complete without
+       ``pslverr``
+   * - ``meet_ldpc_en``
+     - ``LDPC_CODEWORDS`` grows by ``+meet_codewords`` with no failed codeword over a PPDU that
+       met a write of ``CTRL.LDPC_EN``, and by nothing over one that ends unsupported
+   * - ``meet_cap``
+     - Over a PPDU that found a cap of 1 at detection, ``LDPC_ITERATIONS`` grows by exactly
+       its codewords. Over one that found 16, it grows by more, with no failed codeword.
+   * - ``meet_count_clear``
+     - After each clear the LDPC counters hold at most the one report after it, with
+       iterations from 1 to 16 and failures at most the codewords. A clear two or more edges
+       before the first read that shows a report leaves that report counted, and a clear at
+       that read's edge or later leaves it lost.
+   * - ``meet_rx_en``
+     - ``STATUS`` reads idle 64 cycles after the ``rx_end`` of a PPDU that met a cleared
+       ``CTRL.RX_EN``
    * - ``watchdog``
      - The test ends within its cycle budget
    * - ``file``
@@ -349,6 +386,33 @@ Scenarios
    ``rst_n`` rises in the same edge as the setup phase of a read of ``BUILD``. The
    tables and the configuration are then loaded again and the file is played once
    more, and that play must be received completely.
+
+``meet``
+   Plays a case of one LDPC PPDU several times and writes a register or asserts reset where
+   it meets the PPDU. Every play is checked as ``play`` checks it. The point of each write is
+   taken from the ports: 200 cycles after ``rxv_sig_valid`` (the data field), right after
+   ``rx_start``, or in the decode tail, which is found by reading ``STATUS`` from the PPDU's
+   last sample on until the front state is LISTEN while bit 6 still shows the PPDU open.
+
+   * ``ldpc_en``: clears ``CTRL.LDPC_EN`` in the data field of play 0, sets it right after
+     the ``rx_start`` of play 1, whose PPDU is then expected unsupported, and clears it in the
+     decode tail of play 2.
+   * ``rx_en``: clears ``CTRL.RX_EN`` in the data field of play 0, expects play 1 to go
+     undetected, sets it again, and clears it in the decode tail of play 2.
+   * ``cap``: boots with an ``LDPC_CFG`` cap of 1 at every width and writes caps of 16 right
+     after the ``rx_start`` of play 0, 1 after that of play 1, and 16 in the decode tail of
+     play 2.
+   * ``count_clear``: reads ``LDPC_CODEWORDS`` on every third edge in plays 0 to 2, one phase
+     per play, which gives the edge of the first read that shows each codeword report. Plays
+     3 and 4 write ``COUNT_CLEAR`` at offsets of -3 to 3 edges from it and read the counters
+     16 to 22 edges later. This rests on the reports coming at the same edge of every play,
+     which ``meet_timing`` checks over the three phases.
+   * ``reset``: asserts reset at each offset of ``+meet_offsets`` in a play of its own, reads
+     ``BUILD`` in the first cycle after it, boots, and ends with a play that must be received
+     completely.
+
+   The listen probe reads ``STATUS`` at its usual time, because the timed reads hold off
+   around it.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an
@@ -705,6 +769,9 @@ corrupted run, because the behavioural receiver never overflows, and no clean re
 exists, because its register model keeps every bit written and answers ``SAMPLE_COUNT`` with
 ``PSLVERR``.
 
+The ``meet_`` checks have no corrupted run. The behavioural receiver keeps no LDPC counters
+and ignores ``CTRL``, so a clean run of the ``meet`` scenario against it cannot pass.
+
 No check name of ``tb_apb`` other than ``apb_read`` is reached. Its default write
 name, ``apb_write``, is unused, because every write of the testbench passes a name.
 
@@ -729,7 +796,13 @@ Limits
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
 * The duty counters are read only by ``reg_read_back``, which does not check their values,
-  and the collisions of ``IRQ_STATUS``, ``ERR_STATUS`` and ``COUNT_CLEAR`` with hardware
-  updates are not provoked.
+  and the collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are not
+  provoked. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* No port shows a codeword report, so ``meet=count_clear`` places its clears from reads of a
+  reference play. Whether a read in the cycle of a report already shows it is not specified,
+  so a clear at offset -1 may be either in the report's cycle or one before, and its outcome
+  is printed, not checked.
+* ``meet=reset`` places the reset near the decoder's start on the first codeword from the
+  first beat of a reference play. The start itself shows at no port.
 * The APB master writes with every ``pstrb`` bit set. Partial writes are tested in
   ``unit/ctl`` only.
