@@ -36,6 +36,9 @@ Failing tests
        energy detect and gives no exception while the receiver is disabled. It does not say
        whether energy detect runs while ``CTRL.RX_EN`` is clear, so the fault may lie in the
        specification rather than in the design.
+   * - ``sim4/ldpc_rx_en_meet``
+     - The same test in the four-state simulator, which fails on the same four checks at
+       the same cycles.
 
 Missed targets and checks not run
 ---------------------------------
@@ -378,7 +381,9 @@ Weaknesses found by reasoning or by probes
        the stream. Offsets of 40 to 80 cycles in steps of 4 were run once outside CI and
        passed. Only ``sta_ldpc_cap_meet`` and ``sta_ldpc_reset_last_codeword`` run the
        station build. In the station's cap test one codeword of six takes a second
-       iteration at the cap of 16, so only that codeword tells the two caps apart.
+       iteration at the cap of 16, so only that codeword tells the two caps apart. The
+       eight tests were run once in Verilator and once in the four-state simulator, with the
+       same outcome in both.
    * - LDPC decoder core checks
      - The assertions of ``kd_ldpc_core_check`` run in simulation only, in
        ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``
