@@ -359,6 +359,8 @@ Clear channel assessment
 
 ``cca_busy`` is high while a detected PPDU is in progress, from its detection
 to its computed end or until its SIG fails, and while energy detect is busy.
+While the receiver is stopped (``CTRL.RX_EN`` clear and the last PPDU past its
+computed end), energy detect is off and ``cca_busy`` is low.
 
 The computed end is counted from the timing that the receiver measures on
 LTF1 and places its FFT windows with. For every PPDU whose data decoded, the

@@ -31,11 +31,12 @@ Failing tests
        ``STATUS`` reads idle 64 cycles after its ``rx_end`` (0x30), but ``cca_busy`` and
        ``STATUS`` bit 5 stay high after the computed end, with only noise or nothing at the
        antenna, and fall within 256 cycles once ``CTRL.RX_EN`` is set again. ``cca_bound``
-       and ``cca_release`` therefore fail twice each.
-       ``doc/interface.rst`` (Clear channel assessment) ties ``cca_busy`` to the PPDU and to
-       energy detect and gives no exception while the receiver is disabled. It does not say
-       whether energy detect runs while ``CTRL.RX_EN`` is clear, so the fault may lie in the
-       specification rather than in the design.
+       and ``cca_release`` therefore fail twice each. ``doc/interface.rst`` (Clear channel
+       assessment) requires ``cca_busy`` low while the receiver is stopped. In the RTL,
+       ``kd_agc`` holds its energy-detect result while its enable is low, ``kd_ctl`` drops
+       that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
+       ``cca_busy`` still takes the held result. The same holds after a BCC PPDU. Release 1.1
+       does not carry a fix.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.

@@ -561,4 +561,6 @@ Concurrent requests
        when the equalizer is quiet.
    * - An APB write to a configuration register during a PPDU
      - The register changes at once and is read back, but the datapath keeps the configuration
-       sampled at detection until the front state is back in LISTEN.
+       sampled at detection until the front state is back in LISTEN. ``CTRL.LDPC_EN`` and the
+       caps of LDPC_CFG sampled at detection also hold for every codeword of the PPDU that is
+       decoded after that.
