@@ -35,8 +35,8 @@ Failing tests
        assessment) requires ``cca_busy`` low while the receiver is stopped. In the RTL,
        ``kd_agc`` holds its energy-detect result while its enable is low, ``kd_ctl`` drops
        that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
-       ``cca_busy`` still takes the held result. The same holds after a BCC PPDU. Release 1.1
-       does not carry a fix.
+       ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
+       PPDU, which no test plays. Release 1.1 does not carry a fix.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
