@@ -327,7 +327,10 @@ the specification, never from the receiver.
    * - ``ldpc_counters``
      - At the end of every scenario, for a case whose PPDUs carry ``ldpc`` lines,
        ``LDPC_CODEWORDS`` and ``LDPC_FAILED`` within the sums of the bounds of the PPDUs
-       since the last reset, and ``LDPC_ITERATIONS`` within the bounds given below
+       since the last reset, and ``LDPC_ITERATIONS`` within the bounds given below. A PPDU
+       that the ``meet`` scenario makes unsupported adds nothing, one that ended before a
+       ``COUNT_CLEAR`` of that scenario adds nothing, and one that a clear cut adds only its
+       maximum.
    * - ``irq``
      - With ``+irq``, two cycles after each ``rx_end`` the ``irq`` line is high and
        ``IRQ_STATUS`` holds exactly the bits of that PPDU's outcome. Writing them back

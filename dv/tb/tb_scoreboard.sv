@@ -786,8 +786,9 @@ module tb_scoreboard
     end
   endfunction
 
-  // Bounds of the LDPC counters since the last reset. A PPDU that ended in overflow may stop
-  // decoding anywhere, so only its maximum holds.
+  // Bounds of the LDPC counters since the last reset and the last COUNT_CLEAR of the test. A
+  // PPDU that ended in overflow may stop decoding anywhere, and one that a clear cut may have
+  // lost any of its codewords, so only their maximum holds.
   function automatic void expected_ldpc(output int given, output int counted,
                                         output longint codewords_min, output longint codewords_max,
                                         output longint failed_min, output longint failed_max,
@@ -810,6 +811,11 @@ module tb_scoreboard
       counted++;
       if (!ppdu.ldpc_given) continue;
       given++;
+
+      // Skip a PPDU that the test made unsupported, or that a COUNT_CLEAR wiped
+      if (ppdu.reason == REASON_UNSUPPORTED) continue;
+      if (ppdu.ended && ppdu.rx_end_cycle <= last_clear_cycle) continue;
+      if (ppdu.started && ppdu.rx_start_cycle <= last_clear_cycle) partial = 1'b1;
       codewords_min += partial ? 0 : ppdu.ldpc_codewords_min;
       codewords_max += ppdu.ldpc_codewords_max;
       failed_min += partial ? 0 : ppdu.ldpc_failed_min;
