@@ -469,12 +469,11 @@ Features not yet built or not shown
        cycles and 51 beats are checked in simulation only (``doc/ldpc.rst``).
        The assembly and the decoder take part in no proof.
    * - LDPC cover points reached only by the unit bench
-     - Both banks busy (``cg_ldpc_banks``), the iteration cap reached, the stop rule
-       in the iteration at the cap and the check pass (``cg_ldpc_outcomes``), and LLR
-       and repetition lines written from a line register (``cg_ldpc_writes``) are hit
-       only by ``unit/ldpc``. The ``ldpc_cap`` and ``ldpc_low_snr`` tests run codewords to
-       their cap and through the check pass at the top level, but they have not been run
-       with ``make coverage``, so their bins there are not measured. Both banks
+     - Both banks busy (``cg_ldpc_banks``) and LLR and repetition lines written from a
+       line register (``cg_ldpc_writes``) are hit only by ``unit/ldpc``. In the CI run at
+       ``1dd127e`` the iteration cap reached, the stop rule in the iteration at the cap and
+       the check pass (``cg_ldpc_outcomes``) were also hit at the top level, by the
+       ``ldpc_cap``, ``ldpc_low_snr`` and ``cap_meet`` tests. Both banks
        busy cannot happen at the top level at any cap, by the reasoning in the test
        plan's cover points, which was not checked by a top-level run. The
        cover module reads ``kd_ldpc_assemble`` (``bypass``, ``write_constant``,

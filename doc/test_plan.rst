@@ -846,10 +846,12 @@ which every bin was hit.
    * - Stop rule before the cap (early stop), stop rule in the iteration at the cap, cap
        reached without the stop rule, and the check pass after it finding the parity held or
        failed (``cg_ldpc_outcomes``)
-     - Early stop in every ``ldpc_`` test that decodes. The other four only in ``unit/ldpc``
-       (``cap_reached``, ``cap_valid_codeword``, ``cap_invalid_codeword``, ``hopeless``,
-       ``threshold_*``, ``map_*`` and others), because every top-level case decodes its
-       codewords well within the cap of 16.
+     - Early stop in every ``ldpc_`` test that decodes. The cap reached and the check pass
+       finding the parity failed in the ``ldpc_cap`` and ``ldpc_low_snr`` tests, the check
+       pass finding it held in ``ldpc_cap4_w8`` and the ``cap_meet`` tests, and the stop rule
+       at the cap in ``ldpc_cap4_w8`` and ``sta_ldpc_cap_meet`` (CI run at ``1dd127e``). All
+       four also in ``unit/ldpc`` (``cap_reached``, ``cap_valid_codeword``,
+       ``cap_invalid_codeword``, ``hopeless``, ``threshold_*``, ``map_*`` and others).
    * - Both banks busy: the assembly holding LLRs while the bank it fills is not free, with
        the beat taken into the line registers and with ``in.ready`` low, which at the top
        level stalls pass 2 of the equalizer (``cg_ldpc_banks``)
@@ -1002,6 +1004,14 @@ CPU time, with the load average at 2 to 7 from other runs. Its steps took 17 s o
 (coverage). Every step took less CPU time than at ``dd1f728`` on the same RTL, the targets and
 mutant steps by a third or more, so the machine of this run was faster, and the two runs do not
 measure a change of the design.
+
+The same command at ``1dd127e``, whose RTL is still that of ``e389405`` and whose tests add 21
+LDPC top-level tests and the ``ldpc_counters`` and ``axis_status`` checks, passed in 890 s
+(14.8 minutes) and 4,651 s (77.5 minutes) of CPU time, with the load average at 1 to 8. Its
+steps took 17 s of CPU time (lint), 3 (elab), 88 (formal), 450 (test-sim), 1,290 (mutants),
+580 (targets) and 2,219 (coverage), and its closing line was ``200 passed, 0 failed``, with
+``top/reset_sens_mcs0_ppdu0`` and ``top/ldpc_rx_en_meet`` failing as listed in
+``doc/known_issues.rst``.
 
 The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time, with little
 margin on the CPU time of the slower machine. CPU time is user plus system time of every process of the run, and
