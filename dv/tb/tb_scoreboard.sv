@@ -376,7 +376,7 @@ module tb_scoreboard
       4: reset_cap = int'(LDPC_CAP_4MHZ_RESET);
       default: reset_cap = int'(LDPC_CAP_8MHZ_RESET);
     endcase
-    return ppdu.ldpc_given && ppdu.ldpc_failed_max > 0 && ppdu.ldpc_cap > reset_cap;
+    return may_fail(ppdu) && ppdu.ldpc_cap > reset_cap;
   endfunction
 
   // A PPDU whose MPDUs may carry the wrong bits of a failed codeword
@@ -773,12 +773,17 @@ module tb_scoreboard
     end
   endfunction
 
+  // A PPDU that the counters hold since the last reset
+  function automatic bit counted_since_reset(int i);
+    if (ppdus[i].aborted || ppdus[i].start_cycle <= last_reset_cycle) return 1'b0;
+    return !(i == 0 && optional_first && !ppdus[i].started);
+  endfunction
+
   // Expected event counts since the last reset, by reason, detections last
   function automatic void expected_events(ref int counts[NUM_EVENT_COUNTERS]);
     foreach (counts[k]) counts[k] = 0;
     foreach (ppdus[i]) begin
-      if (ppdus[i].aborted || ppdus[i].start_cycle <= last_reset_cycle) continue;
-      if (i == 0 && optional_first && !ppdus[i].started) continue;
+      if (!counted_since_reset(i)) continue;
 
       // A COUNT_CLEAR write of the test drops the events before it
       if (!ppdus[i].started || ppdus[i].rx_start_cycle > last_clear_cycle) counts[0]++;
@@ -806,8 +811,7 @@ module tb_scoreboard
     foreach (ppdus[i]) begin
       automatic exp_ppdu ppdu = ppdus[i];
       automatic bit partial = ppdu.seen_reason == REASON_OVERFLOW || !ppdu.started;
-      if (ppdu.aborted || ppdu.start_cycle <= last_reset_cycle) continue;
-      if (i == 0 && optional_first && !ppdu.started) continue;
+      if (!counted_since_reset(i)) continue;
       counted++;
       if (!ppdu.ldpc_given) continue;
       given++;

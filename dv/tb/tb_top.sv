@@ -779,10 +779,10 @@ module tb_top;
 
   // Read the three LDPC counters
   task automatic read_ldpc_counts(output logic [APB_DATA_W-1:0] codewords, output logic [APB_DATA_W-1:0] failed,
-                                  output logic [APB_DATA_W-1:0] iterations);
-    u_apb.read(REG_LDPC_CODEWORDS, codewords, "meet_counts");
-    u_apb.read(REG_LDPC_FAILED, failed, "meet_counts");
-    u_apb.read(REG_LDPC_ITERATIONS, iterations, "meet_counts");
+                                  output logic [APB_DATA_W-1:0] iterations, input string name = "meet_counts");
+    u_apb.read(REG_LDPC_CODEWORDS, codewords, name);
+    u_apb.read(REG_LDPC_FAILED, failed, name);
+    u_apb.read(REG_LDPC_ITERATIONS, iterations, name);
   endtask
 
   // Counter growth over one PPDU, read after its rx_end
@@ -819,44 +819,54 @@ module tb_top;
     return ctrl;
   endfunction
 
+  // Wait for the point of a PPDU that a meet write aims at
+  task automatic wait_meet_point(string point, int index);
+    case (point)
+      "data": begin
+        wait_sig_valid();
+        repeat (200) @(posedge clk);
+      end
+      "rx_start": wait_rx_start();
+      "tail": wait_decode_tail(index);
+      default: check(0, "scenario", {"meet point ", point, " unknown"});
+    endcase
+  endtask
+
+  // Play the case once, write a register at a point of its PPDU, and give the LDPC counter
+  // growth over that PPDU
+  task automatic meet_play(int play, string point, logic [APB_ADDR_W-1:0] address,
+                           logic [APB_DATA_W-1:0] value, string what, bit unsupported,
+                           output logic [APB_DATA_W-1:0] delta[3]);
+    logic [APB_DATA_W-1:0] earlier[3];
+    int index = meet_ppdu(play, 0);
+    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
+    play_case(play);
+    if (unsupported) expect_unsupported(index);
+    wait_meet_point(point, index);
+    meet_write(address, value, index, what);
+    ppdu_counts(index, earlier, delta);
+  endtask
+
   // CTRL.LDPC_EN cleared and set during LDPC PPDUs, three plays of a one-PPDU case
   task automatic meet_ldpc_enable();
     logic [APB_DATA_W-1:0] ctrl = case_ctrl();
-    logic [APB_DATA_W-1:0] earlier[3];
+    logic [APB_DATA_W-1:0] disabled = ctrl & ~(32'd1 << CTRL_LDPC_ENABLE);
     logic [APB_DATA_W-1:0] delta[3];
-    int index;
 
     // Clear it during the data field, the PPDU is decoded
-    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
-    play_case(0);
-    index = meet_ppdu(0, 0);
-    wait_sig_valid();
-    repeat (200) @(posedge clk);
-    meet_write(REG_CTRL, ctrl & ~(32'd1 << CTRL_LDPC_ENABLE), index, "CTRL.LDPC_EN cleared in the data field");
-    ppdu_counts(index, earlier, delta);
+    meet_play(0, "data", REG_CTRL, disabled, "CTRL.LDPC_EN cleared in the data field", 1'b0, delta);
     check(delta[0] == meet_codewords && delta[1] == 0, "meet_ldpc_en",
           $sformatf("play 0: %0d codewords, %0d failed, expected %0d and 0", delta[0], delta[1], meet_codewords));
     wait_play_done();
 
     // Set it right after the detection of a PPDU that found it clear, which stays unsupported
-    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
-    play_case(1);
-    index = meet_ppdu(1, 0);
-    expect_unsupported(index);
-    wait_rx_start();
-    meet_write(REG_CTRL, ctrl, index, "CTRL.LDPC_EN set after rx_start");
-    ppdu_counts(index, earlier, delta);
+    meet_play(1, "rx_start", REG_CTRL, ctrl, "CTRL.LDPC_EN set after rx_start", 1'b1, delta);
     check(delta[0] == 0 && delta[2] == 0, "meet_ldpc_en",
           $sformatf("play 1: %0d codewords and %0d iterations for an unsupported PPDU", delta[0], delta[2]));
     wait_play_done();
 
     // Clear it while the last codewords are decoded after the front is back in LISTEN
-    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
-    play_case(2);
-    index = meet_ppdu(2, 0);
-    wait_decode_tail(index);
-    meet_write(REG_CTRL, ctrl & ~(32'd1 << CTRL_LDPC_ENABLE), index, "CTRL.LDPC_EN cleared in the decode tail");
-    ppdu_counts(index, earlier, delta);
+    meet_play(2, "tail", REG_CTRL, disabled, "CTRL.LDPC_EN cleared in the decode tail", 1'b0, delta);
     check(delta[0] == meet_codewords && delta[1] == 0, "meet_ldpc_en",
           $sformatf("play 2: %0d codewords, %0d failed, expected %0d and 0", delta[0], delta[1], meet_codewords));
     wait_play_done();
@@ -882,8 +892,7 @@ module tb_top;
     // Clear it in the data field, the PPDU completes and the receiver stops
     play_case(0);
     index = meet_ppdu(0, 0);
-    wait_sig_valid();
-    repeat (200) @(posedge clk);
+    wait_meet_point("data", index);
     meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the data field");
     check_stopped(index);
     wait_play_done();
@@ -900,7 +909,7 @@ module tb_top;
     // Clear it while the last codewords are decoded
     play_case(2);
     index = meet_ppdu(2, 0);
-    wait_decode_tail(index);
+    wait_meet_point("tail", index);
     meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the decode tail");
     check_stopped(index);
     wait_play_done();
@@ -911,42 +920,25 @@ module tb_top;
   task automatic meet_iteration_cap();
     logic [APB_DATA_W-1:0] low_cap = 32'h0001_0101;
     logic [APB_DATA_W-1:0] high_cap = 32'h0010_1010;
-    logic [APB_DATA_W-1:0] earlier[3];
     logic [APB_DATA_W-1:0] delta[3];
-    int index;
     u_apb.write(REG_LDPC_CFG, low_cap, "meet_write");
 
     // Cap 1 at detection, 16 written before the first codeword
-    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
-    play_case(0);
-    index = meet_ppdu(0, 0);
-    wait_rx_start();
-    meet_write(REG_LDPC_CFG, high_cap, index, "LDPC_CFG caps 16 after rx_start");
-    ppdu_counts(index, earlier, delta);
+    meet_play(0, "rx_start", REG_LDPC_CFG, high_cap, "LDPC_CFG caps 16 after rx_start", 1'b0, delta);
     check(delta[0] == meet_codewords && delta[2] == delta[0], "meet_cap",
           $sformatf("play 0 at cap 1: %0d codewords in %0d iterations, expected %0d codewords of one iteration",
                     delta[0], delta[2], meet_codewords));
     wait_play_done();
 
     // Cap 16 at detection, 1 written before the first codeword
-    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
-    play_case(1);
-    index = meet_ppdu(1, 0);
-    wait_rx_start();
-    meet_write(REG_LDPC_CFG, low_cap, index, "LDPC_CFG caps 1 after rx_start");
-    ppdu_counts(index, earlier, delta);
+    meet_play(1, "rx_start", REG_LDPC_CFG, low_cap, "LDPC_CFG caps 1 after rx_start", 1'b0, delta);
     check(delta[0] == meet_codewords && delta[2] > delta[0] && delta[1] == 0, "meet_cap",
           $sformatf("play 1 at cap 16: %0d codewords in %0d iterations, %0d failed, expected %0d codewords and more iterations than one each",
                     delta[0], delta[2], delta[1], meet_codewords));
     wait_play_done();
 
     // Cap 1 from the write, 16 written in the decode tail
-    read_ldpc_counts(earlier[0], earlier[1], earlier[2]);
-    play_case(2);
-    index = meet_ppdu(2, 0);
-    wait_decode_tail(index);
-    meet_write(REG_LDPC_CFG, high_cap, index, "LDPC_CFG caps 16 in the decode tail");
-    ppdu_counts(index, earlier, delta);
+    meet_play(2, "tail", REG_LDPC_CFG, high_cap, "LDPC_CFG caps 16 in the decode tail", 1'b0, delta);
     check(delta[0] == meet_codewords && delta[2] == delta[0], "meet_cap",
           $sformatf("play 2 at cap 1: %0d codewords in %0d iterations, expected %0d codewords of one iteration",
                     delta[0], delta[2], meet_codewords));
@@ -1294,9 +1286,7 @@ module tb_top;
       return;
     end
     if (corrupt("ldpc_counters")) codewords_min = codewords_max + 1;
-    u_apb.read(REG_LDPC_CODEWORDS, codewords, "ldpc_counters");
-    u_apb.read(REG_LDPC_FAILED, failed, "ldpc_counters");
-    u_apb.read(REG_LDPC_ITERATIONS, iterations, "ldpc_counters");
+    read_ldpc_counts(codewords, failed, iterations, "ldpc_counters");
     if ($isunknown({codewords, failed, iterations})) begin
       check(0, "ldpc_counters", $sformatf("LDPC_CODEWORDS %h, LDPC_FAILED %h, LDPC_ITERATIONS %h not all known",
                                           codewords, failed, iterations));
