@@ -58,6 +58,11 @@ package kd_tb_pkg;
     int      ldpc_failed_min;
     int      ldpc_failed_max;
     int      ldpc_cap;
+    bit      vector_given;
+    real     rssi_db;
+    real     rssi_tolerance_db;
+    real     cfo_hz;
+    real     cfo_tolerance_hz;
 
     // Filled in as the PPDU is played and received
     longint  start_cycle;
@@ -93,6 +98,7 @@ package kd_tb_pkg;
     byte unsigned data       [$];
     bit           delivered;
     bit           aborted;
+    int           case_index;
   endclass
 
   // One MPDU as the stream delivered it
@@ -340,6 +346,7 @@ package kd_tb_pkg;
     int index, start_line, bw, mcs, length, agg, sgi, id, uplink, n_sym, end_line;
     real snr, snr_tolerance, sfo, sfo_tolerance;
     int codewords_min, codewords_max, failed_min, failed_max, cap;
+    real rssi, rssi_tolerance, cfo, cfo_tolerance;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       check(0, "file", $sformatf("cannot open %s", path));
@@ -456,6 +463,17 @@ package kd_tb_pkg;
         ppdu.ldpc_failed_min = failed_min;
         ppdu.ldpc_failed_max = failed_max;
         ppdu.ldpc_cap = cap;
+      end else if (word == "vector") begin
+        count = $sscanf(body, "vector rssi %f %f cfo %f %f", rssi, rssi_tolerance, cfo, cfo_tolerance);
+        if (count != 4 || ppdu == null) begin
+          check(0, "file", $sformatf("%s:%0d unparsed vector line '%s'", path, line_number, body));
+          continue;
+        end
+        ppdu.vector_given = 1'b1;
+        ppdu.rssi_db = rssi;
+        ppdu.rssi_tolerance_db = rssi_tolerance;
+        ppdu.cfo_hz = cfo;
+        ppdu.cfo_tolerance_hz = cfo_tolerance;
       end else if (word == "endppdu") begin
         ppdu = null;
       end else begin

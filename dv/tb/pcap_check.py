@@ -41,7 +41,9 @@ def read_plan(path, mpdus):
 
     A plan that says 'full' stands for every MPDU of the case, once and in order. An MPDU
     flagged truncated may be shorter than the case's, or longer where the receiver decoded
-    symbols after the carrier fell, and its FCS is not good.
+    symbols after the carrier fell, and its FCS is not good. Index -1 is an MPDU that the
+    testbench paired with no expected one and has failed already, so only its length and the
+    agreement of its bad-FCS flag with the dissector are compared.
     """
     frames = []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
@@ -53,6 +55,10 @@ def read_plan(path, mpdus):
         if len(words) != 3 or words[2] not in ("0", "1"):
             raise ValueError(f"{path}:{number}: unparsed line")
         index, length, truncated = int(words[0]), int(words[1]), words[2] == "1"
+        if index == -1:
+            frames.append({"length": length, "fcs": False, "truncated": truncated,
+                           "control": None, "may_fail": True})
+            continue
         if not 0 <= index < len(mpdus) or (length > mpdus[index]["length"] and not truncated):
             raise ValueError(f"{path}:{number}: MPDU {index} of {length} bytes is not in the case")
         frame = dict(mpdus[index])

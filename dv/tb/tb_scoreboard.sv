@@ -92,6 +92,7 @@ module tb_scoreboard
     foreach (case_mpdus[i]) begin
       mpdu = new case_mpdus[i];
       mpdu.ppdu = ppdu_base + case_mpdus[i].ppdu;
+      mpdu.case_index = i;
       mpdus.push_back(mpdu);
     end
     if (play == 0 && corrupt("mpdu_unexpected") && mpdus.size() >= 1) begin
@@ -289,6 +290,7 @@ module tb_scoreboard
     check((!$isunknown(rxv_seq) && !$isunknown(rxv_rssi) && !$isunknown(rxv_cfo)) ^ corrupt(
           "sig_known"), "sig_known",
           $sformatf("%s: seq %h rssi %h cfo %h not all known", where, rxv_seq, rxv_rssi, rxv_cfo));
+    if (ppdu.vector_given) check_vector_values(ppdu);
     note($sformatf(
          "%s SIG: fmt %0d bw %0d mcs %0d length %0d agg %0d sgi %0d id %0d uplink %0d seq %0d rssi %0d cfo %0d",
          where,
@@ -308,6 +310,23 @@ module tb_scoreboard
              rxv_cfo
          )
          ));
+  endfunction
+
+  // Reported RSSI and CFO against the values that the case applied, where the case gives them
+  function automatic void check_vector_values(exp_ppdu ppdu);
+    real rssi = real'($signed(rxv_rssi));
+    real cfo = real'($signed(rxv_cfo)) * real'(ppdu.bw_mhz) * 1.0e6 / 16777216.0;
+    real rssi_wanted = ppdu.rssi_db + (corrupt("vector_rssi") ? ppdu.rssi_tolerance_db + 1.0 : 0.0);
+    real cfo_wanted = ppdu.cfo_hz + (corrupt("vector_cfo") ? ppdu.cfo_tolerance_hz + 100.0 : 0.0);
+    check(rssi >= rssi_wanted - ppdu.rssi_tolerance_db && rssi <= rssi_wanted + ppdu.rssi_tolerance_db,
+          "vector_rssi", $sformatf("PPDU %0d: rxv_rssi %.0f dB, expected %.2f +/- %.2f dB", ppdu.index, rssi,
+                                   rssi_wanted, ppdu.rssi_tolerance_db));
+    check(cfo >= cfo_wanted - ppdu.cfo_tolerance_hz && cfo <= cfo_wanted + ppdu.cfo_tolerance_hz,
+          "vector_cfo", $sformatf("PPDU %0d: rxv_cfo %.0f Hz, expected %.0f +/- %.0f Hz", ppdu.index, cfo,
+                                  cfo_wanted, ppdu.cfo_tolerance_hz));
+    note($sformatf("PPDU %0d vector: rssi %.0f dB against %.2f +/- %.2f, cfo %.0f Hz against %.0f +/- %.0f",
+                   ppdu.index, rssi, ppdu.rssi_db, ppdu.rssi_tolerance_db, cfo, ppdu.cfo_hz,
+                   ppdu.cfo_tolerance_hz));
   endfunction
 
   function automatic bit reason_ok(exp_ppdu ppdu, int seen);
@@ -601,6 +620,15 @@ module tb_scoreboard
     return ppdu.ended && ppdu.seen_reason inside {REASON_SIG_CRC, REASON_UNSUPPORTED, REASON_FILTERED};
   endfunction
 
+  // List a captured MPDU for the capture check by the case's own index of the expected MPDU it
+  // was paired with, or -1 when it was paired with none, so that the capture check follows the
+  // stream and not a corrupted order of the expectations
+  function automatic void add_to_plan(int case_index, seen_mpdu mpdu);
+    plan_index.push_back(case_index);
+    plan_length.push_back(mpdu.data.size());
+    plan_truncated.push_back(mpdu.last_user[TUSER_TRUNCATED] === 1'b1);
+  endfunction
+
   function automatic void check_mpdu(seen_mpdu mpdu);
     int position;
     exp_mpdu wanted;
@@ -638,6 +666,7 @@ module tb_scoreboard
       check(0, "mpdu_unexpected", $sformatf(
             "MPDU of %0d bytes with sequence number %0d after every expected MPDU of a PPDU with that rxv_seq",
             mpdu.data.size(), mpdu.first_user[TUSER_SEQ_LSB+:TAG_W]));
+      add_to_plan(-1, mpdu);
       return;
     end
     if (!matched && !wrong_bits) begin
@@ -677,9 +706,7 @@ module tb_scoreboard
     if (position >= next_mpdu) next_mpdu = position + 1;
     wanted = mpdus[position];
     wanted.delivered = 1'b1;
-    plan_index.push_back(position % case_mpdus.size());
-    plan_length.push_back(mpdu.data.size());
-    plan_truncated.push_back(mpdu.last_user[TUSER_TRUNCATED] === 1'b1);
+    add_to_plan(wanted.case_index, mpdu);
     ppdu  = ppdus[wanted.ppdu];
     where = $sformatf("MPDU %0d of PPDU %0d", wanted.subframe, ppdu.index);
 
