@@ -161,6 +161,9 @@ module tb_top;
   int play_lines;
   int strobe_phase;
   int unsigned noise_state = 32'h9e37_79b9;
+  int current_play;
+  int antenna_line = -1;
+  int antenna_play = -1;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -328,6 +331,20 @@ module tb_top;
       .rxv_sfo(echo_rxv_sfo)
   );
 
+  tb_gain #(
+      .CHAINS(CHAINS)
+  ) u_gain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strobe(strobe),
+      .line(antenna_line),
+      .play(antenna_play),
+      .adc_valid(adc_valid),
+      .adc_i(adc_i),
+      .adc_q(adc_q),
+      .gain(gain_index)
+  );
+
   tb_apb u_apb (
       .clk(clk),
       .psel(psel),
@@ -464,9 +481,12 @@ module tb_top;
           antenna_re[chain] <= sample_re[source][play_line];
           antenna_im[chain] <= sample_im[source][play_line];
         end
+        antenna_line <= play_line;
+        antenna_play <= current_play;
         play_line++;
         if (play_line >= play_lines) play_active = 1'b0;
       end else begin
+        antenna_line <= -1;
         for (int chain = 0; chain < TB_CHAINS; chain++) begin
           antenna_re[chain] <= (pad_noise > 0) ? gaussian(pad_noise) : 0;
           antenna_im[chain] <= (pad_noise > 0) ? gaussian(pad_noise) : 0;
@@ -530,6 +550,7 @@ module tb_top;
   task automatic play_case(int play);
     while (strobe_phase != cycles_per_sample - 1) @(posedge clk);
     play_line = 0;
+    current_play = play;
     play_lines = sample_re[0].size();
     play_active = 1'b1;
     @(posedge clk);
@@ -916,6 +937,98 @@ module tb_top;
     drain();
   endtask
 
+  // Receiver stopped by CTRL.RX_EN during a PPDU. cca_busy is watched from the later of 64
+  // cycles after the computed end and 64 cycles after the write, which allows the return to
+  // listen and one energy-detect update, until the enable is set again.
+  longint stop_from = -1;
+  longint stop_checked;
+  longint stop_first_high;
+  int stop_intervals;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && stop_from >= 0 && cycle >= stop_from) begin
+      stop_checked++;
+      if (cca_busy !== corrupt("stopped_cca") && stop_first_high < 0) begin
+        stop_first_high = cycle;
+        check(0, "stopped_cca", $sformatf("cca_busy %b at cycle %0d with the receiver stopped, %0d cycles into the watch",
+                                          cca_busy, cycle, cycle - stop_from));
+      end
+    end
+  end
+
+  // Start watching cca_busy once the PPDU that met the cleared enable is past its computed end
+  function automatic void watch_stopped(int index);
+    longint from = u_scoreboard.ppdus[index].end_cycle + LISTEN_LIMIT_CYCLES;
+    if (cycle + LISTEN_LIMIT_CYCLES > from) from = cycle + LISTEN_LIMIT_CYCLES;
+    stop_from = from;
+    stop_checked = 0;
+    stop_first_high = -1;
+    stop_intervals++;
+    note($sformatf("cca_busy must stay low from cycle %0d while the receiver is stopped", from));
+  endfunction
+
+  // End the watch when the enable is set again
+  function automatic void end_watch();
+    check(stop_checked > 0 && stop_first_high < 0, "stopped_cca",
+          $sformatf("watch from cycle %0d: %0d cycles checked, cca_busy first high at %0d", stop_from,
+                    stop_checked, stop_first_high));
+    note($sformatf("cca_busy watched for %0d cycles with the receiver stopped%s", stop_checked,
+                   stop_first_high < 0 ? ", always low" : $sformatf(", high from cycle %0d", stop_first_high)));
+    stop_from = -1;
+  endfunction
+
+  // STATUS of a stopped receiver: idle, no PPDU open, cca_busy low
+  task automatic check_stopped_status(string when);
+    logic [APB_DATA_W-1:0] data;
+    u_apb.read(REG_STATUS, data, "stopped_status");
+    check(data[6:0] === (7'h10 ^ 7'(corrupt("stopped_status"))), "stopped_status",
+          $sformatf("STATUS 0x%08x %s, expected 0x00000010 (idle, cca_busy low)", data, when));
+    note($sformatf("STATUS 0x%08x %s, cca_busy %b", data, when, cca_busy));
+  endtask
+
+  // CTRL.RX_EN cleared in the data field and in the decode tail of a PPDU, and a play of the
+  // case while the receiver is stopped
+  task automatic meet_receive_stop();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1;
+    int index;
+
+    // Clear it in the data field, then the PPDU completes with its rx_end
+    play_case(0);
+    index = meet_ppdu(0, 0);
+    wait_meet_point("data", index);
+    meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the data field");
+    watch_stopped(index);
+    wait_ppdu_end(index);
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    check_stopped_status($sformatf("%0d cycles after the rx_end", LISTEN_LIMIT_CYCLES));
+    wait_play_done();
+
+    // Play the case with the receiver stopped: no detection, and energy detect off on the PPDU
+    play_case(1);
+    index = meet_ppdu(1, 0);
+    expect_undetected(index);
+    while (cycle < (u_scoreboard.ppdus[index].start_cycle + u_scoreboard.ppdus[index].end_cycle) / 2) @(posedge clk);
+    check_stopped_status("in the middle of a PPDU played while stopped");
+    wait_play_done();
+    end_watch();
+    u_apb.write(REG_CTRL, ctrl, "meet_write");
+    note("CTRL.RX_EN set again");
+
+    // Clear it in the decode tail, after the front is back in LISTEN with the PPDU open
+    play_case(2);
+    index = meet_ppdu(2, 0);
+    wait_meet_point("tail", index);
+    meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the decode tail");
+    watch_stopped(index);
+    wait_ppdu_end(index);
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    check_stopped_status($sformatf("%0d cycles after the rx_end", LISTEN_LIMIT_CYCLES));
+    wait_play_done();
+    drain();
+    end_watch();
+    check(stop_intervals == 2, "stopped_cca", $sformatf("%0d stopped intervals watched, expected 2", stop_intervals));
+  endtask
+
   // LDPC_CFG written during LDPC PPDUs: the cap sampled at detection holds for every codeword
   task automatic meet_iteration_cap();
     logic [APB_DATA_W-1:0] low_cap = 32'h0001_0101;
@@ -1148,6 +1261,7 @@ module tb_top;
     case (meet_kind)
       "ldpc_en": meet_ldpc_enable();
       "rx_en": meet_receive_enable();
+      "rx_en_stop": meet_receive_stop();
       "cap": meet_iteration_cap();
       "count_clear": meet_count_clear();
       "reset": meet_reset();
@@ -1179,6 +1293,7 @@ module tb_top;
     finished = 1'b1;
     g_adc[0].u_adc.final_check();
     if (CHAINS > 1) g_adc[1].u_adc.final_check();
+    u_gain.final_check();
     u_scoreboard.final_check();
     u_sink.close_pcap();
     write_plan();
@@ -1492,6 +1607,7 @@ module tb_top;
       end
     end
     cycles_per_sample = cycles_per_sample_of(channel_width);
+    u_gain.configure();
 
     // Let the first PPDU be missed when its STF starts less than 4 L samples after the enable,
     // which the detector does not promise to find (L = 16 samples at 2 MHz)
