@@ -1,5 +1,6 @@
 dv/tb/kd_tb_pkg.sv
 dv/tb/tb_adc.sv
+dv/tb/tb_gain.sv
 dv/tb/tb_apb.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_scoreboard.sv
