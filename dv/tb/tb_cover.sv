@@ -8,7 +8,7 @@ module tb_cover
     input logic                   rst_n,
     input logic                   rx_end,
     input logic [            2:0] rx_end_reason,
-    input logic                   rxv_format,
+    input logic [            1:0] rxv_format,
     input logic [            1:0] rxv_bw,
     input logic [      MCS_W-1:0] rxv_mcs,
     input logic                   rxv_short_gi,
@@ -204,7 +204,7 @@ module tb_cover
       ends.sample();
       if (reason == REASON_GOOD && !$isunknown({rxv_bw, rxv_mcs, rxv_format, rxv_short_gi})) begin
         mode = 10 * int'(rxv_bw) + int'(rxv_mcs);
-        long_format = rxv_format;
+        long_format = rxv_format == 2'd1;
         short_gi = rxv_short_gi;
         modes.sample();
       end

@@ -31,7 +31,7 @@ module tb_echo
     output logic                   rxv_sig_valid,
     output logic                   rxv_quality_valid,
     output logic [      TAG_W-1:0] rxv_seq,
-    output logic                   rxv_format,
+    output logic [            1:0] rxv_format,
     output logic [            1:0] rxv_bw,
     output logic [      MCS_W-1:0] rxv_mcs,
     output logic [   LENGTH_W-1:0] rxv_length,
@@ -119,7 +119,7 @@ module tb_echo
         if (cycle == plans[open_plan].sig_cycle && ppdu.reason != REASON_SIG_CRC) begin
           rxv_sig_valid <= 1'b1;
           irq_status[IRQ_SIG_VALID] <= 1'b1;
-          rxv_format <= ppdu.fmt_long;
+          rxv_format <= {1'b0, ppdu.fmt_long};
           rxv_bw <= 2'(bw_code(ppdu.bw_mhz));
           rxv_mcs <= MCS_W'(ppdu.mcs);
           rxv_length <= LENGTH_W'(ppdu.length);

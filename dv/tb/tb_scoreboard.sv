@@ -13,7 +13,7 @@ module tb_scoreboard
     input logic                rxv_sig_valid,
     input logic                rxv_quality_valid,
     input logic [   TAG_W-1:0] rxv_seq,
-    input logic                rxv_format,
+    input logic [         1:0] rxv_format,
     input logic [         1:0] rxv_bw,
     input logic [   MCS_W-1:0] rxv_mcs,
     input logic [LENGTH_W-1:0] rxv_length,
@@ -269,7 +269,7 @@ module tb_scoreboard
     check(ppdu.seq >= 0 && rxv_seq === TAG_W'(ppdu.seq), "seq", $sformatf(
           "%s: rxv_seq %0d at rxv_sig_valid, %0d at rx_start", where, rxv_seq, ppdu.seq));
     sig_snapshot = sig_word();
-    check(rxv_format === (ppdu.fmt_long ^ corrupt("sig_format")), "sig_format", $sformatf(
+    check(rxv_format === {1'b0, ppdu.fmt_long ^ corrupt("sig_format")}, "sig_format", $sformatf(
           "%s: rxv_format %b, expected %b", where, rxv_format, ppdu.fmt_long));
     check(rxv_bw === 2'(bw_code(ppdu.bw_mhz) + corrupt("sig_bw")), "sig_bw", $sformatf(
           "%s: rxv_bw %0d, expected %0d (%0d MHz)", where, rxv_bw, bw_code(ppdu.bw_mhz), ppdu.bw_mhz

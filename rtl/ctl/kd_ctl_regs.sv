@@ -121,7 +121,7 @@ module kd_ctl_regs
         read_only = 1'b1;
       end
       REG_CTRL: register_image[CTRL_W-1:0] = ctrl;
-      REG_CHAN: register_image[1:0] = chan;
+      REG_CHAN: register_image[2:0] = chan;
       REG_ID_MATCH0: register_image[ID_MATCH_W-1:0] = id_match0;
       REG_ID_MATCH1: register_image[ID_MATCH_W-1:0] = id_match1;
       REG_MAC_LO: register_image = mac_low;
@@ -152,7 +152,7 @@ module kd_ctl_regs
           rxv.sig.smoothing,
           rxv.sig.sgi,
           rxv.sig.aggregation,
-          rxv.sig.fmt,
+          rxv.sig.fmt == FMT_LONG,
           rxv.sig.bw,
           rxv.sig.mcs,
           rxv.sig.length

@@ -95,8 +95,8 @@ module kd_ctl_tables
     if (layout_hit) begin
       for (int field = 0; field < SIG_FIELDS; field++) begin
         if (32'(layout_field) == field) begin
-          image[5:0]  = layout[layout_format][field].offset;
-          image[11:8] = layout[layout_format][field].width;
+          image[5:0]  = layout[2'(layout_format)][field].offset;
+          image[11:8] = layout[2'(layout_format)][field].width;
         end
       end
     end else if (crc_hit) begin
@@ -201,7 +201,7 @@ module kd_ctl_tables
     end else if (write_strobe) begin
       for (int field = 0; field < SIG_FIELDS; field++) begin
         if (layout_hit && (32'(layout_field) == field)) begin
-          layout[layout_format][field] <= '{width: written[11:8], offset: written[5:0]};
+          layout[2'(layout_format)][field] <= '{width: written[11:8], offset: written[5:0]};
         end
       end
       if (crc_hit) begin

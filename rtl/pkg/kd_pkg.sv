@@ -37,6 +37,7 @@ package kd_pkg;
 
   // SIG fields
   localparam int unsigned SIG_BITS = 48;
+  localparam int unsigned SIG_1M_BITS = 36;
   localparam int unsigned ID_W = 9;
   localparam int unsigned LENGTH_W = 9;
   localparam int unsigned MCS_W = 4;
@@ -63,21 +64,25 @@ package kd_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // Clock ratios
+  localparam int unsigned CYCLES_PER_SAMPLE_1MHZ = 32;
   localparam int unsigned CYCLES_PER_SAMPLE_2MHZ = 16;
   localparam int unsigned CYCLES_PER_SAMPLE_4MHZ = 8;
   localparam int unsigned CYCLES_PER_SAMPLE_8MHZ = 4;
 
-  // Channel width as coded in the SIG and the CHAN register
-  typedef enum logic [1:0] {
-    BW_2MHZ  = 2'd0,
-    BW_4MHZ  = 2'd1,
-    BW_8MHZ  = 2'd2,
-    BW_16MHZ = 2'd3
+  // Channel width as coded in the CHAN register; values 0 to 3 are the SIG's bandwidth field,
+  // and 1 MHz, which no SIG field signals, takes the first value above them
+  typedef enum logic [2:0] {
+    BW_2MHZ  = 3'd0,
+    BW_4MHZ  = 3'd1,
+    BW_8MHZ  = 3'd2,
+    BW_16MHZ = 3'd3,
+    BW_1MHZ  = 3'd4
   } kd_bw_e;
 
-  typedef enum logic {
-    FMT_SHORT = 1'b0,
-    FMT_LONG  = 1'b1
+  typedef enum logic [1:0] {
+    FMT_SHORT = 2'd0,
+    FMT_LONG  = 2'd1,
+    FMT_1M    = 2'd2
   } kd_fmt_e;
 
   typedef enum logic [2:0] {
@@ -95,17 +100,25 @@ package kd_pkg;
     RATE_5_6 = 2'd3
   } kd_rate_e;
 
-  // Symbol types carried with every FFT window
-  typedef enum logic [2:0] {
-    SYM_LTF1A = 3'd0,
-    SYM_LTF1B = 3'd1,
-    SYM_SIG1  = 3'd2,
-    SYM_SIG2  = 3'd3,
-    SYM_DSTF  = 3'd4,
-    SYM_DLTF  = 3'd5,
-    SYM_SIGB  = 3'd6,
-    SYM_DATA  = 3'd7
+  // Symbol types carried with every FFT window; LTF1C, LTF1D and SIG3 to SIG6 occur at 1 MHz only
+  typedef enum logic [3:0] {
+    SYM_LTF1A = 4'd0,
+    SYM_LTF1B = 4'd1,
+    SYM_SIG1  = 4'd2,
+    SYM_SIG2  = 4'd3,
+    SYM_DSTF  = 4'd4,
+    SYM_DLTF  = 4'd5,
+    SYM_SIGB  = 4'd6,
+    SYM_DATA  = 4'd7,
+    SYM_LTF1C = 4'd8,
+    SYM_LTF1D = 4'd9,
+    SYM_SIG3  = 4'd10,
+    SYM_SIG4  = 4'd11,
+    SYM_SIG5  = 4'd12,
+    SYM_SIG6  = 4'd13
   } kd_sym_e;
+  localparam int unsigned SIG_SYMBOLS_1M = 6;
+  localparam int unsigned LTF1_SYMBOLS_1M = 4;
 
   typedef struct packed {
     kd_sym_e                 sym;
@@ -178,7 +191,7 @@ package kd_pkg;
   localparam int unsigned LDPC_ITER_W = 5;
   localparam int unsigned LDPC_CW_W = 10;
   localparam int unsigned LDPC_REPEAT_W = 16;
-  localparam int unsigned LDPC_WIDTHS = 3;
+  localparam int unsigned LDPC_WIDTHS = 4;
 
   typedef enum logic [1:0] {
     LDPC_648  = 2'd0,
@@ -279,8 +292,13 @@ package kd_pkg;
   } kd_cfg_t;
 
   // SIG layout table
-  localparam int unsigned SIG_FIELDS = 18;
-  localparam int unsigned SIG_FORMATS = 2;
+  localparam int unsigned SIG_FIELDS = 19;
+  localparam int unsigned SIG_FORMATS = 3;
+
+  // Layout table of each SIG format
+  localparam int unsigned SIG_LAYOUT_SHORT = 0;
+  localparam int unsigned SIG_LAYOUT_LONG = 1;
+  localparam int unsigned SIG_LAYOUT_1M = 2;
 
   typedef enum logic [4:0] {
     FIELD_MU_SU       = 5'd0,
@@ -300,7 +318,8 @@ package kd_pkg;
     FIELD_TRAVELING   = 5'd14,
     FIELD_NDP         = 5'd15,
     FIELD_CRC         = 5'd16,
-    FIELD_TAIL        = 5'd17
+    FIELD_TAIL        = 5'd17,
+    FIELD_RESERVED    = 5'd18
   } kd_sig_field_e;
 
   typedef struct packed {
@@ -316,7 +335,7 @@ package kd_pkg;
   } kd_crc_cfg_t;
 
   // Traveling-pilot table
-  localparam int unsigned TP_WIDTHS = 3;
+  localparam int unsigned TP_WIDTHS = 4;
   localparam int unsigned TP_MAX_PATTERNS = 32;
   localparam int unsigned TP_PATTERN_W = 5;
   localparam int unsigned TP_MAX_PILOTS = 8;
@@ -346,10 +365,13 @@ package kd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LDPC_CODEWORDS = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_LDPC_FAILED = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_LDPC_ITERATIONS = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_RXV3 = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] REG_DUTY_BASE = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_EVENT_BASE = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] TBL_SIG_LAYOUT = 12'h400;
   localparam logic [APB_ADDR_W-1:0] TBL_SIG_CRC = 12'h500;
+  localparam logic [APB_ADDR_W-1:0] TBL_SIG_CRC_1M = 12'h504;
+  localparam logic [APB_ADDR_W-1:0] TBL_SIG_LAYOUT_1M = 12'h580;
   localparam logic [APB_ADDR_W-1:0] TBL_TP_COUNT = 12'h600;
   localparam logic [APB_ADDR_W-1:0] TBL_TP_PILOTS = 12'h800;
   localparam int unsigned NUM_EVENT_COUNTERS = 7;
@@ -366,9 +388,11 @@ package kd_pkg;
   localparam int unsigned LDPC_CAP_2MHZ_LSB = 0;
   localparam int unsigned LDPC_CAP_4MHZ_LSB = 8;
   localparam int unsigned LDPC_CAP_8MHZ_LSB = 16;
+  localparam int unsigned LDPC_CAP_1MHZ_LSB = 24;
   localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_2MHZ_RESET = 5'd11;
   localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_4MHZ_RESET = 5'd8;
   localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_8MHZ_RESET = 5'd5;
+  localparam logic [LDPC_ITER_W-1:0] LDPC_CAP_1MHZ_RESET = 5'd11;
 
   // Interrupt status bits
   localparam int unsigned IRQ_RX_START = 0;
@@ -386,6 +410,7 @@ package kd_pkg;
   // Tone plan per width
   function automatic int unsigned fft_log2(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return 5;
       BW_2MHZ: return 6;
       BW_4MHZ: return 7;
       default: return 8;
@@ -394,6 +419,7 @@ package kd_pkg;
 
   function automatic int unsigned n_data_tones(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return 24;
       BW_2MHZ: return 52;
       BW_4MHZ: return 108;
       default: return 234;
@@ -402,6 +428,7 @@ package kd_pkg;
 
   function automatic int unsigned n_pilot_tones(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return 2;
       BW_2MHZ: return 4;
       BW_4MHZ: return 6;
       default: return 8;
@@ -411,6 +438,7 @@ package kd_pkg;
   // Highest used subcarrier on each side of DC
   function automatic int unsigned edge_tone(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return 13;
       BW_2MHZ: return 28;
       BW_4MHZ: return 58;
       default: return 122;
@@ -420,6 +448,7 @@ package kd_pkg;
   // Interleaver columns and the tones per column group
   function automatic int unsigned n_columns(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return 8;
       BW_2MHZ: return 13;
       BW_4MHZ: return 18;
       default: return 26;
@@ -428,6 +457,7 @@ package kd_pkg;
 
   function automatic int unsigned tones_per_column(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return 3;
       BW_2MHZ: return 4;
       BW_4MHZ: return 6;
       default: return 9;
@@ -464,7 +494,7 @@ package kd_pkg;
 
   function automatic kd_mod_e mcs_modulation(logic [MCS_W-1:0] mcs);
     case (mcs)
-      4'd0:       return MOD_BPSK;
+      4'd0, 4'd10: return MOD_BPSK;
       4'd1, 4'd2: return MOD_QPSK;
       4'd3, 4'd4: return MOD_16QAM;
       4'd5, 4'd6, 4'd7: return MOD_64QAM;
@@ -481,16 +511,20 @@ package kd_pkg;
     endcase
   endfunction
 
-  // Data bits per symbol, one stream, 0 for an invalid pair
+  // Data bits per symbol, one stream, 0 for an invalid pair; MCS 10 is the 1 MHz repetition mode
   function automatic logic [NDBPS_W-1:0] n_dbps_one_stream(kd_bw_e bw, logic [MCS_W-1:0] mcs);
+    logic [NDBPS_W-1:0] table_1mhz[11];
     logic [NDBPS_W-1:0] table_2mhz[10];
     logic [NDBPS_W-1:0] table_4mhz[10];
     logic [NDBPS_W-1:0] table_8mhz[10];
+    table_1mhz = '{11'd12, 11'd24, 11'd36, 11'd48, 11'd72, 11'd96, 11'd108, 11'd120, 11'd144, 11'd160,
+                   11'd6};
     table_2mhz = '{11'd26, 11'd52, 11'd78, 11'd104, 11'd156, 11'd208, 11'd234, 11'd260, 11'd312, 11'd0};
     table_4mhz = '{11'd54, 11'd108, 11'd162, 11'd216, 11'd324, 11'd432, 11'd486, 11'd540, 11'd648,
                    11'd720};
     table_8mhz = '{11'd117, 11'd234, 11'd351, 11'd468, 11'd702, 11'd936, 11'd1053, 11'd1170, 11'd1404,
                    11'd1560};
+    if (bw == BW_1MHZ) return (mcs > 4'd10) ? '0 : table_1mhz[mcs];
     if (mcs > 4'd9) return '0;
     case (bw)
       BW_2MHZ: return table_2mhz[mcs];
@@ -503,10 +537,29 @@ package kd_pkg;
   // Sample-rate helpers
   function automatic int unsigned cycles_per_sample(kd_bw_e bw);
     case (bw)
+      BW_1MHZ: return CYCLES_PER_SAMPLE_1MHZ;
       BW_2MHZ: return CYCLES_PER_SAMPLE_2MHZ;
       BW_4MHZ: return CYCLES_PER_SAMPLE_4MHZ;
       default: return CYCLES_PER_SAMPLE_8MHZ;
     endcase
+  endfunction
+
+  // Index of a width in the per-width tables and caps (traveling pilots, LDPC_CFG)
+  function automatic logic [1:0] width_index(kd_bw_e bw);
+    return (bw == BW_1MHZ) ? 2'd3 : bw[1:0];
+  endfunction
+
+  // Widths that a build receives: 1 MHz and every SIG width up to its widest
+  function automatic logic width_in_build(kd_bw_e bw, kd_bw_e max_bw);
+    return bw == BW_1MHZ || (bw != BW_16MHZ && bw <= max_bw);
+  endfunction
+
+  function automatic logic is_sig_symbol(kd_sym_e sym);
+    return sym inside {SYM_SIG1, SYM_SIG2, SYM_SIG3, SYM_SIG4, SYM_SIG5, SYM_SIG6};
+  endfunction
+
+  function automatic logic is_ltf1_symbol(kd_sym_e sym);
+    return sym inside {SYM_LTF1A, SYM_LTF1B, SYM_LTF1C, SYM_LTF1D};
   endfunction
 
   // Modulo comparison of sample indices: has now reached or passed target

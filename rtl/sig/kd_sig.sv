@@ -256,8 +256,8 @@ module kd_sig
       crc_ok_2 <= crc_ok_1;
       end_valid_2 <= crc_ok_1 && n_dbps != '0;
       supported_2 <= crc_ok_1 && n_dbps != '0 && (!fields_1.coding || ldpc_allowed) && !fields_1.mu
-          && !fields_1.stbc && fields_1.nsts == '0 && !fields_1.ndp && fields_1.bw == cfg.bw
-          && fields_1.bw <= MAX_BW && 32'(fields_1.mcs) <= MAX_MCS;
+          && !fields_1.stbc && fields_1.nsts == '0 && !fields_1.ndp && kd_bw_e'(fields_1.bw) == cfg.bw
+          && kd_bw_e'(fields_1.bw) <= MAX_BW && 32'(fields_1.mcs) <= MAX_MCS;
       id_match_2 <= !cfg.id_filter_enable || pair_match0 || pair_match1;
       n_dbps_2 <= n_dbps;
       n_cbps_2 <= kd_sig_rate_pkg::N_CBPS_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];

@@ -49,7 +49,7 @@ module kd_rx_ap
     output logic                rxv_sig_valid,
     output logic                rxv_quality_valid,
     output logic [   TAG_W-1:0] rxv_seq,
-    output logic                rxv_format,
+    output logic [         1:0] rxv_format,
     output logic [         1:0] rxv_bw,
     output logic [   MCS_W-1:0] rxv_mcs,
     output logic [LENGTH_W-1:0] rxv_length,
