@@ -185,9 +185,9 @@ separates PPDUs by ``seq``.
      - ``rx_start``
      - PPDU sequence number, one more than the previous PPDU's (modulo 16).
    * - ``rxv_format``
-     - 1
+     - 2
      - ``rxv_sig_valid``
-     - 0 S1G_SHORT, 1 S1G_LONG.
+     - 0 S1G_SHORT, 1 S1G_LONG. The value 2 is kept for S1G_1M.
    * - ``rxv_bw``
      - 2
      - ``rxv_sig_valid``
