@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 -include tools/tools.mk
 
-.PHONY: all lint test test-sim test-sim-ci coverage elab mutants model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint test selftest test-sim test-sim-ci coverage elab mutants model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -187,6 +187,11 @@ random-long:
 	$(PYTHON) dv/model/gen_random.py --long --out $(BUILD)/random/cases --list $(BUILD)/random/tests.txt
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/random --jobs $(JOBS) --only '^top/' --tests $(BUILD)/random/tests.txt --cases $(BUILD)/random/cases
 
+# Testbench self-checks against the behavioural receiver, each deliberate test bug caught by its
+# check
+selftest:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/selftest --jobs $(JOBS) --only '^top/' --tests dv/tb/selftest.txt
+
 # Line and branch coverage of the RTL
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
@@ -220,6 +225,7 @@ model:
 
 cases:
 	$(PYTHON) dv/model/gen_cases.py
+	$(PYTHON) dv/model/gen_levels.py
 	$(PYTHON) dv/model/gen_random.py
 
 clean:

@@ -243,6 +243,50 @@ s the share of the tone noise that comes from the channel estimate, A the
 pilot amplitude (1, or 1.5 for traveling pilots) and x = (A^2 - 1) s. The
 estimator itself is described in the equalizer guide (``doc/eq.rst``).
 
+Each receive-vector value lies within the tolerance below of the value at the
+antenna. The tolerances are four standard deviations of the estimator, as the
+unit guides describe it, plus a fixed term for the measurement and the
+arithmetic. L is the STF period (16, 32 or 64 samples at 2, 4 and 8 MHz).
+
+.. list-table:: Receive-vector tolerances
+   :header-rows: 1
+
+   * - Quantity
+     - Units
+     - Value at the antenna
+     - Tolerance
+     - Conditions
+   * - ``rxv_rssi``
+     - dB
+     - Mean power of STF periods 5 to 10 plus the noise, stronger chain
+     - The largest deviation from that value of the power of any L/2-sample
+       window that ends from 3 L before the STF end to 1.5 L after it, taken
+       at the quantiles of its noise that leave four standard deviations
+       outside, plus 0.3 dB of measurement and 0.5 dB of rounding
+     - Any level from the noise to clipping, with the gain loop settled or at
+       the manual gain without clipping
+   * - ``rxv_cfo``
+     - Hz (2^24 per turn and sample)
+     - The carrier offset
+     - 150 Hz + 4 sigma, with sigma = f_s / (10 pi L) x sqrt((1 + 1/(2r)) /
+       (N r)), N = 3L/4 sample pairs and r the per-sample SNR of the STF on the
+       stronger chain
+     - Offsets within +/-50 kHz
+   * - ``rxv_snr``
+     - dB
+     - The mean per-tone SNR after combining, as defined above
+     - 0.5 dB + 4 sigma, as above
+     - 10 to 50 dB
+   * - ``rxv_sfo``
+     - ppm
+     - The sampling offset, 0 for a PPDU of one data symbol
+     - 2 ppm + 4 sigma, with sigma the standard deviation of the difference of
+       the pilot phase slopes of the first and last data symbols divided by
+       N_sym - 1, from a pilot phase variance of 1 / (2 A^2 SNR) over the
+       spread of the pilot positions, in ppm as 10^6 N_fft / (2 pi (N_fft +
+       N_gi)) per radian of slope
+     - PPDUs that reach their end
+
 APB4 port
 ---------
 

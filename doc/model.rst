@@ -648,6 +648,47 @@ distinct traveling-pilot tones of the PPDU's symbols and U the used tones. For t
 symbols of a 100-byte MPDU at 2 MHz MCS 0 with traveling pilots, that gives 4.2 dB. The
 expected value is the same as under the model's rule. The SFO keeps the model's rule.
 
+Level cases
+~~~~~~~~~~~
+
+``dv/model/gen_levels.py`` writes the cases that the tests play with the gain loop on at levels
+other than -15 dBFS. Their samples are antenna values in 1/16 LSB at gain index 64 over noise of a
+given level on every chain, so most of them clip at the manual gain, and ``make cases`` runs it
+after ``gen_cases.py``. ``gen_levels.py --check`` regenerates them into a scratch folder, compares
+them with the committed files and decodes them with the floating-point receiver (the model's
+self-test runs it as ``test_level_cases``). The access-point cases give two chains, and the
+station build plays chain 0 of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Air
+     - Expected
+   * - ``levels_w2``, ``levels_w4``, ``levels_w8``
+     - MCS 0 PPDUs of 32 bytes at 8, 16, 30, 45, 60 and 75 dB over noise of 20 dB at the
+       antenna, 800 samples apart, chain 1 6 dB below chain 0, CFO from -45 to +45 kHz
+       (``levels_w8`` access point)
+     - good six times, RSSI and CFO of each
+   * - ``vector_w2``, ``vector_w4``, ``vector_w8``
+     - Four PPDUs over noise of 14 dB: 40 bytes at 40 dB SNR and +10 kHz, 40 bytes at 15 dB,
+       -45 kHz, 25 ppm and a second tap at -10 dB, 100, 150 or 250 bytes at 30 dB, +30 kHz,
+       25 ppm and a tap at -6 dB (traveling pilots at 2 MHz), 40 bytes at MCS 3, 22 dB and
+       -20 kHz (``vector_w8`` access point)
+     - good four times, RSSI, CFO, SNR and SFO of each
+   * - ``start_w2``, ``start_w4``, ``start_w8``
+     - One MCS 0 PPDU of 32 bytes at 10 dB SNR whose STF starts 1,000, 2,000 or 4,000
+       samples after the first sample, over noise of 60 dB, to be played at other levels
+     - good
+
+A ``vector`` line after the MPDUs of a PPDU gives the ``rxv_rssi`` in dB and the ``rxv_cfo`` in
+Hz that the receiver must report, each with its tolerance, by the rules of the interface
+specification (``kdmodel/vector.py``). The RSSI is the mean power of STF periods 5 to 10 plus the
+noise on the stronger chain, and its tolerance is found on the noise-free signal of the case.
+The CFO is the applied offset. The check decodes each PPDU with the floating-point receiver and
+requires its CFO estimate within the same tolerance, and its SNR within the tolerance of the
+``quality`` line, which the ``vector_`` cases give by the interface rule.
+
 The ``noise_rise_`` cases raise the noise at the end of their first millisecond by adding
 independent noise of the difference in power from that sample on. The floating-point
 receiver takes its floor from the quiet before each detection, so it expects the carrier

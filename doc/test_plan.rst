@@ -90,8 +90,12 @@ Reception
        ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
        The other cases write ``CTRL`` = 1, which leaves the gain loop off at the manual gain
        index 64.
-   * - Gain loop settling within four STF repetitions, gain steps, 12-bit clipping
-     - Not yet as a check in a top-level test
+   * - Gain loop settling within four STF repetitions, gain steps, 12-bit clipping, on both
+       chains of the access point, from the sensitivity floor to clipping
+     - ``levels_w2``, ``levels_w4``, ``levels_w8`` (two chains, chain 1 6 dB below chain 0),
+       ``sta_levels_w2``, ``sta_levels_w4``: MCS 0 PPDUs at 8, 16, 30, 45, 60 and 75 dB over noise
+       of 20 dB at the antenna, with the gain loop on and ``gain_settle`` on every STF that the
+       loop attacks
    * - Detection with the gain loop of the two PPDUs that it missed in ``make
        sensitivity`` (2 MHz MCS 4 PPDU 106 after PPDU 105, MCS 7 PPDU 33 after
        PPDUs 31 and 32)
@@ -103,6 +107,11 @@ Reception
    * - ``rxv_snr`` and ``rxv_sfo`` within the model's tolerance at 10, 20, 30 and
        40 dB SNR, fixed and traveling pilots
      - ``snr_steps``, ``sta_snr_steps``
+   * - ``rxv_rssi``, ``rxv_cfo``, ``rxv_snr`` and ``rxv_sfo`` within the tolerances of the
+       interface specification, on clean and impaired PPDUs (CFO up to 45 kHz either way, 25 ppm,
+       a second tap, traveling pilots at 2 MHz, MCS 0 and 3) at every width of each build
+     - ``vector_w2``, ``vector_w4``, ``vector_w8``, ``sta_vector_w2``, ``sta_vector_w4``, and
+       RSSI and CFO in the ``levels_`` tests
    * - ``rxv_snr`` with traveling pilots and the SIG smoothing bit set while
        ``CTRL.SMOOTHING`` is clear, so the estimate is not smoothed, within the tolerance rule
        of the interface specification with s = 1/2
@@ -253,7 +262,11 @@ Reset, registers and interrupt
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
-   * - Other configuration written during a PPDU, ``CTRL.RX_EN`` cleared during a BCC PPDU
+   * - ``CTRL.RX_EN`` cleared during a BCC PPDU, in the data field and in the decode tail: the
+       PPDU ends with its ``rx_end``, ``cca_busy`` stays low and ``STATUS`` reads idle while the
+       receiver is stopped, also with a PPDU on the air
+     - ``rx_en_stop_bcc``, ``sta_rx_en_stop_bcc``
+   * - Other configuration written during a PPDU
      - Not yet
    * - Chain-1 strobe without a chain-0 strobe
      - Not yet

@@ -24,6 +24,8 @@ the simulator exits with a nonzero status.
        ``STATUS`` at each computed end, and the cycle watchdog
    * - ``tb_adc.sv``
      - ADC and RF gain model, one instance per chain
+   * - ``tb_gain.sv``
+     - Gain settling check on the ADC codes and gain indices of every chain
    * - ``tb_apb.sv``
      - APB4 master
    * - ``tb_axis_sink.sv``
@@ -100,6 +102,9 @@ line. The test then fails on its exit status.
      - off
      - Sets ``CTRL.AGC_EN`` in the case's configuration writes, so the gain loop
        runs in place of the manual gain
+   * - ``+gain_settle``
+     - off
+     - Checks gain settling on every STF of the case at the ADC ports (``gain_settle``)
    * - ``+max_cycles=<n>``
      - 3,000,000
      - Cycle budget. The watchdog fails the test when it is used up.
@@ -156,8 +161,8 @@ line. The test then fails on its exit status.
        (``overflow_flag``, ``overflow_full_start``)
    * - ``+meet=<kind>``
      - none
-     - Meeting that the ``meet`` scenario provokes: ``ldpc_en``, ``rx_en``, ``cap``,
-       ``count_clear`` or ``reset``
+     - Meeting that the ``meet`` scenario provokes: ``ldpc_en``, ``rx_en``, ``rx_en_stop``,
+       ``cap``, ``count_clear`` or ``reset``
    * - ``+meet_codewords=<n>``
      - none
      - LDPC codewords of the case's PPDU, which the counter checks of ``meet`` expect
@@ -276,6 +281,10 @@ the specification, never from the receiver.
    * - ``quality_snr``, ``quality_sfo``
      - ``rxv_snr`` and ``rxv_sfo`` at ``rxv_quality_valid`` within the tolerance of the case's
        ``quality`` line, for the PPDUs that carry one
+   * - ``vector_rssi``, ``vector_cfo``
+     - ``rxv_rssi`` and ``rxv_cfo`` at ``rxv_sig_valid`` within the tolerance of the case's
+       ``vector`` line, for the PPDUs that carry one. The CFO is compared in Hz at the width of
+       the PPDU.
    * - ``listen_status``
      - ``STATUS`` front state LISTEN, read so that it is sampled 64 cycles after the
        computed end
@@ -380,6 +389,25 @@ the specification, never from the receiver.
    * - ``meet_rx_en``
      - ``STATUS`` reads idle 64 cycles after the ``rx_end`` of a PPDU that met a cleared
        ``CTRL.RX_EN``
+   * - ``stopped_cca``
+     - In ``meet=rx_en_stop``, ``cca_busy`` low in every cycle from the later of 64 cycles after
+       the computed end and 64 cycles after the write that cleared ``CTRL.RX_EN``, until the
+       enable is set again or the run ends. The 64 cycles allow the return to listen and one
+       energy-detect update. Two such intervals must be watched.
+   * - ``stopped_status``
+     - In ``meet=rx_en_stop``, ``STATUS`` reads 0x10 (idle, no PPDU open, ``cca_busy`` low) 64
+       cycles after the ``rx_end`` of a PPDU that met the cleared enable, and in the middle of a
+       PPDU played while the receiver is stopped
+   * - ``gain_settle``
+     - With ``+gain_settle``, on each chain, every STF that the gain loop attacks has its last
+       gain change in effect (32 cycles after the index changed) by the strobe of the first
+       sample of its fifth period, 1,024 cycles after its first, and the mean ADC power of its
+       periods 5 to 10 within 3 dB of the ``AGC_CFG`` target, as ``doc/agc.rst`` (Settling)
+       requires. The loop's windows do not show at the ports, so an STF counts as attacked
+       when every L/2-sample window that starts in its first period lies more than 2.8 dB over
+       the target (2.5 dB and the 0.3 dB of the measurement) at the ADC, or one of its first
+       1.5 periods clips. Other STFs are printed with their window powers and not checked. A
+       run that sees no attacked STF fails.
    * - ``watchdog``
      - The test ends within its cycle budget
    * - ``file``
@@ -464,6 +492,11 @@ Scenarios
    * ``cap``: boots with an ``LDPC_CFG`` cap of 1 at every width and writes caps of 16 right
      after the ``rx_start`` of play 0, 1 after that of play 1, and 16 in the decode tail of
      play 2.
+   * ``rx_en_stop``: clears ``CTRL.RX_EN`` in the data field of play 0, plays the case once
+     more with the receiver stopped, which must go undetected, sets the enable again, and
+     clears it in the decode tail of play 2. Every PPDU that met the write must end with its
+     ``rx_end``, and ``stopped_cca`` and ``stopped_status`` watch the stopped receiver. It
+     suits any case of one PPDU, BCC or LDPC.
    * ``count_clear``: reads ``LDPC_CODEWORDS`` on every third edge in plays 0 to 2, one phase
      per play, which gives the edge of the first read that shows each codeword report. Plays
      3 and 4 write ``COUNT_CLEAR`` at offsets of -3 to 3 edges from it and read the counters
@@ -626,9 +659,14 @@ buffer, so it never overflows.
 With ``+break_check=<check>`` the scoreboard corrupts one expectation of that check,
 for example a byte of the expected MPDU, the expected reason, or the expected
 computed end. APB transfers made under the same check name also expect the inverted
-``pslverr``. Such a run passes only if the named check fails. ``dv/tb/selftest.txt``
-lists one clean run per case type and one corrupted run per check, in the format of
-the test list.
+``pslverr``. Each such run is a deliberate test bug, applied to the behavioural receiver and
+never to the product. ``dv/tb/selftest.txt`` lists one clean run per case type and one
+corrupted run per check, in the format of the test list, and ``make selftest`` runs it, also
+in CI. A corrupted run passes only if the named check fails and the capture check then passes.
+The capture plan lists each captured MPDU by the case's own index of the expected MPDU it was
+paired with, or as unpaired (index -1, length and bad-FCS flag compared only), so the capture
+check follows the stream and not the corrupted expectations. A clean run passes only with no
+failed check.
 
 Every corrupted run of ``dv/tb/selftest.txt`` was run in Verilator against the
 behavioural receiver and its check was seen to fail. The clean runs passed with no
@@ -821,6 +859,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``ldpc_cap4_w8``
      - Fewest codewords set one above the most, and ``pslverr`` expected on its reads
      - ``ldpc_counters`` 4 times (1 value and 3 reads)
+   * - ``vector_rssi``, ``vector_cfo``
+     - ``vector_w2``
+     - Expected value moved by its tolerance plus 1 dB or 100 Hz
+     - The named check for each of the 4 PPDUs
 
 The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
 reported the frame count and the length as mismatches.
@@ -873,8 +915,9 @@ Limits
   its bins are missing from ``make coverage``.
 * The ``overflow`` test needs 22 held plays of ``back_to_back`` to fill the 4 KiB
   buffer, about 2.8 million cycles and more than a minute of simulation.
-* RSSI and CFO are checked for being known, not for their values. SNR and SFO are checked
-  against the case's ``quality`` lines where a case gives them.
+* RSSI and CFO are checked against their values only in the cases that give a ``vector`` line
+  (the ``levels_`` and ``vector_`` cases), and SNR and SFO only where a case gives a
+  ``quality`` line. Elsewhere they are checked for being known.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
 * The duty counters are read only by ``reg_read_back``, which does not check their values,

@@ -14,6 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import gen_cases  # noqa: E402
+import gen_levels  # noqa: E402
 import gen_random  # noqa: E402
 from kdmodel import cases, channel, coding, ldpc, ldpc_fixed, mac, phy, rx, tables, tx  # noqa: E402
 
@@ -380,6 +381,11 @@ def test_expected_quality():
                   f"{want.quality.snr_db:.2f} +/- {want.quality.snr_tolerance_db:.2f} dB")
 
 
+def test_level_cases():
+    # The cases of gen_levels.py match a fresh generation and decode as their .exp says
+    gen_levels.check_all(gen_levels.case_list(), TABLES, gen_cases.CASES_DIR)
+
+
 def test_cases_up_to_date():
     with tempfile.TemporaryDirectory() as scratch:
         for case in gen_cases.case_list():
@@ -625,7 +631,8 @@ TESTS = [test_sig_crc_known_answer, test_sig_crc_round_trip, test_delimiter_crc_
          test_ldpc_fixed_matrices, test_ldpc_fixed_noiseless_stops_after_one,
          test_ldpc_fixed_cap, test_ldpc_fixed_parity_at_cap,
          test_ldpc_fixed_matches_scalar_decoder,
-         test_ldpc_fixed_column_order_free, test_ldpc_fixed_assembly, test_ldpc_fixed_ppdu_split]
+         test_ldpc_fixed_column_order_free, test_ldpc_fixed_assembly, test_ldpc_fixed_ppdu_split,
+         test_level_cases]
 
 
 def main():

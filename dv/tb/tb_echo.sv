@@ -127,8 +127,8 @@ module tb_echo
           rxv_short_gi <= ppdu.short_gi;
           rxv_id <= ID_W'(ppdu.id);
           rxv_uplink <= ppdu.uplink;
-          rxv_rssi <= 8'd40;
-          rxv_cfo <= '0;
+          rxv_rssi <= ppdu.vector_given ? RSSI_W'($rtoi(ppdu.rssi_db + (ppdu.rssi_db < 0 ? -0.5 : 0.5))) : 8'd40;
+          rxv_cfo <= ppdu.vector_given ? CFO_W'($rtoi(ppdu.cfo_hz * 16777216.0 / (ppdu.bw_mhz * 1.0e6))) : '0;
         end
         if (cycle == plans[open_plan].end_event_cycle) begin
           rx_end <= 1'b1;

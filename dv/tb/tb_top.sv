@@ -478,8 +478,8 @@ module tb_top;
       if (play_active) begin
         for (int chain = 0; chain < TB_CHAINS; chain++) begin
           automatic int source = (chain < file_chains) ? chain : 0;
-          antenna_re[chain] <= sample_re[source][play_line];
-          antenna_im[chain] <= sample_im[source][play_line];
+          antenna_re[chain] <= at_play_level(sample_re[source][play_line]);
+          antenna_im[chain] <= at_play_level(sample_im[source][play_line]);
         end
         antenna_line <= play_line;
         antenna_play <= current_play;
@@ -494,6 +494,23 @@ module tb_top;
       end
     end
   end
+
+  // Scale a sample by the level of the current play, given by +play_levels in dB
+  real play_levels_db[$];
+  real play_factor = 1.0;
+
+  function automatic int at_play_level(int value);
+    if (play_factor == 1.0) return value;
+    return int'($floor(value * play_factor + 0.5));
+  endfunction
+
+  function automatic void set_play_level(int play);
+    real level_db;
+    if (play_levels_db.size() == 0) return;
+    level_db = play_levels_db[play < play_levels_db.size() ? play : play_levels_db.size() - 1];
+    play_factor = $pow(10.0, level_db / 20.0);
+    note($sformatf("play %0d at %.1f dB against the case's samples", play, level_db));
+  endfunction
 
   // Interrupt checks after every rx_end
   always @(posedge clk) begin
@@ -551,6 +568,7 @@ module tb_top;
     while (strobe_phase != cycles_per_sample - 1) @(posedge clk);
     play_line = 0;
     current_play = play;
+    set_play_level(play);
     play_lines = sample_re[0].size();
     play_active = 1'b1;
     @(posedge clk);
@@ -1027,6 +1045,39 @@ module tb_top;
     drain();
     end_watch();
     check(stop_intervals == 2, "stopped_cca", $sformatf("%0d stopped intervals watched, expected 2", stop_intervals));
+  endtask
+
+  // Gain loop started in front of an STF, at the level of each play. With +agc_start=reset,
+  // reset is released at the first sample line of each play and the boot runs while the case's
+  // noise plays, so the STF starts its start line after the release. With +agc_start=enable, the
+  // gain loop is turned off before each play and CTRL.AGC_EN set at its first sample line.
+  string agc_start;
+
+  task automatic scenario_agc_start();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1 | (32'd1 << CTRL_AGC_ENABLE);
+    logic [APB_DATA_W-1:0] manual = ctrl & ~(32'd1 << CTRL_AGC_ENABLE);
+    for (int play = 0; play < repeat_count; play++) begin
+      if (agc_start == "reset") begin
+        while (strobe_phase != cycles_per_sample - 3) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        u_scoreboard.abort_all();
+        rst_n <= 1'b1;
+        play_case(play);
+        note($sformatf("reset released at the first sample line of play %0d, booting", play));
+        boot();
+      end else begin
+        u_apb.write(REG_CTRL, manual, "config_write");
+        wait_lines(64);
+        play_case(play);
+        u_apb.write(REG_CTRL, ctrl, "config_write");
+        note($sformatf("CTRL.AGC_EN set at sample line %0d of play %0d, %0d lines before the first STF", play_line,
+                       play, case_ppdus[0].start_line - play_line));
+      end
+      wait_play_done();
+      wait_lines(post_lines);
+    end
+    drain();
   endtask
 
   // LDPC_CFG written during LDPC PPDUs: the cap sampled at detection holds for every codeword
@@ -1563,6 +1614,19 @@ module tb_top;
     if (!$value$plusargs("disable_line=%d", disable_line)) disable_line = -1;
     if (!$value$plusargs("reset_state=%s", reset_state)) reset_state = "";
     read_meet_settings();
+    if (!$value$plusargs("agc_start=%s", agc_start)) agc_start = "enable";
+    begin
+      string text;
+      int first = 0;
+      if ($value$plusargs("play_levels=%s", text)) begin
+        for (int i = 0; i <= text.len(); i++) begin
+          if (i == text.len() || text[i] == ",") begin
+            play_levels_db.push_back(text.substr(first, i - 1).atoreal());
+            first = i + 1;
+          end
+        end
+      end
+    end
     if (echo_mode) note("the behavioural receiver answers in place of the device");
     begin
       int percent;
@@ -1624,7 +1688,7 @@ module tb_top;
     u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
 
     // Check the scenario name
-    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet"};
+    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "agc_start"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -1641,6 +1705,7 @@ module tb_top;
         "overflow": scenario_overflow();
         "reset": scenario_reset();
         "meet": scenario_meet();
+        "agc_start": scenario_agc_start();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();

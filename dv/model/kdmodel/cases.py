@@ -50,6 +50,18 @@ class ExpectedLdpc:
 
 
 @dataclass
+class ExpectedVector:
+    rssi_db: float
+    rssi_tolerance_db: float
+    cfo_hz: float
+    cfo_tolerance_hz: float
+
+    def record(self):
+        return (f"vector rssi {self.rssi_db:.2f} {self.rssi_tolerance_db:.2f} "
+                f"cfo {self.cfo_hz:.1f} {self.cfo_tolerance_hz:.1f}")
+
+
+@dataclass
 class ExpectedPpdu:
     index: int
     start: int
@@ -67,6 +79,7 @@ class ExpectedPpdu:
     mpdus: list = field(default_factory=list)
     quality: "ExpectedQuality" = None
     ldpc: "ExpectedLdpc" = None
+    vector: "ExpectedVector" = None
 
     def record(self):
         lines = [
@@ -83,6 +96,8 @@ class ExpectedPpdu:
             lines.append(self.quality.record())
         if self.ldpc is not None:
             lines.append(self.ldpc.record())
+        if self.vector is not None:
+            lines.append(self.vector.record())
         lines.append("endppdu")
         return lines
 
@@ -164,6 +179,9 @@ def read_expected(path):
             elif words[0] == "ldpc" and current is not None and len(words) == 9:
                 current.ldpc = ExpectedLdpc(int(words[2]), int(words[3]), int(words[5]),
                                             int(words[6]), int(words[8]))
+            elif words[0] == "vector" and current is not None and len(words) == 7:
+                current.vector = ExpectedVector(float(words[2]), float(words[3]),
+                                                float(words[5]), float(words[6]))
             elif words[0] == "endppdu" and current is not None:
                 ppdus.append(current)
                 current = None
