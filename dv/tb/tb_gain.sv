@@ -43,6 +43,7 @@ module tb_gain
   longint last_change[TB_CHAINS];
   logic [GAIN_W-1:0] gain_before[TB_CHAINS];
   real powers[TB_CHAINS][$];
+  bit clips[TB_CHAINS][$];
 
   // Read the target from the case's AGC_CFG write
   function automatic void configure();
@@ -76,13 +77,17 @@ module tb_gain
         stf_first = strobed_line;
         stf_cycle = cycle;
         settle_cycle = cycle + SETTLE_PERIODS * PERIOD_CYCLES;
-        for (int chain = 0; chain < CHAINS; chain++) powers[chain].delete();
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          powers[chain].delete();
+          clips[chain].delete();
+        end
       end
       if (stf_ppdu >= 0 && strobed_play == stf_play) begin
         for (int chain = 0; chain < CHAINS; chain++) begin
           automatic real re = real'($signed(adc_i[chain]));
           automatic real im = real'($signed(adc_q[chain]));
           powers[chain].push_back(re * re + im * im);
+          clips[chain].push_back(re == 2047.0 || re == -2048.0 || im == 2047.0 || im == -2048.0);
         end
         if (strobed_line == stf_first + PERIODS * period_lines - 1) begin
           for (int chain = 0; chain < CHAINS; chain++) judge(chain);
@@ -125,7 +130,7 @@ module tb_gain
       if (window > window_high) window_high = window;
     end
     for (int k = 0; k < period_lines + period_lines / 2; k++) begin
-      if (powers[chain][k] >= 2047.0 * 2047.0) clipped = 1'b1;
+      if (clips[chain][k]) clipped = 1'b1;
     end
     level = mean_db(chain, SETTLE_PERIODS * period_lines, (PERIODS - SETTLE_PERIODS) * period_lines);
     effect = last_change[chain] + GAIN_DELAY_CYCLES;
