@@ -88,8 +88,10 @@ Missed targets and checks not run
        and never on the LDPC files, ``make throughput`` or ``make
        listen-power``.
    * - Top-level checks
-     - The testbench checks RSSI and CFO for being known, not for their values,
-       and reads the duty counters without checking them (``doc/testbench.rst``).
+     - The testbench checks RSSI and CFO against their values only in the ``levels_`` and
+       ``vector_`` cases, and SNR and SFO only in the cases with ``quality`` lines, and elsewhere
+       for being known. It reads the duty counters without checking them
+       (``doc/testbench.rst``).
        The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
        them channel smoothing at the top level, the uplink indication of the ID
        filter, unsupported STBC, MU and NDP PPDUs at the top level, the

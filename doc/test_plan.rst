@@ -925,6 +925,10 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
        the design compiled once for each build and set of simulator options.
        ``make test-sim`` runs all of them outside CI (162 of 162 passed at e389405, in
        17 minutes and 36 minutes of CPU time with two jobs).
+   * - selftest
+     - ``make selftest``
+     - The testbench self-checks of ``dv/tb/selftest.txt`` against the behavioural receiver,
+       with both top-level benches compiled for them
    * - mutants
      - ``make mutants``
      - The mutants, each against the test of its row, after those tests pass on the

@@ -94,7 +94,7 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset``, ``registers`` or ``meet``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet`` or ``agc_start``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -102,6 +102,13 @@ line. The test then fails on its exit status.
      - off
      - Sets ``CTRL.AGC_EN`` in the case's configuration writes, so the gain loop
        runs in place of the manual gain
+   * - ``+play_levels=<dB,...>``
+     - none
+     - Level of each play against the case's samples, the last one for every later play
+   * - ``+agc_start=<kind>``
+     - ``enable``
+     - How the ``agc_start`` scenario starts the gain loop in front of each play: after a reset
+       (``reset``) or by setting ``CTRL.AGC_EN`` (``enable``)
    * - ``+gain_settle``
      - off
      - Checks gain settling on every STF of the case at the ADC ports (``gain_settle``)
@@ -508,6 +515,18 @@ Scenarios
 
    The listen probe reads ``STATUS`` at its usual time, because the timed reads hold off
    around it.
+
+``agc_start``
+   Starts the gain loop in front of the case's first STF in each of ``+repeat`` plays, 100 us
+   before it (200, 400 and 800 sample lines at 2, 4 and 8 MHz), the earliest start from which
+   ``doc/agc.rst`` (Start) has the STF detected as in listen. The ``CTRL`` write that starts the
+   loop completes before the strobe of the line that lies the bound before the STF, so the STF
+   starts exactly the bound after the first sample that follows the start. With
+   ``+agc_start=reset``, ``rst_n`` is released as the play begins, the tables and the
+   configuration but ``CTRL`` are booted while the case's noise plays, and the start sets
+   ``CTRL.RX_EN`` with ``CTRL.AGC_EN``. With ``+agc_start=enable``, the gain loop is turned off
+   64 sample periods before the play, which holds the manual index, and the start sets
+   ``CTRL.AGC_EN``. ``+play_levels`` plays the same case at other levels of the noise.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an

@@ -1047,33 +1047,46 @@ module tb_top;
     check(stop_intervals == 2, "stopped_cca", $sformatf("%0d stopped intervals watched, expected 2", stop_intervals));
   endtask
 
-  // Gain loop started in front of an STF, at the level of each play. With +agc_start=reset,
-  // reset is released at the first sample line of each play and the boot runs while the case's
-  // noise plays, so the STF starts its start line after the release. With +agc_start=enable, the
-  // gain loop is turned off before each play and CTRL.AGC_EN set at its first sample line.
+  // Gain loop started in front of the STF of each play. doc/agc.rst (Start) counts 100 us from
+  // the first sample after the start to the earliest STF that is detected as in listen, so the
+  // start is placed that many samples before the case's first STF. With +agc_start=reset, reset
+  // is released at the first sample line of the play, the tables and the configuration but CTRL
+  // are booted while the case's noise plays, and CTRL.RX_EN is set with CTRL.AGC_EN at the start.
+  // With +agc_start=enable, the gain loop is off before the play, which holds the manual index,
+  // and CTRL.AGC_EN is set at the start.
+  localparam int START_BOUND_US = 100;
   string agc_start;
+
+  // Wait for the line that puts the first STF the start bound after the first strobe that
+  // follows, and write CTRL there
+  task automatic start_gain_loop(logic [APB_DATA_W-1:0] ctrl, int play);
+    int line = case_ppdus[0].start_line - START_BOUND_US * (2 << channel_width);
+    while (!(play_active && play_line >= line)) @(posedge clk);
+    u_apb.write(REG_CTRL, ctrl, "config_write");
+    note($sformatf("gain loop started by CTRL 0x%08x before sample line %0d of play %0d, %0d lines before the first STF",
+                   ctrl, play_line, play, case_ppdus[0].start_line - play_line));
+  endtask
 
   task automatic scenario_agc_start();
     logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1 | (32'd1 << CTRL_AGC_ENABLE);
     logic [APB_DATA_W-1:0] manual = ctrl & ~(32'd1 << CTRL_AGC_ENABLE);
     for (int play = 0; play < repeat_count; play++) begin
       if (agc_start == "reset") begin
-        while (strobe_phase != cycles_per_sample - 3) @(posedge clk);
+        @(posedge clk);
         rst_n <= 1'b0;
         repeat (RESET_CYCLES) @(posedge clk);
         u_scoreboard.abort_all();
         rst_n <= 1'b1;
         play_case(play);
-        note($sformatf("reset released at the first sample line of play %0d, booting", play));
-        boot();
+        foreach (write_addr[i]) u_apb.write(write_addr[i][APB_ADDR_W-1:0], write_data[i], "table_write");
+        foreach (cfg_addr[i]) if (cfg_addr[i] != REG_CTRL) u_apb.write(cfg_addr[i][APB_ADDR_W-1:0], cfg_data[i], "config_write");
+        note($sformatf("reset released at the first sample line of play %0d, booted by line %0d", play, play_line));
       end else begin
         u_apb.write(REG_CTRL, manual, "config_write");
         wait_lines(64);
         play_case(play);
-        u_apb.write(REG_CTRL, ctrl, "config_write");
-        note($sformatf("CTRL.AGC_EN set at sample line %0d of play %0d, %0d lines before the first STF", play_line,
-                       play, case_ppdus[0].start_line - play_line));
       end
+      start_gain_loop(ctrl, play);
       wait_play_done();
       wait_lines(post_lines);
     end
