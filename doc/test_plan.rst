@@ -106,7 +106,7 @@ Reception
      - ``reset_sens_mcs0_ppdu0`` (fails, ``doc/known_issues.rst``)
    * - The first STF after the gain loop starts, at the start bound of ``doc/agc.rst`` (100 us,
        counted from the first sample after ``CTRL.RX_EN`` is set with ``CTRL.AGC_EN`` after reset,
-       or after ``CTRL.AGC_EN`` is set), one 2 MHz MCS 0 PPDU at 10 dB SNR over noise of 0, 25,
+       or after ``CTRL.AGC_EN`` is set), one MCS 0 PPDU at 10 dB SNR over noise of 0, 25,
        50, 75 and 100 dB at the antenna, every width of each build
      - ``start_reset_w2``, ``start_enable_w2``, ``start_reset_w4``, ``start_reset_w8``,
        ``start_enable_w8``, ``sta_start_reset_w2``, ``sta_start_enable_w2``,
