@@ -40,6 +40,17 @@ Failing tests
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
+   * - ``top/rx_en_stop_bcc``
+     - ``CTRL.RX_EN`` is cleared 200 cycles after ``rxv_sig_valid`` of a 2 MHz MCS 0 BCC PPDU of
+       100 bytes (``mcs0_clean``) and again in its decode tail. Both PPDUs end good with their
+       MPDU, but from their computed end on ``cca_busy`` stays high with the receiver stopped,
+       also while the case is played once more with the receiver off, and ``STATUS`` reads 0x30
+       (idle with bit 5 set) 64 cycles after each ``rx_end`` and in the middle of the PPDU played
+       while stopped, against the 0x10 that ``doc/interface.rst`` (Clear channel assessment)
+       requires. ``stopped_cca``, ``stopped_status``, ``cca_bound`` and ``cca_release`` fail. The
+       cause is that of ``top/ldpc_rx_en_meet`` above, whose fix is not yet merged.
+   * - ``top/sta_rx_en_stop_bcc``
+     - The same test in the station build, which fails on the same checks.
 
 Missed targets and checks not run
 ---------------------------------

@@ -136,10 +136,10 @@ module tb_gain
     effect = last_change[chain] + GAIN_DELAY_CYCLES;
     if (effect < stf_cycle) effect = stf_cycle;
     if (!clipped && window_low <= target_db + ATTACK_DB + MEASURE_DB) begin
-      note($sformatf("%s: STF not checked, first-period windows %.2f to %.2f dB%s, level %.2f dB, last change effective %0d cycles in",
-                     where, window_low, window_high,
-                     window_high > target_db + ATTACK_DB - MEASURE_DB ? " (attack not certain)" : " (not attacked)",
-                     level, effect - stf_cycle));
+      string kind = "not attacked";
+      if (window_high > target_db + ATTACK_DB - MEASURE_DB) kind = "attack not certain";
+      note($sformatf("%s: STF not checked (%s), first-period windows %.2f to %.2f dB, level %.2f dB, last change effective %0d cycles in",
+                     where, kind, window_low, window_high, level, effect - stf_cycle));
       return;
     end
     attacked++;
