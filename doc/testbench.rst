@@ -412,8 +412,10 @@ the specification, never from the receiver.
        periods 5 to 10 within 3 dB of the ``AGC_CFG`` target, as ``doc/agc.rst`` (Settling)
        requires. The loop's windows do not show at the ports, so an STF counts as attacked
        when every L/2-sample window that starts in its first period lies more than 2.8 dB over
-       the target (2.5 dB and the 0.3 dB of the measurement) at the ADC, or one of its first
-       1.5 periods clips. Other STFs are printed with their window powers and not checked. A
+       the target (2.5 dB and the 0.3 dB of the measurement) at the ADC, when one of its first
+       1.5 periods clips, or when some such window lies more than 2.2 dB over the target and the
+       loop has lowered the index by the end of the STF. Other STFs are printed with their
+       window powers and not checked. A
        run that sees no attacked STF fails.
    * - ``watchdog``
      - The test ends within its cycle budget

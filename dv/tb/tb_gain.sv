@@ -42,6 +42,7 @@ module tb_gain
   longint settle_cycle;
   longint last_change[TB_CHAINS];
   logic [GAIN_W-1:0] gain_before[TB_CHAINS];
+  logic [GAIN_W-1:0] gain_at_stf[TB_CHAINS];
   real powers[TB_CHAINS][$];
   bit clips[TB_CHAINS][$];
 
@@ -80,6 +81,7 @@ module tb_gain
         for (int chain = 0; chain < CHAINS; chain++) begin
           powers[chain].delete();
           clips[chain].delete();
+          gain_at_stf[chain] = gain[chain];
         end
       end
       if (stf_ppdu >= 0 && strobed_play == stf_play) begin
@@ -112,15 +114,17 @@ module tb_gain
     return db(sum / count);
   endfunction
 
-  // Judge one chain's STF: an STF whose every half-period window of its first period lies more
-  // than 2.5 dB over the target is attacked, and must have its last gain change take effect by
-  // the end of period 4 and its periods 5 to 10 within 3 dB of the target
+  // Judge one chain's STF. An STF whose every half-period window of its first period lies more
+  // than 2.5 dB over the target is attacked, and so is one that the loop turned down while some
+  // window lay over that level. An attacked STF must have its last gain change take effect by the
+  // end of period 4 and its periods 5 to 10 within 3 dB of the target.
   function automatic void judge(int chain);
     real window_low = 1.0e9;
     real window_high = -1.0e9;
     real level;
     longint effect;
     bit clipped = 1'b0;
+    bit turned_down;
     bit settled_in_time;
     bit in_band;
     string where = $sformatf("PPDU %0d of play %0d chain %0d", stf_ppdu, stf_play, chain);
@@ -135,9 +139,10 @@ module tb_gain
     level = mean_db(chain, SETTLE_PERIODS * period_lines, (PERIODS - SETTLE_PERIODS) * period_lines);
     effect = last_change[chain] + GAIN_DELAY_CYCLES;
     if (effect < stf_cycle) effect = stf_cycle;
-    if (!clipped && window_low <= target_db + ATTACK_DB + MEASURE_DB) begin
+    turned_down = gain[chain] < gain_at_stf[chain] && window_high > target_db + ATTACK_DB - MEASURE_DB;
+    if (!clipped && !turned_down && window_low <= target_db + ATTACK_DB + MEASURE_DB) begin
       string kind = "not attacked";
-      if (window_high > target_db + ATTACK_DB - MEASURE_DB) kind = "attack not certain";
+      if (window_high > target_db + ATTACK_DB - MEASURE_DB) kind = "attack not certain, gain not lowered";
       note($sformatf("%s: STF not checked (%s), first-period windows %.2f to %.2f dB, level %.2f dB, last change effective %0d cycles in",
                      where, kind, window_low, window_high, level, effect - stf_cycle));
       return;
@@ -148,9 +153,9 @@ module tb_gain
     check(settled_in_time && in_band, "gain_settle",
           $sformatf("%s: last gain change effective %0d cycles into the STF (limit %0d), level over periods 5 to 10 %.2f dB (target %0d +/- %.0f dB)",
                     where, effect - stf_cycle, SETTLE_PERIODS * PERIOD_CYCLES, level, target_db, BAND_DB));
-    note($sformatf("%s: STF attacked (first-period windows %.2f to %.2f dB%s), settled %0d cycles in, level %.2f dB, gain %0d",
+    note($sformatf("%s: STF attacked (first-period windows %.2f to %.2f dB%s), settled %0d cycles in, level %.2f dB, gain %0d to %0d",
                    where, window_low, window_high, clipped ? ", clipped" : "", effect - stf_cycle, level,
-                   gain[chain]));
+                   gain_at_stf[chain], gain[chain]));
   endfunction
 
   // A settling check that saw no attacked STF has not run
