@@ -51,6 +51,11 @@ Failing tests
        cause is that of ``top/ldpc_rx_en_meet`` above, whose fix is not yet merged.
    * - ``top/sta_rx_en_stop_bcc``
      - The same test in the station build, which fails on the same checks.
+   * - ``sim4/rx_en_stop_bcc``
+     - The same test in the four-state simulator, which fails on the same checks at the same
+       cycles.
+   * - ``sim4/sta_rx_en_stop_bcc``
+     - The same for the station build.
 
 Missed targets and checks not run
 ---------------------------------
