@@ -411,13 +411,6 @@ Weaknesses found by reasoning or by probes
        converges at the cap are found with the bit-exact decoder model on uniform
        LLR magnitudes, so a change in the demapper's LLR scale can make them converge
        earlier, and ``make latency`` then fails the file as not measured.
-   * - Testbench self-check list
-     - Run with ``--tests dv/tb/selftest.txt``, the runner reports
-       ``break_mpdu_order``, ``break_mpdu_unexpected`` and ``break_unexpected`` as
-       failing, on commits ``25a2920`` and ``08a1619`` alike. In each the named check
-       fails as it must, but the capture check that follows compares the capture with
-       the capture plan, which the scoreboard wrote from its corrupted pairing, and
-       fails too. The list is not run in CI.
    * - Register writes and resets that meet an LDPC PPDU
      - The ``meet`` tests place their writes and resets from the ports, and no port shows
        the decoder's start or a codeword report. ``ldpc_count_clear_meet`` times its clears
