@@ -411,6 +411,30 @@ Weaknesses found by reasoning or by probes
        converges at the cap are found with the bit-exact decoder model on uniform
        LLR magnitudes, so a change in the demapper's LLR scale can make them converge
        earlier, and ``make latency`` then fails the file as not measured.
+   * - Gain settling at the top level
+     - ``gain_settle`` sees the loop only through the ADC codes and the gain indices, not its
+       windows, so an STF whose half-period windows straddle the attack level is checked only if
+       the loop lowered its index. An STF that the loop does not attack is printed, not checked,
+       because ``doc/agc.rst`` gives it no settling rule. The station build plays chain 0 of the
+       two-chain ``levels_`` cases.
+   * - Receive-vector tolerances
+     - The RSSI window holds only L/2 samples (8 at 2 MHz), and the power of such a window of the
+       STF varies by several dB with its phase, so the RSSI tolerance is 2.5 dB at high SNR and
+       9.1 dB at 8 dB SNR at 2 MHz (``levels_w2``). The SFO tolerance of a PPDU of few data
+       symbols is hundreds of ppm (283 ppm for 13 symbols at 15 dB SNR), so only the long PPDU of
+       each ``vector_`` case holds the SFO to 8 to 15 ppm. In ``sta_vector_w2`` the MCS 3 PPDU of
+       4 data symbols reported -128.00 ppm, the end of the field's range, within its tolerance of
+       496 ppm. The 150 Hz term of the CFO tolerance is the clean bound of the synchronizer's unit
+       bench, not derived from its arithmetic. The tolerances were not narrowed from the receiver's
+       readings.
+   * - Gain-start tests
+     - The case files hold antenna values in 1/16 LSB at gain index 64, so noise much below 0 dB
+       at the antenna cannot be played, and the ``start_`` tests play 0, 25, 50, 75 and 100 dB of
+       the -35 to 102 dB that ``doc/agc.rst`` (Start) brings into the listen band.
+   * - Receiver stopped by ``CTRL.RX_EN``
+     - ``stopped_cca`` starts to watch ``cca_busy`` 64 cycles after the computed end or after the
+       write, whichever is later, because the specification gives no latency for the stop. A
+       ``cca_busy`` that fell up to 64 cycles late would pass.
    * - Register writes and resets that meet an LDPC PPDU
      - The ``meet`` tests place their writes and resets from the ports, and no port shows
        the decoder's start or a codeword report. ``ldpc_count_clear_meet`` times its clears
