@@ -422,9 +422,9 @@ Weaknesses found by reasoning or by probes
        STF varies by several dB with its phase, so the RSSI tolerance is 2.5 dB at high SNR and
        9.1 dB at 8 dB SNR at 2 MHz (``levels_w2``). The SFO tolerance of a PPDU of few data
        symbols is hundreds of ppm (283 ppm for 13 symbols at 15 dB SNR), so only the long PPDU of
-       each ``vector_`` case holds the SFO to 8 to 15 ppm. In ``sta_vector_w2`` the MCS 3 PPDU of
+       each ``vector_`` case holds the SFO to 8 to 15 ppm. In ``vector_w2`` and ``sta_vector_w2`` the MCS 3 PPDU of
        4 data symbols reported -128.00 ppm, the end of the field's range, within its tolerance of
-       496 ppm. The 150 Hz term of the CFO tolerance is the clean bound of the synchronizer's unit
+       495.5 ppm. The 150 Hz term of the CFO tolerance is the clean bound of the synchronizer's unit
        bench, not derived from its arithmetic. The tolerances were not narrowed from the receiver's
        readings.
    * - Gain-start tests
