@@ -678,7 +678,8 @@ station build plays chain 0 of them.
      - good four times, RSSI, CFO, SNR and SFO of each
    * - ``start_w2``, ``start_w4``, ``start_w8``
      - One MCS 0 PPDU of 32 bytes at 10 dB SNR whose STF starts 1,000, 2,000 or 4,000
-       samples after the first sample, over noise of 60 dB, to be played at other levels
+       samples after the first sample, over noise of 60 dB, to be played at other levels, with
+       energy detect at 127 dB, above every level
      - good
 
 A ``vector`` line after the MPDUs of a PPDU gives the ``rxv_rssi`` in dB and the ``rxv_cfo`` in

@@ -81,8 +81,9 @@ def impaired(width, seed, name):
         width, bursts, builds=("ap", "sta") if width < 8 else ("ap",), noise_db=14.0, quality=True)
 
 
-# Lines from the start of the gain loop to the first STF, and the noise of the start cases. The
-# tests play them at other levels with +play_levels, so the case carries no RSSI.
+# Lines from the first sample to the first STF, and the noise of the start cases. The tests play
+# them at other levels with +play_levels, so the case carries no RSSI, and energy detect is kept
+# idle because no one threshold lies 8 dB over every level of the noise.
 START_LINES = {2: 1000, 4: 2000, 8: 4000}
 START_NOISE_DB = 60.0
 
@@ -94,7 +95,8 @@ def start(width, seed, name):
         f"{width} MHz MCS 0 PPDU of 32 bytes at 10 dB SNR whose STF starts {START_LINES[width]} "
         f"samples after the first, over noise of {START_NOISE_DB:g} dB at the antenna",
         width, [Burst(10.0, 8e3, gap=START_LINES[width])],
-        builds=("ap", "sta") if width < 8 else ("ap",), noise_db=START_NOISE_DB, vector=False)
+        builds=("ap", "sta") if width < 8 else ("ap",), noise_db=START_NOISE_DB, vector=False,
+        energy_threshold_db=127)
 
 
 def case_list():
