@@ -51,6 +51,40 @@ Failing tests
        cause is that of ``top/ldpc_rx_en_meet`` above, whose fix is not yet merged.
    * - ``top/sta_rx_en_stop_bcc``
      - The same test in the station build, which fails on the same checks.
+   * - ``top/start_enable_w2``
+     - The gain loop is started 100 us before the STF of a PPDU at 10 dB SNR (``start_w2``),
+       the start bound of ``doc/agc.rst`` (Start), in five plays with the noise at 0, 25, 50, 75
+       and 100 dB at the antenna. The release RTL has no start rule, and the PPDUs over noise of
+       50 and 75 dB are never detected (``missed_detection``, then ``mpdu_order`` and
+       ``mpdu_missing`` for their MPDUs). The start rule is specified, and its RTL is not yet
+       merged.
+   * - ``top/start_reset_w4``
+     - As ``top/start_enable_w2``, at 4 MHz, after reset: the PPDU over noise of 100 dB is never
+       detected.
+   * - ``top/start_enable_w8``
+     - As ``top/start_enable_w2``, at 8 MHz, ``CTRL.AGC_EN`` set: the PPDU over noise of 75 dB is never
+       detected.
+   * - ``top/sta_start_enable_w2``
+     - As ``top/start_enable_w2``, at 2 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDU over noise of 50 and 75 dB is never
+       detected.
+   * - ``top/sta_start_enable_w4``
+     - As ``top/start_enable_w2``, at 4 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDU over noise of 50, 75 and 100 dB is never
+       detected.
+   * - ``top/sta_start_reset_w4``
+     - As ``top/start_enable_w2``, at 4 MHz in the station build, after reset: the PPDU over noise of 100 dB is never
+       detected.
+   * - ``sim4/start_enable_w2``
+     - The same test in the four-state simulator, which misses the same PPDUs.
+   * - ``sim4/start_reset_w4``
+     - The same test in the four-state simulator, which misses the same PPDUs.
+   * - ``sim4/start_enable_w8``
+     - The same test in the four-state simulator, which misses the same PPDUs.
+   * - ``sim4/sta_start_enable_w2``
+     - The same test in the four-state simulator, which misses the same PPDUs.
+   * - ``sim4/sta_start_enable_w4``
+     - The same test in the four-state simulator, which misses the same PPDUs.
+   * - ``sim4/sta_start_reset_w4``
+     - The same test in the four-state simulator, which misses the same PPDUs.
    * - ``sim4/rx_en_stop_bcc``
      - The same test in the four-state simulator, which fails on the same checks at the same
        cycles.
