@@ -65,10 +65,10 @@ Failing tests
      - As ``top/start_enable_w2``, at 8 MHz, ``CTRL.AGC_EN`` set: the PPDU over noise of 75 dB is never
        detected.
    * - ``top/sta_start_enable_w2``
-     - As ``top/start_enable_w2``, at 2 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDU over noise of 50 and 75 dB is never
+     - As ``top/start_enable_w2``, at 2 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDUs over noise of 50 and 75 dB are never
        detected.
    * - ``top/sta_start_enable_w4``
-     - As ``top/start_enable_w2``, at 4 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDU over noise of 50, 75 and 100 dB is never
+     - As ``top/start_enable_w2``, at 4 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDUs over noise of 50, 75 and 100 dB are never
        detected.
    * - ``top/sta_start_reset_w4``
      - As ``top/start_enable_w2``, at 4 MHz in the station build, after reset: the PPDU over noise of 100 dB is never
