@@ -415,8 +415,7 @@ the specification, never from the receiver.
        the target (2.5 dB and the 0.3 dB of the measurement) at the ADC, when one of its first
        1.5 periods clips, or when some such window lies more than 2.2 dB over the target and the
        loop has lowered the index by the end of the STF. Other STFs are printed with their
-       window powers and not checked. A
-       run that sees no attacked STF fails.
+       window powers and not checked. A run that sees no attacked STF fails.
    * - ``watchdog``
      - The test ends within its cycle budget
    * - ``file``
@@ -695,7 +694,8 @@ failure. After the capture plan was changed to follow the stream, the whole list
 again on the testbench of commit ``a2d354b`` with ``dv/run_tests.py --tests``, and all 85
 entries passed with their capture checks, ``break_mpdu_order``, ``break_mpdu_unexpected`` and
 ``break_unexpected`` included. The capture check of ``echo_sta_clean`` was run by hand in that
-run, because the dissector was installed only after the station entries had run. The table gives the failures that each corrupted run produced.
+run, because the dissector was installed only after the station entries had run. The table
+gives the failures that each corrupted run produced.
 
 .. list-table:: Corrupted runs
    :header-rows: 1
@@ -916,6 +916,13 @@ and ``echo_enable_before_stf`` pass. ``overflow_flag`` and ``overflow_full_start
 corrupted run, because the behavioural receiver never overflows, and no clean read-back run
 exists, because its register model keeps every bit written and answers ``SAMPLE_COUNT`` with
 ``PSLVERR``.
+
+``gain_settle`` and ``vector_cfo`` were also run corrupted against the access-point design,
+on ``levels_w2`` and ``vector_w8``, and failed 6 and 4 times. ``gain_settle`` has no run against
+the behavioural receiver, whose gain index stays at 64, so that every attacked STF would fail
+it. ``stopped_cca`` and ``stopped_status`` have no corrupted run. They failed on the release
+RTL, which holds ``cca_busy`` high while the receiver is stopped (``doc/known_issues.rst``), and
+passed in the four-state simulator on that RTL with the fix of the gain unit merged in.
 
 The ``meet_`` checks have no corrupted run. The behavioural receiver ignores ``CTRL`` and
 ``LDPC_CFG`` and keeps only the fewest LDPC counts of each PPDU, so a clean run of the ``meet``
