@@ -503,7 +503,8 @@ Weaknesses found by reasoning or by probes
        access point build, about 20% more (168 s of simulation against 140 s at
        ``c6bb2a6``, both run alone), while ``sta_mcs0_clean`` did not change.
        Which of the three costs what was not measured apart. The LDPC mutant
-       rows add about 500 s. A run on 2 cores was not measured.
+       rows add about 500 s. A run on 2 cores was not measured. The selftest step and the tests added after
+       ``1dd127e`` (``doc/test_plan.rst``, CI) were not measured in a run of ``.ci/run``.
 
 
 Features not yet built or not shown
