@@ -1044,7 +1044,7 @@ margin on the CPU time of the slower machine. The selftest step, the ``levels_``
 them. The selftest step compiles both top-level benches without coverage and runs 85 short
 runs against the behavioural receiver. One such run of ``mcs0_clean`` took 3.9 s of CPU time
 on a loaded machine, and the four-state runs of ``vector_w8`` and ``sta_vector_w4`` took 51 s
-and 38 s with their compiles. CPU time is user plus system time of every process of the run, and
+and 38 s of wall time with their compiles there. CPU time is user plus system time of every process of the run, and
 grows when the machine is loaded. A run on two cores was not measured; its CPU time bounds it
 at about 59 minutes of compute plus the serial parts.
 
