@@ -1041,7 +1041,7 @@ The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time
 margin on the CPU time of the slower machine. The selftest step, the ``levels_``, ``vector_``, ``start_`` and
 ``rx_en_stop_bcc`` tests and the four-state runs of ``rx_en_stop_bcc``, ``vector_w8`` and
 ``sta_vector_w4`` were added after the last measured run, and ``.ci/run`` was not run with
-them. The selftest step compiles both top-level benches without coverage and runs 85 short
+them. The selftest step compiles both top-level benches without coverage and runs 80 short
 runs against the behavioural receiver. One such run of ``mcs0_clean`` took 3.9 s of CPU time
 on a loaded machine, and the four-state runs of ``vector_w8`` and ``sta_vector_w4`` took 51 s
 and 38 s of wall time with their compiles there. CPU time is user plus system time of every process of the run, and

@@ -691,10 +691,9 @@ failed check.
 Every corrupted run of ``dv/tb/selftest.txt`` was run in Verilator against the
 behavioural receiver and its check was seen to fail. The clean runs passed with no
 failure. After the capture plan was changed to follow the stream, the whole list was run
-again on the testbench of commit ``a2d354b`` with ``dv/run_tests.py --tests``, and all 85
+again on the testbench of commit ``fd9c638`` with ``dv/run_tests.py --tests``, and all 80
 entries passed with their capture checks, ``break_mpdu_order``, ``break_mpdu_unexpected`` and
-``break_unexpected`` included. The capture check of ``echo_sta_clean`` was run by hand in that
-run, because the dissector was installed only after the station entries had run. The table
+``break_unexpected`` included. The table
 gives the failures that each corrupted run produced.
 
 .. list-table:: Corrupted runs
