@@ -25,7 +25,7 @@ module kd_fft_check
     input logic [      2:0] descriptor_count
 );
 
-  localparam int unsigned SMALLEST_LOG2 = 6;
+  localparam int unsigned SMALLEST_LOG2 = 5;
   localparam int unsigned COUNT_W = FFT_LOG2_MAX + 1;
 
   default clocking cb @(posedge clk);

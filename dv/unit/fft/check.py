@@ -3,7 +3,9 @@
 
 The reference is DFT(x >> exponent) / 2^ceil(size/2) in floating point, so the
 rounding to 16 bits counts as noise. Windows written by gen.py are read back
-from the build directory together with the bench's fft_tones.txt.
+from the build directory together with the tones of the access-point FFT
+(fft_tones.txt, two chains, up to 256 points) and of the station FFT
+(fft_tones_sta.txt, one chain, up to 128 points).
 """
 
 import sys
@@ -12,7 +14,7 @@ from pathlib import Path
 
 import numpy as np
 
-CHAINS = 2
+CONFIGS = (("access point", "fft_tones.txt", 2, 8), ("station", "fft_tones_sta.txt", 1, 7))
 SQNR_TARGET_DB = 60.0
 TONE_MAX = (1 << 15) - 1
 TONE_MIN = -(1 << 15)
@@ -43,9 +45,9 @@ def read_status(build):
     return status
 
 
-def read_tones(build):
+def read_tones(path):
     tones = defaultdict(list)
-    for line in open(build / "fft_tones.txt"):
+    for line in open(path):
         fields = [int(value) for value in line.split()]
         tones[fields[0]].append(fields)
     return tones
@@ -56,24 +58,20 @@ def reference(samples, size_log2, exponent):
     return np.fft.fft(shifted, axis=0) / 2 ** ((size_log2 + 1) // 2)
 
 
-def main():
-    build = Path(sys.argv[1])
-    windows = read_windows(build)
-    status = read_status(build)
-    tones = read_tones(build)
+def check_config(windows, status, tones, chains, size_max):
+    """SQNR groups and failures of one configuration."""
     signal = defaultdict(float)
     noise = defaultdict(float)
     failures = []
-
-    print(f"check: {len(windows)} windows, {sum(len(t) for t in tones.values())} tones", flush=True)
     for index, (size_log2, exponent, samples) in enumerate(windows):
         case, state = status[index]
+        if size_log2 > size_max or state == "aborted":
+            continue
+        samples = samples[:, :chains]
         expected = reference(samples, size_log2, exponent)
         rounded = np.clip(np.round(expected.real), TONE_MIN, TONE_MAX) + \
             1j * np.clip(np.round(expected.imag), TONE_MIN, TONE_MAX)
-        rows = np.array(tones.get(index, []), dtype=np.int64).reshape(-1, 4 + 2 * CHAINS)
-        if state == "aborted":
-            continue
+        rows = np.array(tones.get(index, []), dtype=np.int64).reshape(-1, 4 + 2 * chains)
         bins = rows[:, 2]
         measured = rows[:, 4::2] + 1j * rows[:, 5::2]
         if state == "cut":
@@ -100,12 +98,28 @@ def main():
         print(f"check: {key[0]:>6} {key[1]:<12} {sqnr:8.2f} {verdict}")
         if sqnr < SQNR_TARGET_DB:
             failures.append(f"{key[0]} points, {key[1]}: SQNR {sqnr:.2f} dB")
+    return len(signal), failures
+
+
+def main():
+    build = Path(sys.argv[1])
+    windows = read_windows(build)
+    status = read_status(build)
+    groups = 0
+    failures = []
+    for name, file_name, chains, size_max in CONFIGS:
+        tones = read_tones(build / file_name)
+        print(f"check: {name} FFT, {chains} chains, up to {1 << size_max} points: {len(windows)} "
+              f"windows, {sum(len(t) for t in tones.values())} tones", flush=True)
+        config_groups, config_failures = check_config(windows, status, tones, chains, size_max)
+        groups += config_groups
+        failures += [f"{name}: {failure}" for failure in config_failures]
 
     for failure in failures:
         print(f"check: FAIL {failure}")
-    print(f"check: {len(signal) - sum('SQNR' in f for f in failures)} SQNR groups passed, "
+    print(f"check: {groups - sum('SQNR' in f for f in failures)} SQNR groups passed, "
           f"{len(failures)} failures")
-    return 1 if failures else 0
+    return 1 if failures or groups == 0 else 0
 
 
 if __name__ == "__main__":

@@ -61,6 +61,16 @@ def full_scale_tone(rng, points):
     return np.stack(columns, axis=1)
 
 
+def corner_tone(rng, points):
+    """A tone whose parts sit at full scale, the only input that saturates 32 points."""
+    columns = []
+    for _ in range(CHAINS):
+        angle = 2 * np.pi * rng.integers(1, points) * np.arange(points) / points
+        columns.append(WIN_MAX * (np.where(np.cos(angle) >= 0, 1, -1)
+                                  + 1j * np.where(np.sin(angle) >= 0, 1, -1)))
+    return np.stack(columns, axis=1)
+
+
 def full_scale_random(rng, points):
     shape = (points, CHAINS)
     return rng.integers(WIN_MIN, WIN_MAX + 1, shape) + 1j * rng.integers(WIN_MIN, WIN_MAX + 1, shape)
@@ -80,17 +90,24 @@ def main():
                             event=event, event_at=event_at, event_length=event_length,
                             status=status))
 
-    for size_log2 in (6, 7, 8):
+    # The 32-point windows come last, so that the windows of the other sizes stay as they were
+    previous_drain = 0
+    for size_log2 in (6, 7, 8, 5):
         points = 1 << size_log2
         drain = points + 24
         print(f"gen: {points}-point windows", flush=True)
+
+        # The size changes only once the larger windows have drained
+        lead = max(drain, previous_drain)
+        previous_drain = drain
 
         # Gaussian at three levels, the first two windows of each back to back
         for level_db in (-12, -18, -24):
             rms = (WIN_MAX + 1) * 10 ** (level_db / 20)
             for index in range(4):
+                first = level_db == -12 and index == 0
                 add(f"gauss{level_db}", gaussian(rng, points, rms), size_log2,
-                    gap=0 if index == 1 else drain)
+                    gap=lead if first else (0 if index == 1 else drain))
 
         # Full-scale tones and full-scale random data, back to back
         for index in range(3):
@@ -98,8 +115,10 @@ def main():
         for index in range(3):
             add("random_full", full_scale_random(rng, points), size_log2, gap=0)
 
-        # Saturation: a full-scale tone with no block shift
-        add("saturate", full_scale_tone(rng, points), size_log2, exponent=0, gap=drain)
+        # Saturation: a full-scale tone with no block shift. At 32 points a circular tone stays
+        # below the tone limit, so the parts of the tone are held at full scale there.
+        tone = corner_tone(rng, points) if size_log2 == 5 else full_scale_tone(rng, points)
+        add("saturate", tone, size_log2, exponent=0, gap=drain)
 
         # A window that starts while the previous one still drains
         add("gauss-12", gaussian(rng, points, 2048), size_log2, gap=drain)
