@@ -21,8 +21,8 @@ module tb_fft;
   localparam int EVENT_RESET = 2;
   localparam int EVENT_DISABLE = 3;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
 
   // Unit controls and window port as driven, before each configuration takes its share
   logic                    unit_enable;
@@ -190,23 +190,32 @@ module tb_fft;
         cut_while_leaving = window_event[window_index] inside {EVENT_FLUSH, EVENT_RESET} &&
             window_event_at[window_index] >= points;
         if (aborted_in_window && tones_seen[window_index] != 0) begin
-          fail($sformatf("%0d-chain FFT: aborted window %0d gave %0d tones", DUT_CHAINS,
-                         window_index, tones_seen[window_index]));
+          fail($sformatf(
+               "%0d-chain FFT: aborted window %0d gave %0d tones",
+               DUT_CHAINS,
+               window_index,
+               tones_seen[window_index]
+               ));
         end else if (cut_while_leaving && tones_seen[window_index] >= points) begin
-          fail($sformatf("%0d-chain FFT: cut window %0d gave all its tones", DUT_CHAINS,
-                         window_index));
+          fail($sformatf(
+               "%0d-chain FFT: cut window %0d gave all its tones", DUT_CHAINS, window_index));
         end else if (!aborted_in_window && !cut_while_leaving &&
                      tones_seen[window_index] != points) begin
-          fail($sformatf("%0d-chain FFT: window %0d gave %0d of %0d tones", DUT_CHAINS,
-                         window_index, tones_seen[window_index], points));
+          fail($sformatf(
+               "%0d-chain FFT: window %0d gave %0d of %0d tones",
+               DUT_CHAINS,
+               window_index,
+               tones_seen[window_index],
+               points
+               ));
         end else begin
           passed++;
         end
       end
-      if (!idle) fail($sformatf("%0d-chain FFT not idle after the last window",
-                                         DUT_CHAINS));
+      if (!idle) fail($sformatf("%0d-chain FFT not idle after the last window", DUT_CHAINS));
       $display("tb_fft: %0d chains: longest drain of a %0d-point window %0d cycles, limit %0d",
-               DUT_CHAINS, 1 << DUT_LOG2_MAX, drain_worst, (1 << DUT_LOG2_MAX) + DRAIN_EXTRA_CYCLES);
+               DUT_CHAINS, 1 << DUT_LOG2_MAX, drain_worst,
+               (1 << DUT_LOG2_MAX) + DRAIN_EXTRA_CYCLES);
     endtask
   end
 
