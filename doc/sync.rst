@@ -32,8 +32,21 @@ and a shift). The reported CFO is
     cfo = coarse_cfo + residual / 5L
 
 The residual must stay within half a turn over ``5L`` samples, which is
-+/-12.5 kHz at every width (0.4 subcarrier spacings). The estimate is ready
++/-12.5 kHz at 2, 4 and 8 MHz (0.4 subcarrier spacings). The estimate is ready
 well before the LTF1A burst, and ``cfo_valid`` pulses with it.
+
+At 1 MHz (``L`` = 8) the STF lasts 160 samples. Its tones may change sign
+every 8 samples and repeat only every 16 (the tone set is listed in
+``doc/known_issues.rst``), so the lag is 32 samples, a multiple of either
+period, and the pairs are many more:
+
+    C = sum over chains and pairs of conj(x[n]) * x[n + 32], n = E - 100 ... E - 37
+
+The 64 late partners end 4 samples before ``E``, so an STF end that is late by
+up to 4 samples keeps LTF1 out of the sum. The early samples start 60 samples
+after the first 32 us of the STF, during which the gain may still move, and
+stay after them when ``E`` comes up to 12 samples (1.5 ``T_cp``) early. The
+residual is divided by 32 with a shift, and it must stay within +/-15.6 kHz.
 
 Derotation
 ----------
@@ -51,7 +64,7 @@ Symbol schedule
 
 All times are sample indices, compared modulo 2^24. ``N = T_u`` is 64, 128 or
 256, ``T_cp = N / 4`` and ``T_s = N + T_cp``. ``s`` is the integer timing
-offset from ``kd_chest``.
+offset from ``kd_chest``. At 1 MHz ``N`` is 32 and ``T_cp`` is 8.
 
 .. list-table:: First sample of each window
    :header-rows: 1
@@ -62,12 +75,14 @@ offset from ``kd_chest``.
      - ``E + 2 T_cp - T_cp/2``
    * - LTF1B
      - ``E + 2 T_cp - T_cp/2 + N``
-   * - SIG1, SIG2, D-LTF, SIG-B, data
+   * - LTF1C, LTF1D (1 MHz)
+     - ``B + G - T_cp/2 + s``
+   * - SIG1 to SIG6, D-LTF, SIG-B, data
      - ``B + G - T_cp/4 + s``
 
 ``B`` is the first sample of the symbol (its guard included) and ``G`` its
-guard interval. SIG1 starts at ``B = E + 2 T_cp + 2N``, and every later symbol
-follows the previous one at ``B + G + N``. ``G`` is ``T_cp``, except for data
+guard interval. SIG1 starts at ``B = E + 2 T_cp + 2N`` (LTF1C at 1 MHz), and
+every later symbol follows the previous one at ``B + G + N``. ``G`` is ``T_cp``, except for data
 symbols from the second on in a PPDU whose SIG has the short-GI bit set, where
 it is ``T_cp / 2``. The guard interval of the second data symbol therefore
 depends on the SIG result, so the unit plans no data window after the first
@@ -76,19 +91,44 @@ arrived when it is planned starts at once (see Bursts), and the checker
 requires its first sample to be still in the ring, at most the ring size less
 16 samples old when the burst starts (``a_window_in_ring``).
 
-The order of the windows is LTF1A, LTF1B, SIG1, SIG2, then
+At 2, 4 and 8 MHz the order of the windows is LTF1A, LTF1B, SIG1, SIG2, then
 
 * S1G_SHORT: data 0, 1, 2, and so on;
 * S1G_LONG: D-LTF, SIG-B, data 0, 1, 2, and so on. The D-STF gets no window,
   but its ``T_s`` samples are counted.
 
+At 1 MHz every PPDU is S1G_1M, and the order is LTF1A, LTF1B, LTF1C, LTF1D,
+SIG1 to SIG6, then data 0, 1, 2, and so on. There is no format test at 1 MHz,
+so the unit does not wait for ``format_valid`` there.
+
 The unit takes the timing offset only when its ``tag`` equals the unit's
 ``tag``, so that a late offset of an earlier PPDU is ignored. It waits for the
-timing offset after LTF1B before it starts the SIG1
-burst, and for ``format_valid`` after SIG2 before it starts the next burst.
-Data windows carry ``data_index`` 0, 1, 2, and so on. After ``n_sym`` data
-windows (from the SIG result) the unit pulses ``schedule_done`` and stops. It
-also stops on a flush.
+timing offset after LTF1B before it starts the next burst (SIG1, or LTF1C at
+1 MHz), and at 2, 4 and 8 MHz for ``format_valid`` after SIG2 before it starts
+the burst after SIG2. Data windows carry ``data_index`` 0, 1, 2, and so on.
+After ``n_sym`` data windows (from the SIG result) the unit pulses
+``schedule_done`` and stops. It also stops on a flush. The data index and
+``n_sym`` have 10 bits, which holds the 684 data symbols of the longest 1 MHz
+PPDU (511 bytes at MCS 10).
+
+Only LTF1A and LTF1B sit behind the double guard interval. LTF1C and LTF1D
+have a normal guard interval each, so an STF end that is early by more than
+``T_cp/2`` would put their windows across the previous symbol if they were
+placed from ``E`` alone. They are therefore placed with the timing offset that
+``kd_chest`` estimates from LTF1A and LTF1B, as the later windows are. They
+keep the back-off of LTF1A and LTF1B, so their windows sit ``s`` samples later
+against their own symbols than the first two, and ``kd_chest`` rotates the
+LTF1A/B estimate by the slope of ``s`` samples before it averages the four.
+With this placement every 1 MHz window lies inside its own symbol for an STF
+end that is up to 12 samples (1.5 ``T_cp``) early, where the LTF1A window
+starts at the first sample of LTF1.
+
+At 1 MHz the LTF1C burst starts when its last sample, ``E + 115 + s``, arrives.
+The LTF1B tones leave ``kd_fft`` about 100 cycles after the LTF1B window's
+last sample (``E + 75``) arrives, which leaves ``kd_chest`` about
+``(40 + s) * 32 - 100`` cycles for the offset (1,180 cycles with ``s`` = 0). An
+offset that comes later delays the LTF1C burst until it comes, and the burst
+then starts at once.
 
 Bursts
 ------
@@ -103,7 +143,7 @@ words buffered. The unit starts the burst once
 
 where ``r`` is the number of window samples still to come, ``c`` the cycles
 since the latest strobe, ``S`` the widest strobe spacing seen since the
-detection (at least 16, 8 or 4 cycles at 2, 4 and 8 MHz) and ``k`` the lane of
+detection (at least 32, 16, 8 or 4 cycles at 1, 2, 4 and 8 MHz) and ``k`` the lane of
 the window's last sample (its index modulo 4). With regular strobes the burst
 then reads the window's last sample ``k + 3`` cycles after its strobe, the
 earliest the ring can return it. Strobes that come late raise ``S`` so that
@@ -157,10 +197,12 @@ magnitude ``P`` of any real or imaginary part read in this PPDU so far (the
 STF samples of the CFO estimate and every earlier window, before derotation).
 With ``b`` the bit length of ``P``:
 
-    exponent = max(0, b - 10) for 256 points, max(0, b - 11) for 64 and 128
+    exponent = max(0, b - 10) for 256 points, max(0, b - 11) for 64 and 128,
+    max(0, b - 12) for 32
 
 This keeps the tones below 2^15 for any window whose parts stay below 2^b
-before derotation. A 12-bit input gives an exponent of at most 2.
+before derotation. A 12-bit input gives an exponent of at most 2, and of 0 at
+1 MHz.
 
 Status
 ------
@@ -253,7 +295,15 @@ The unit bench (``dv/unit/sync``) connects ``kd_ring``, ``kd_sync`` and
 drives the detector, the timing offset, the format and the SIG result from
 stand-ins. ``gen.py`` writes the streams with the reference model's
 transmitter (MCS 0, chain 1 is chain 0 times 0.7 at 0.9 rad) and computes
-every window's first sample from the formulas above. The bench derotates the
+every window's first sample from the formulas above. The model has no 1 MHz
+transmitter yet, so ``gen.py`` builds the 1 MHz PPDUs itself from the 32-point
+tone plan, with LTF, SIG and data tones drawn at random. It plays both
+candidate STF tone sets: tones at multiples of 4 (period 8 samples) and tones
+at 2 plus a multiple of 4 (sign change every 8 samples, period 16). The
+detector stand-in removes half a turn from the coarse CFO of the second set,
+as ``kd_det`` is to do. The SIG stand-in answers after SIG6 at 1 MHz. For the
+1 MHz cases whose timing offset undoes the STF end error, ``gen.py`` also
+checks that every window lies inside its own symbol at the true timing. The bench derotates the
 stream by the reported CFO and requires every window sample within 2 LSB of
 it, and it reports a misplaced window with the start it found. ``check.py``
 holds the tones of every complete window to NumPy (40 dB) and lists the CFO
@@ -324,9 +374,52 @@ errors. You run it as the test runner does::
      - four short-GI PPDUs with STO 0 to 3, so that the windows end in every
        lane of a ring word
      - 150 Hz
+   * - ``short_1mhz_on_time``
+     - 1 MHz, indices wrap modulo 2^24, STO +1 1,100 cycles after the LTF1B
+       burst starts
+     - 150 Hz
+   * - ``stf_period8_1mhz``
+     - 1 MHz, STF with period 8, -20 kHz, STO -1
+     - 150 Hz
+   * - ``cfo_plus_45k_1mhz``, ``cfo_minus_45k_1mhz``
+     - +45 and -45 kHz (one with each STF), coarse part 6 kHz off toward zero
+     - 150 Hz
+   * - ``noise_10db_1mhz``
+     - four PPDUs at 10 dB SNR, both STFs, coarse part 4 kHz off
+     - 1 kHz
+   * - ``gain_settling_1mhz``
+     - first 32 samples 1.8 times larger and 0.6 rad rotated, coarse part
+       10 kHz off
+     - 150 Hz
+   * - ``stf_end_early_1mhz``
+     - STF end 12 samples (1.5 ``T_cp``) early with STO +12, coarse part
+       10 kHz off
+     - 400 Hz
+   * - ``stf_end_late_1mhz``
+     - STF end 4 samples late with STO -4
+     - 400 Hz
+   * - ``late_sto_1mhz``
+     - STO -2 3,000 cycles after the LTF1B burst starts, after the LTF1C window
+       is due, preceded by an offset with the previous PPDU's tag
+     - 150 Hz
+   * - ``short_gi_1mhz``, ``late_sig_1mhz``
+     - short GI, SIG result 400 and 3,000 cycles after the SIG6 burst starts
+     - 150 Hz
+   * - ``burst_lanes_1mhz``
+     - four short-GI PPDUs with STO 0 to 3
+     - 150 Hz
+   * - ``strobe_jitter_1mhz``
+     - strobes 32 or 33 cycles apart at random
+     - 150 Hz
+   * - ``flush_mid_schedule_1mhz``
+     - flush in the SIG windows, then a clean PPDU
+     - 150 Hz
+   * - ``longest_1mhz``
+     - 684 data symbols, indices wrap modulo 2^24
+     - 150 Hz
 
 The 1 kHz bound is about three standard deviations of the estimate for 12
-pairs on two chains at these SNRs. The other bounds cover quantization, and
+pairs on two chains at these SNRs, and about six for the 64 pairs of 1 MHz. The other bounds cover quantization, and
 for the timing cases the STF samples lost to the shifted pairs. Every case
 also requires the window order and tags, ``sig_start`` with SIG1,
 ``schedule_done`` after the last data window, ``idle`` within 64 cycles of

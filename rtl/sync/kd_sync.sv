@@ -25,9 +25,10 @@ module kd_sync
   localparam int unsigned SIZE_W = 4;
   localparam int unsigned SIZE_MAX = fft_log2(MAX_BW);
   localparam int unsigned PEAK_BITS_W = 4;
-  localparam int unsigned SPACING_W = 5;
+  localparam int unsigned SPACING_W = 6;
   localparam int unsigned REMAINING_W = 9;
   localparam int unsigned ARRIVAL_W = REMAINING_W + SPACING_W;
+  localparam logic [SIZE_W-1:0] SIZE_1MHZ = SIZE_W'(5);
 
   // Cycles from the start decision to the burst's first read
   localparam int unsigned BURST_SETUP = 7;
@@ -156,10 +157,12 @@ module kd_sync
   end
 
   // Durations of the current width, in samples
+  logic               narrow;
   logic [INDEX_W-1:0] useful;
   logic [INDEX_W-1:0] guard;
   logic [INDEX_W-1:0] symbol_guard;
 
+  assign narrow = size_log2 == SIZE_1MHZ;
   assign useful = INDEX_W'(1) << size_log2;
   assign guard = useful >> 2;
 
@@ -175,10 +178,12 @@ module kd_sync
   logic [PHASE_W-1:0] planned_phase;
   logic [INDEX_W-1:0] phase_product;
 
+  // LTF1C and LTF1D keep the back-off of LTF1A and LTF1B, and take the timing offset
   always_comb begin
     case (kind)
       SYM_LTF1A: window_start = stf_end + guard + (guard >> 1);
       SYM_LTF1B: window_start = stf_end + guard + (guard >> 1) + useful;
+      SYM_LTF1C, SYM_LTF1D: window_start = symbol_start + (guard >> 1) + INDEX_W'(sto);
       default: begin
         window_start = symbol_start + symbol_guard - (guard >> 2) + INDEX_W'(sto);
       end
@@ -212,7 +217,13 @@ module kd_sync
   logic [      EXP_W-1:0] exponent;
 
   assign peak = (cfo_peak > burst_peak) ? cfo_peak : burst_peak;
-  assign peak_limit = (size_log2 == 4'd8) ? PEAK_BITS_W'(10) : PEAK_BITS_W'(11);
+  always_comb begin
+    case (size_log2)
+      SIZE_1MHZ: peak_limit = PEAK_BITS_W'(12);
+      4'd8: peak_limit = PEAK_BITS_W'(10);
+      default: peak_limit = PEAK_BITS_W'(11);
+    endcase
+  end
 
   always_comb begin
     peak_bits = '0;
@@ -362,19 +373,43 @@ module kd_sync
                 kind  <= SYM_LTF1B;
                 state <= SCHEDULE_PLAN;
               end
+              // The timing offset comes from LTF1A and LTF1B, and moves every later window
               SYM_LTF1B: begin
-                kind <= SYM_SIG1;
+                kind <= narrow ? SYM_LTF1C : SYM_SIG1;
                 symbol_start <= stf_end + (guard << 1) + (useful << 1);
                 state <= SCHEDULE_WAIT_STO;
+              end
+              SYM_LTF1C: begin
+                kind <= SYM_LTF1D;
+                symbol_start <= symbol_start + guard + useful;
+                state <= SCHEDULE_PLAN;
+              end
+              SYM_LTF1D: begin
+                kind <= SYM_SIG1;
+                symbol_start <= symbol_start + guard + useful;
+                state <= SCHEDULE_PLAN;
               end
               SYM_SIG1: begin
                 kind <= SYM_SIG2;
                 symbol_start <= symbol_start + guard + useful;
                 state <= SCHEDULE_PLAN;
               end
+
+              // The format follows from the width at 1 MHz, which has four more SIG symbols
               SYM_SIG2: begin
+                kind <= narrow ? SYM_SIG3 : SYM_SIG2;
                 symbol_start <= symbol_start + guard + useful;
-                state <= SCHEDULE_WAIT_FORMAT;
+                state <= narrow ? SCHEDULE_PLAN : SCHEDULE_WAIT_FORMAT;
+              end
+              SYM_SIG3, SYM_SIG4, SYM_SIG5: begin
+                kind <= kd_sym_e'(kind + 1'b1);
+                symbol_start <= symbol_start + guard + useful;
+                state <= SCHEDULE_PLAN;
+              end
+              SYM_SIG6: begin
+                kind <= SYM_DATA;
+                symbol_start <= symbol_start + guard + useful;
+                state <= SCHEDULE_PLAN;
               end
               SYM_DLTF: begin
                 kind <= SYM_SIGB;

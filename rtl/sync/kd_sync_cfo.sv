@@ -1,4 +1,4 @@
-// Fine CFO over one STF symbol
+// Fine CFO over the STF
 
 module kd_sync_cfo
   import kd_pkg::*;
@@ -37,6 +37,10 @@ module kd_sync_cfo
   localparam int unsigned ONE_FIFTH_SHIFT = 16;
   localparam int unsigned SCALED_W = CFO_W + 17;
 
+  // The 1 MHz lag of 32 samples, a power of two
+  localparam logic [3:0] SIZE_1MHZ = 4'd5;
+  localparam int unsigned LAG_1MHZ_LOG2 = 5;
+
   typedef enum logic [2:0] {
     CFO_IDLE,
     CFO_WAIT,
@@ -65,16 +69,22 @@ module kd_sync_cfo
   logic        [     INDEX_W-1:0] last_needed;
   logic        [     INDEX_W-1:0] aligned_pair;
   logic        [WORD_COUNT_W-1:0] word_count;
+  logic                           narrow;
+  logic        [     INDEX_W-1:0] margin;
 
-  // STF repetition L and the lag 5L
+  // STF repetition L and the lag, 5L or 4L at 1 MHz
+  assign narrow = size_q == SIZE_1MHZ;
   assign repetition = INDEX_W'(1) << (size_q - 4'd2);
-  assign lag = (repetition << 2) + repetition;
+  assign lag = narrow ? (repetition << 2) : (repetition << 2) + repetition;
 
-  // Pair the fifth repetition with the tenth, after the gain loop has settled. The last L/4
-  // samples before the STF end are left out, so that a late STF end estimate of up to L/4
-  // samples keeps LTF1 out of the sum.
-  assign pair_count = repetition - (repetition >> 2);
-  assign first_pair = stf_end_q - (repetition << 2) - (repetition << 1);
+  // Pair the fifth repetition with the tenth, after the gain loop has settled, and leave out the
+  // last L/4 samples before the STF end, so that a late STF end estimate of up to L/4 samples
+  // keeps LTF1 out of the sum. The 1 MHz STF may repeat only every 16 samples, so its lag is
+  // 32 samples. Its 64 pairs end 4 samples before the STF end and start after the first 32 us,
+  // also when the STF end comes 12 samples early.
+  assign pair_count = narrow ? (repetition << 3) : repetition - (repetition >> 2);
+  assign margin = narrow ? (repetition >> 1) : (repetition >> 2);
+  assign first_pair = stf_end_q - lag - pair_count - margin;
   assign aligned_pair = first_pair & ~INDEX_W'(LANES - 1);
   assign last_needed = first_pair + lag + pair_count - 1'b1;
   assign word_count = WORD_COUNT_W'((pair_count >> 2) + INDEX_W'(first_pair[1:0] != 2'd0));
@@ -308,7 +318,7 @@ module kd_sync_cfo
       .magnitude(unused_magnitude)
   );
 
-  // Remove the coarse part and divide by the lag 5L
+  // Remove the coarse part and divide by the lag
   logic signed [CFO_W-1:0] residual;
   logic signed [CFO_W-1:0] coarse_lag;
   logic signed [SCALED_W-1:0] scaled;
@@ -317,7 +327,8 @@ module kd_sync_cfo
   assign coarse_lag = coarse_q * $signed(lag);
   assign residual = {angle, (CFO_W - ANGLE_W)'(0)} - coarse_lag;
   assign scaled = SCALED_W'(residual) * $signed({1'b0, ONE_FIFTH});
-  assign fine = CFO_W'(scaled >>> (ONE_FIFTH_SHIFT + int'(size_q) - 2));
+  assign fine = narrow ? (residual >>> LAG_1MHZ_LOG2) :
+      CFO_W'(scaled >>> (ONE_FIFTH_SHIFT + int'(size_q) - 2));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -187,12 +187,18 @@ module kd_sync_check
                                    kd_sym_e next, logic [DATA_INDEX_W-1:0] next_index);
     case (next)
       SYM_LTF1B: return previous == SYM_LTF1A;
-      SYM_SIG1:  return previous == SYM_LTF1B;
+      SYM_LTF1C: return previous == SYM_LTF1B;
+      SYM_LTF1D: return previous == SYM_LTF1C;
+      SYM_SIG1:  return previous == SYM_LTF1B || previous == SYM_LTF1D;
       SYM_SIG2:  return previous == SYM_SIG1;
+      SYM_SIG3:  return previous == SYM_SIG2;
+      SYM_SIG4:  return previous == SYM_SIG3;
+      SYM_SIG5:  return previous == SYM_SIG4;
+      SYM_SIG6:  return previous == SYM_SIG5;
       SYM_DLTF:  return previous == SYM_SIG2;
       SYM_SIGB:  return previous == SYM_DLTF;
       SYM_DATA: begin
-        if (next_index == '0) return previous == SYM_SIG2 || previous == SYM_SIGB;
+        if (next_index == '0) return previous inside {SYM_SIG2, SYM_SIGB, SYM_SIG6};
         return previous == SYM_DATA && next_index == previous_index + 1'b1;
       end
       default:   return 1'b0;
@@ -215,7 +221,7 @@ module kd_sync_check
 
   a_done_after_data :
   assert property (schedule_done |->
-                   issued_any && (last_sym == SYM_DATA || last_sym == SYM_SIG2 || last_sym == SYM_SIGB));
+                   issued_any && last_sym inside {SYM_DATA, SYM_SIG2, SYM_SIGB, SYM_SIG6});
 
   a_nothing_after_done :
   assert property (done_seen |-> !window_issue);

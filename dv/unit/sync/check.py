@@ -16,7 +16,7 @@ import numpy as np
 CHAINS = 2
 INDEX_MOD = 1 << 24
 TONE_SQNR_DB = 40.0
-RATES = {0: 2e6, 1: 4e6, 2: 8e6}
+RATES = {0: 2e6, 1: 4e6, 2: 8e6, 4: 1e6}
 
 
 def read_cases(build):

@@ -7,13 +7,13 @@ module tb_sync;
   localparam int unsigned RING_LOG2 = 10;
   localparam int unsigned FFT_LOG2_MAX = 8;
   localparam int unsigned WORD_ADDR_W = RING_LOG2 - 2;
-  localparam int MAX_SAMPLES = 16384;
+  localparam int MAX_SAMPLES = 32768;
   localparam int MAX_PPDUS = 8;
-  localparam int MAX_WINDOWS = 32;
+  localparam int MAX_WINDOWS = 700;
   localparam int MAX_EVENTS = 4;
   localparam int MAX_POINTS = 256;
   localparam int DRAIN_CYCLES = 3000;
-  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int WATCHDOG_CYCLES = 6000000;
   localparam int SAMPLE_TOLERANCE = 2;
   localparam int IDLE_AFTER_DONE = 64;
   localparam int IDLE_AFTER_FLUSH = 8;
@@ -172,6 +172,7 @@ module tb_sync;
 
   function automatic int period_of(int code);
     case (code)
+      4: return CYCLES_PER_SAMPLE_1MHZ;
       0: return CYCLES_PER_SAMPLE_2MHZ;
       1: return CYCLES_PER_SAMPLE_4MHZ;
       default: return CYCLES_PER_SAMPLE_8MHZ;
@@ -453,9 +454,10 @@ module tb_sync;
   int format_countdown;
   int sig_countdown;
 
+  // The SIG result of a 1 MHz PPDU follows its sixth SIG symbol
   task automatic stand_in_window(kd_sym_e sym);
     if (sym == SYM_LTF1B) sto_countdown = ppdu_sto_delay[current];
-    if (sym == SYM_SIG2) begin
+    if ((sym == SYM_SIG2 && bw_code != int'(BW_1MHZ)) || sym == SYM_SIG6) begin
       format_countdown = ppdu_format_delay[current];
       sig_countdown = ppdu_sig_delay[current];
     end
