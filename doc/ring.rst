@@ -21,6 +21,14 @@ samples per word. All chains share the address, so one access serves every chain
      - 1,024
      - 256
 
+At 1 MHz the ring holds 512 or 1,024 us of samples, twice the time it holds at 2 MHz, and
+the readers need fewer samples than at 2 MHz. The detector's lags and rebuild depth are counted
+in repetitions of 8 samples. The fine CFO reads back to 100 samples before the STF end, within
+the 160-sample 1 MHz STF. A window is read a few samples after its last sample arrives, unless
+it waits for the timing offset or the SIG result, and the ring then keeps its samples for
+several hundred microseconds more. A word is completed every 128 cycles at 1 MHz, so the port
+is free for reads in all but one cycle of 128. The ring therefore serves 1 MHz unchanged.
+
 Writes
 ------
 
