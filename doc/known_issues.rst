@@ -194,6 +194,18 @@ Weaknesses found by reasoning or by probes
        unchecked. The model and the RTL read the same file, so they agree
        with each other. ``doc/model.rst`` lists what was checked and against
        what.
+   * - Synchronizer at 1 MHz
+     - No public source settles the tones of the 1 MHz STF. ``kd_sync`` pairs its
+       samples 32 samples apart, which serves an STF that repeats every 8 samples and
+       one that changes sign every 8 samples, and ``unit/sync`` plays both. The fine
+       stage then takes a residual of at most +/-15.6 kHz, so the coarse CFO of
+       ``kd_det`` must be that close at 1 MHz. The 1 MHz PPDUs of ``unit/sync`` are
+       built by its own generator from the 32-point tone plan, not by the reference
+       model, with a flat channel. Its check that every window lies inside its own
+       symbol at an STF end up to 1.5 ``T_cp`` early holds for a flat channel only.
+       The LTF1C window waits for the timing offset of ``kd_chest``, which has to come
+       after LTF1B at 1 MHz; the unit bench drives it from a stand-in, and no
+       top-level 1 MHz test had run on this branch.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
        data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads

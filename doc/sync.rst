@@ -255,6 +255,14 @@ is held low until the next detection.
    * - ``a_burst_word_fresh``
      - No word enters the burst buffer whose read was granted before a flush.
 
+Area
+----
+
+The 1 MHz mode costs 214 cells in the access-point block and 139 in the station block. The
+blocks synthesize to 24,611 and 16,989 cells with positive setup slack
+(``make synth-blocks PNR_BLOCK=kd_sync_%``), against 24,397 and 16,850 before. The cells go to
+the wider strobe spacing count, the CFO lag and divisor of 1 MHz and the longer schedule.
+
 Rotation CORDIC
 ---------------
 
