@@ -75,9 +75,7 @@ offset from ``kd_chest``. At 1 MHz ``N`` is 32 and ``T_cp`` is 8.
      - ``E + 2 T_cp - T_cp/2``
    * - LTF1B
      - ``E + 2 T_cp - T_cp/2 + N``
-   * - LTF1C, LTF1D (1 MHz)
-     - ``B + G - T_cp/2 + s``
-   * - SIG1 to SIG6, D-LTF, SIG-B, data
+   * - LTF1C, LTF1D (1 MHz), SIG1 to SIG6, D-LTF, SIG-B, data
      - ``B + G - T_cp/4 + s``
 
 ``B`` is the first sample of the symbol (its guard included) and ``G`` its
@@ -113,20 +111,20 @@ PPDU (511 bytes at MCS 10).
 
 Only LTF1A and LTF1B sit behind the double guard interval. LTF1C and LTF1D
 have a normal guard interval each, so an STF end that is early by more than
-``T_cp/2`` would put their windows across the previous symbol if they were
-placed from ``E`` alone. They are therefore placed with the timing offset that
-``kd_chest`` estimates from LTF1A and LTF1B, as the later windows are. They
-keep the back-off of LTF1A and LTF1B, so their windows sit ``s`` samples later
-against their own symbols than the first two, and ``kd_chest`` rotates the
-LTF1A/B estimate by the slope of ``s`` samples before it averages the four.
-With this placement every 1 MHz window lies inside its own symbol for an STF
-end that is up to 12 samples (1.5 ``T_cp``) early, where the LTF1A window
-starts at the first sample of LTF1.
+``3 T_cp/4`` (6 samples) would put their windows across the previous symbol if
+they were placed from ``E`` alone. They are therefore placed like every later symbol,
+with the timing offset that ``kd_chest`` estimates from LTF1A and LTF1B. Their
+windows sit ``T_cp/4 + s`` samples later against their own symbols than the
+LTF1A and LTF1B windows, and ``kd_chest`` rotates the LTF1A/B estimate by that
+slope before it averages the four. With this placement every 1 MHz window
+lies inside its own symbol for an STF end that is up to 12 samples
+(1.5 ``T_cp``) early, where the LTF1A window starts at the first sample of
+LTF1 and ``s`` is +12.
 
-At 1 MHz the LTF1C burst starts when its last sample, ``E + 115 + s``, arrives.
+At 1 MHz the LTF1C burst starts when its last sample, ``E + 117 + s``, arrives.
 The LTF1B tones leave ``kd_fft`` about 100 cycles after the LTF1B window's
 last sample (``E + 75``) arrives, which leaves ``kd_chest`` about
-``(40 + s) * 32 - 100`` cycles for the offset (1,180 cycles with ``s`` = 0). An
+``(42 + s) * 32 - 100`` cycles for the offset (1,240 cycles with ``s`` = 0). An
 offset that comes later delays the LTF1C burst until it comes, and the burst
 then starts at once.
 

@@ -178,12 +178,10 @@ module kd_sync
   logic [PHASE_W-1:0] planned_phase;
   logic [INDEX_W-1:0] phase_product;
 
-  // LTF1C and LTF1D keep the back-off of LTF1A and LTF1B, and take the timing offset
   always_comb begin
     case (kind)
       SYM_LTF1A: window_start = stf_end + guard + (guard >> 1);
       SYM_LTF1B: window_start = stf_end + guard + (guard >> 1) + useful;
-      SYM_LTF1C, SYM_LTF1D: window_start = symbol_start + (guard >> 1) + INDEX_W'(sto);
       default: begin
         window_start = symbol_start + symbol_guard - (guard >> 2) + INDEX_W'(sto);
       end

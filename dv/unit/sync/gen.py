@@ -87,10 +87,9 @@ def expected_windows(width, fmt, n_sym, sgi, stf_end, sto):
     starts = []
     for sym, index in symbols:
         guard = t_cp // 2 if (sym == "DATA" and index > 0 and sgi) else t_cp
-        back_off = t_cp // 2 if sym.startswith("LTF1") else t_cp // 4
         starts.append(begin)
         if sym != "DSTF":
-            windows.append((sym, index, begin + guard - back_off + sto))
+            windows.append((sym, index, begin + guard - t_cp // 4 + sto))
         begin += guard + n
     return windows, starts
 
