@@ -79,9 +79,8 @@ module kd_sync_cfo
 
   // Pair the fifth repetition with the tenth, after the gain loop has settled, and leave out the
   // last L/4 samples before the STF end, so that a late STF end estimate of up to L/4 samples
-  // keeps LTF1 out of the sum. The 1 MHz STF may repeat only every 16 samples, so its lag is
-  // 32 samples. Its 64 pairs end 4 samples before the STF end and start after the first 32 us,
-  // also when the STF end comes 12 samples early.
+  // keeps LTF1 out of the sum. The 1 MHz STF may repeat only every 16 samples, so it is paired
+  // at 32 samples, over 64 pairs that end 4 samples before the STF end.
   assign pair_count = narrow ? (repetition << 3) : repetition - (repetition >> 2);
   assign margin = narrow ? (repetition >> 1) : (repetition >> 2);
   assign first_pair = stf_end_q - lag - pair_count - margin;
