@@ -256,8 +256,8 @@ is held low until the next detection.
 Area
 ----
 
-The 1 MHz mode costs 214 cells in the access-point block and 139 in the station block. The
-blocks synthesize to 24,611 and 16,989 cells with positive setup slack
+The 1 MHz mode costs 158 cells in the access-point block and 46 in the station block. The
+blocks synthesize to 24,555 and 16,896 cells with at least 5.1 ns of setup slack
 (``make synth-blocks PNR_BLOCK=kd_sync_%``), against 24,397 and 16,850 before. The cells go to
 the wider strobe spacing count, the CFO lag and divisor of 1 MHz and the longer schedule.
 
