@@ -412,6 +412,13 @@ MAC takes it from the port, and the words waiting in the port's read FIFO are
 held too. The last word of an MPDU is held back until it is known to be the
 last.
 
+A word can leave from the third cycle after it is written, unless it is held
+back for the receiver address (Filters). The waiting words are offered in
+order, and one leaves in every cycle in which ``m_axis_tready`` is high, with
+no idle cycle between them. After a stall of any length, the first waiting
+word therefore leaves in the cycle in which ``m_axis_tready`` rises, and
+``m_axis_tvalid`` stays high until no word that can leave is waiting.
+
 One word of the buffer is kept for the MPDU at which the buffer overflows.
 Every word of an MPDU, its first, a middle or its last word, is written
 normally only while at least two words are free. A word that finds exactly
