@@ -291,14 +291,14 @@ Weaknesses found by reasoning or by probes
        start comes at least 27 enabled cycles after a flush and they empty in
        16. That margin is guarded by assertions in simulation only
        (``doc/det.rst``, ``doc/sync.rst``, ``doc/chest.rst``).
-   * - PPDUs back to back in ``kd_mpdu``
-     - The unit takes a PPDU's first data beat only once it is idle, 2 to 4
-       cycles after the last beat of the PPDU before (``doc/mpdu.rst``). A
-       beat that came earlier would be lost, or would end the PPDU before
-       it. The bit ports have no ready, so the rule is carried as an
-       assertion and rests on the receiver's timing, not on backpressure.
-       ``unit/mpdu`` runs PPDUs back to back at that spacing only, not with
-       no idle cycle at all.
+   * - Start queue of ``kd_mpdu``
+     - A PPDU's first data beat may follow the previous PPDU's last beat in the next
+       cycle. It waits with the beats behind it in an 8-beat start queue until the
+       framer has finished the PPDU before (``doc/mpdu.rst``). The queue fills by up to 4
+       beats for each PPDU start and empties only in cycles without a beat, so three or
+       more PPDUs in a row with no free cycle at all between any of them would overflow
+       it. The decoders leave far more than 4 free cycles between their PPDUs, and the
+       checker asserts that no beat is dropped, but the bit ports still have no ready.
    * - Output buffer
      - An MPDU whose last word lands in the spare word is flagged truncated
        with its FCS not good, and the PPDU ends with ``rx_end`` (overflow),
@@ -312,8 +312,9 @@ Weaknesses found by reasoning or by probes
        grew by more than about 6,400 cycles, the hold would end before the last words are
        written, and the test would still pass with fewer words held at once. The log
        gives both cycles. The rate at which held words leave after a
-       release is printed, not checked, because ``doc/interface.rst`` gives no figure
-       for it, and the last byte is not held to 768 cycles while the sink stalls.
+       release is printed, not checked, at the top level. ``doc/interface.rst`` (Output
+       buffer) now gives it, and ``unit/mpdu`` checks it after every overflow stall. The
+       last byte is not held to 768 cycles while the sink stalls.
    * - MPDU of four bytes
      - By the residue rule of ``doc/mpdu.rst``, a four-byte MPDU that is the FCS
        of no data (four zero bytes) leaves with ``fcs_ok`` set. No test plays one,

@@ -48,17 +48,35 @@ data field length from the context, because ``last`` ends the stream
 (``ctx.n_data_bits`` gives it for either coding).
 
 The PPDU context (aggregation, LENGTH, tag, RA filter enable and address) is
-latched with the first data beat after the unit was idle, so a later
-detection does not disturb a PPDU that is still draining.
+latched when the unit takes the first data beat of the PPDU, so a later
+detection does not disturb a PPDU that is still draining. The context must
+hold from that beat's arrival until it is taken, at most 4 cycles later.
 
-The first data beat of a PPDU must come while the unit reports ``idle``. After
-the last beat of a PPDU the realigner may need one more cycle for its last
-word, and the framer writes the last word and raises the terminal event up to
-three cycles after that, so the unit is idle 2 to 4 cycles after the last beat.
-Neither bit port has a ready, so the unit cannot hold a decoder off. In the
-receiver the rule holds by a wide margin, because the next PPDU's first data
-beat follows its preamble, its SIG and its first data symbol. The checker
-asserts it (``a_first_beat_when_idle``).
+Start queue
+-----------
+
+A PPDU's first data beat may arrive in any cycle after the last beat of the
+PPDU before it, on either port. The descrambler, realigner and framer work on
+one PPDU at a time, and after the last beat of a PPDU the realigner may need
+one more cycle for its last word and the framer up to three more for its last
+write and event. A first beat that arrives before then waits in the start
+queue (``kd_mpdu_queue``, 8 beats), and the beats behind it queue up too,
+because neither bit port has a ready. The queue hands one beat per cycle to
+the descrambler. A first beat leaves it only when the realigner and the framer
+are free, every other beat at once. When the queue is empty a beat passes
+straight through in the cycle it arrives, so a PPDU that starts on a free unit
+is not delayed.
+
+The queue fills only while a first beat waits, by at most 4 beats for each
+PPDU, and empties by one beat in every cycle without an arriving beat. It
+therefore holds two PPDUs that follow each other with no free cycle at all,
+and any number whose starts are each preceded by 4 cycles without a beat.
+``kd_ldpc`` leaves more than that between its PPDUs, because it decodes the
+next PPDU's first codeword before sending its first beat, and ``kd_vit`` leaves
+more than that between the data fields of two PPDUs. The checker asserts that
+no beat is ever dropped (``a_queue_no_loss``) and that a first beat leaves the
+queue only for a free realigner and framer (``a_first_beat_when_free``).
+``unit.idle`` is high only while the queue is empty.
 
 Bits to words
 -------------
@@ -248,13 +266,33 @@ the unit must ignore. Four cases run back to back: the first three send
 their data field every cycle and the next case starts as soon as the unit
 reports idle, without waiting for the buffer to drain. The bench prints how
 many cycles after the last bit each of them became idle and when the next
-one started (2 to 4 and 4 to 6 cycles in the last run). Two LDPC bursts run with a sink that never stalls, an
+one started (2 to 4 and 4 to 6 cycles in the last run).
+
+Nine ``contiguous_`` cases send PPDUs with no free cycle between them: the
+next PPDU's first beat comes in the cycle after the last beat of the one
+before. Three run on ``ldpc_bits`` with LDPC beats (32 bits every cycle, in
+codewords), three on ``bits`` with Viterbi beats (1 to 8 bits, every cycle),
+and three switch from an LDPC PPDU to BCC PPDUs, one of them dropped by the
+address filter. The first LDPC PPDU ends with a beat that completes a word
+and leaves one byte, so the realigner's extra cycle meets the next first beat.
+``check.py`` gives each event and beat to the case of its tag. The bench
+prints the largest number of beats the start queue held (6 of 8 in the last
+run). On the RTL without the start queue, ``a_align_no_beat_in_tail`` fails at
+the first of these cases, and with the checkers left out five of them end
+with no terminal event and the bench's watchdog fails.
+
+Two LDPC bursts run with a sink that never stalls, an
 A-MPDU of 3,612 bytes whose last MPDU ends with the PSDU and a 511-byte PSDU.
 In them the last beat of the PPDU must leave the port within 8 cycles of the
 last input beat, which holds only if the buffer passes a word in and a word
-out in every cycle. In the overflow cases the sink stalls until the event,
+out in every cycle. The limit counts from the cycle in which the last beat
+leaves the start queue, which matters only for the bursts that end a
+contiguous run. In the overflow cases the sink stalls until the event,
 and ``gen.py`` applies the overflow rule of the interface to the expected
-MPDUs word by word. The overflow word falls on the first, a middle and the
+MPDUs word by word. Once the sink takes beats again, every held word must
+leave one per cycle from the cycle that ``tready`` rises until the buffer is
+empty, and the bench fails a case with an idle cycle in that drain (1,024
+beats in each overflow case of the last run). The overflow word falls on the first, a middle and the
 last word of an MPDU, on the only word of MPDUs of four and three bytes, and
 on the truncated close of an MPDU that runs past the PSDU. Two cases keep the
 sink stalled into the next PPDU, which then starts with one word free and with
@@ -264,7 +302,8 @@ none.
 bits of the words that leave it and the bits it holds. Every bit is in one of
 them until the end of the stream, where fewer than eight are dropped. It also
 checks that only the last word of a stream is partial, that no word comes with
-the start of a PPDU, that at most one decoder sends in a cycle, and that the
+the start of a PPDU, that at most one decoder sends in a cycle, that the start
+queue drops no beat, and that the
 buffer reads only committed words that have been written, never at the write
 address of the same cycle.
 

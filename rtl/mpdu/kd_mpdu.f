@@ -1,4 +1,5 @@
 rtl/mpdu/kd_mpdu_pkg.sv
+rtl/mpdu/kd_mpdu_queue.sv
 rtl/mpdu/kd_mpdu_bits.sv
 rtl/mpdu/kd_mpdu_align.sv
 rtl/mpdu/kd_mpdu_deagg.sv

@@ -16,6 +16,13 @@ module kd_mpdu
 );
 
   logic bits_active;
+  logic beat_valid;
+  logic [MAX_BITS_PER_BEAT-1:0] beat_data;
+  logic [BEAT_COUNT_W-1:0] beat_count;
+  logic beat_last;
+  logic start_ready;
+  logic queue_empty;
+  logic queue_lost;
   logic psdu_valid;
   logic psdu_first;
   logic [MAX_BITS_PER_BEAT-1:0] psdu_data;
@@ -36,8 +43,8 @@ module kd_mpdu
   logic buffer_pending;
   logic framer_idle;
 
-  // Decoder select and descrambler
-  kd_mpdu_bits u_bits (
+  // Decoder select; a PPDU's first beat waits here until the previous PPDU is written
+  kd_mpdu_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .enable(unit.enable),
@@ -52,6 +59,28 @@ module kd_mpdu
       .ldpc_count(ldpc_bits.count),
       .ldpc_sig_mode(ldpc_bits.sig_mode),
       .ldpc_last(ldpc_bits.last),
+      .in_ppdu(bits_active),
+      .start_ready(start_ready),
+      .beat_valid(beat_valid),
+      .beat_data(beat_data),
+      .beat_count(beat_count),
+      .beat_last(beat_last),
+      .empty(queue_empty),
+      .lost(queue_lost)
+  );
+
+  assign start_ready = framer_idle && !align_busy;
+
+  // Descrambler
+  kd_mpdu_bits u_bits (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(unit.enable),
+      .flush(unit.flush),
+      .beat_valid(beat_valid),
+      .beat_data(beat_data),
+      .beat_count(beat_count),
+      .beat_last(beat_last),
       .active(bits_active),
       .psdu_valid(psdu_valid),
       .psdu_first(psdu_first),
@@ -121,7 +150,7 @@ module kd_mpdu
       .axis(axis)
   );
 
-  assign unit.idle = framer_idle && !bits_active && !align_busy;
+  assign unit.idle = framer_idle && !bits_active && !align_busy && queue_empty;
 
   // Only some context and configuration fields matter here
   logic unused_inputs;
@@ -129,6 +158,6 @@ module kd_mpdu
                            sig_result.id_match, sig_result.end_valid, sig_result.end_index,
                            sig_result.data_start, sig_result.fields, sig_result.ctx, bits.tag,
                            ldpc_bits.tag,
-                           buffer_pending};
+                           buffer_pending, queue_lost};
 
 endmodule

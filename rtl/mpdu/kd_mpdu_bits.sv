@@ -1,4 +1,4 @@
-// Input select and descrambler
+// Descrambler
 
 module kd_mpdu_bits
   import kd_pkg::*;
@@ -8,19 +8,11 @@ module kd_mpdu_bits
     input logic enable,
     input logic flush,
 
-    // Viterbi beats
-    input logic                         vit_valid,
-    input logic [MAX_BITS_PER_BEAT-1:0] vit_data,
-    input logic [     BEAT_COUNT_W-1:0] vit_count,
-    input logic                         vit_sig_mode,
-    input logic                         vit_last,
-
-    // LDPC beats
-    input logic                         ldpc_valid,
-    input logic [MAX_BITS_PER_BEAT-1:0] ldpc_data,
-    input logic [     BEAT_COUNT_W-1:0] ldpc_count,
-    input logic                         ldpc_sig_mode,
-    input logic                         ldpc_last,
+    // Data beats from the start queue
+    input logic                         beat_valid,
+    input logic [MAX_BITS_PER_BEAT-1:0] beat_data,
+    input logic [     BEAT_COUNT_W-1:0] beat_count,
+    input logic                         beat_last,
 
     // Descrambled PSDU bits of the beat, first bit in bit 0
     output logic                         active,
@@ -36,24 +28,10 @@ module kd_mpdu_bits
 
   logic [SEED_BITS-1:0] history;
   logic [POSITION_W-1:0] position;
-  logic vit_beat;
-  logic ldpc_beat;
-  logic beat_valid;
-  logic [MAX_BITS_PER_BEAT-1:0] beat_data;
-  logic [BEAT_COUNT_W-1:0] beat_count;
-  logic beat_last;
   logic [MAX_BITS_PER_BEAT-1:0] clear_bits;
   logic [SEED_BITS-1:0] history_next;
   logic [POSITION_W-1:0] position_next;
   logic [POSITION_W-1:0] service_skip;
-
-  // Take the decoder that is sending; only one of them runs in a PPDU
-  assign vit_beat   = vit_valid && !vit_sig_mode;
-  assign ldpc_beat  = ldpc_valid && !ldpc_sig_mode;
-  assign beat_valid = vit_beat || ldpc_beat;
-  assign beat_data  = ldpc_beat ? ldpc_data : vit_data;
-  assign beat_count = ldpc_beat ? ldpc_count : vit_count;
-  assign beat_last  = ldpc_beat ? ldpc_last : vit_last;
 
   // Descramble the beat, carrying the scrambler state from the previous one
   always_comb begin

@@ -42,6 +42,8 @@ module kd_mpdu_check
 
     input logic                          vit_data_valid,
     input logic                          ldpc_data_valid,
+    input logic                          start_ready,
+    input logic                          queue_lost,
     input logic                          psdu_valid,
     input logic                          psdu_first,
     input logic [      BEAT_COUNT_W-1:0] beat_count,
@@ -467,9 +469,12 @@ module kd_mpdu_check
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n) enable && flush |-> ##[1:4] idle);
 
-  // A PPDU starts only on an idle unit. The realigner closes a stream in the cycle after its last
-  // beat, and the framer writes the last word and its event up to three cycles after that.
-  a_first_beat_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) psdu_valid && psdu_first |-> idle);
+  // A PPDU's first beat leaves the start queue only once the realigner and framer are free,
+  // and the queue never drops a beat
+  a_first_beat_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) psdu_valid && psdu_first |-> start_ready);
+
+  a_queue_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_lost);
 
 endmodule

@@ -12,6 +12,7 @@ package kd_mpdu_pkg;
   localparam int unsigned ALIGN_HOLD_COUNT_W = $clog2(ALIGN_HOLD_BITS + 1);
   localparam int unsigned BUFFER_WORDS = OUT_BUFFER_BYTES / BYTES_PER_WORD;
   localparam int unsigned READ_FIFO_DEPTH = 4;
+  localparam int unsigned START_QUEUE_DEPTH = 8;
   localparam int unsigned MPDU_LENGTH_W = 14;
   localparam int unsigned FCS_BYTES = 4;
   localparam logic [31:0] FCS_RESIDUE = 32'hDEBB20E3;

@@ -77,13 +77,16 @@ def main():
             print(f"check: unparsed line {line!r}")
             return 1
     failures = 0
-    # Beats of a PPDU left in a held buffer leave while the next case runs
+    # Beats and events of a PPDU that is still finishing when the next case runs belong to it
     for number in range(1, len(cases)):
-        late = [beat for beat in beats[number] if beat[3] & 0xF != number % 16]
-        if late:
-            owner = max(n for n in range(number) if n % 16 == late[0][3] & 0xF)
-            beats[owner] += late
-            beats[number] = [beat for beat in beats[number] if beat[3] & 0xF == number % 16]
+        for tag in sorted({beat[3] & 0xF for beat in beats[number]} - {number % 16}):
+            owner = max(n for n in range(number) if n % 16 == tag)
+            beats[owner] += [beat for beat in beats[number] if beat[3] & 0xF == tag]
+        beats[number] = [beat for beat in beats[number] if beat[3] & 0xF == number % 16]
+        for tag in sorted({event[1] for event in events[number]} - {number % 16}):
+            owner = max(n for n in range(number) if n % 16 == tag)
+            events[owner] += [event for event in events[number] if event[1] == tag]
+        events[number] = [event for event in events[number] if event[1] == number % 16]
     for number, case in enumerate(cases):
         problem = check_case(number, case, beats[number], events[number])
         if problem:

@@ -18,8 +18,9 @@ OTHER = "02:00:00:00:00:42"
 EV_RA_FILTER, EV_OVERFLOW, EV_DONE, NO_EVENT = 3, 5, 6, 7
 STALL_RANDOM, STALL_UNTIL_EVENT, STALL_NONE, STALL_KEEP = 0, 1, 2, 3
 PORT_VIT, PORT_LDPC = 0, 1
-# A chained case is a burst whose next case starts as soon as the unit reports idle
-FEED_GAPS, FEED_BURST, FEED_CHAINED = 0, 1, 2
+# A chained case is a burst whose next case starts as soon as the unit reports idle, and a
+# contiguous one is a burst whose next case starts in the cycle after its last beat
+FEED_GAPS, FEED_BURST, FEED_CHAINED, FEED_CONTIGUOUS = 0, 1, 2, 3
 MAX_BEAT_BITS = 32
 # Information bits of the codewords in turn, as L_LDPC R less the shortened bits
 CODEWORD_BITS = (1604, 1603)
@@ -289,6 +290,26 @@ def main():
         feed=FEED_BURST, pad=0, codewords=(1604,), seed=0x5D)
     add("ldpc_one_byte_psdu", bytes((0x08,)), 0, stall=STALL_NONE, plan="ldpc", feed=FEED_BURST,
         pad=0, seed=0x2B)
+
+    # PPDUs with no free cycle between them, three in a row in each decoder's beats: the first
+    # ends with a beat that completes a word and leaves one byte, so the realigner needs its
+    # extra cycle just as the next PPDU's first beat arrives
+    for plan, port_name in (("ldpc", "ldpc"), ("vit", "vit")):
+        add(f"contiguous_{port_name}_tail_byte", qos_data(OWN, 101, 100), 0, stall=STALL_NONE,
+            plan=plan, feed=FEED_CONTIGUOUS, pad=0, codewords=(1604,), seed=0x5D)
+        add(f"contiguous_{port_name}_ampdu",
+            mac.build_ampdu([qos_data(OWN, 70, 101), qos_data(OWN, 45, 102)], 140), 1,
+            stall=STALL_NONE, plan=plan, feed=FEED_CONTIGUOUS)
+        add(f"contiguous_{port_name}_last", qos_data(OWN, 90, 103), 0, ra=1, stall=STALL_NONE,
+            plan=plan, feed=FEED_BURST)
+    # An LDPC PPDU followed at once by a BCC one, and a foreign frame dropped by the address
+    # filter just before an own one
+    add("contiguous_ldpc_then_vit", qos_data(OWN, 64, 104), 0, stall=STALL_NONE, plan="ldpc",
+        feed=FEED_CONTIGUOUS)
+    add("contiguous_ra_foreign", qos_data(OTHER, 60, 105), 0, ra=1, stall=STALL_NONE, plan="vit",
+        feed=FEED_CONTIGUOUS)
+    add("contiguous_vit_after_filter", qos_data(OWN, 60, 106), 0, ra=1, stall=STALL_NONE,
+        plan="vit", feed=FEED_BURST)
 
     # Streams for the testbench, one beat per line
     with open(build / "mpdu_stream.txt", "w") as handle:

@@ -12,6 +12,7 @@ module tb_mpdu;
   localparam int unsigned FEED_GAPS = 0;
   localparam int unsigned FEED_BURST = 1;
   localparam int unsigned FEED_CHAINED = 2;
+  localparam int unsigned FEED_CONTIGUOUS = 3;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned DRAIN_CYCLES = 40;
   // A burst with a sink that never stalls must leave its last beat this soon after its last bit
@@ -32,6 +33,14 @@ module tb_mpdu;
   longint cycle_count = 0;
   longint last_in_cycle;
   longint last_out_cycle;
+  int last_queue_wait;
+  int queue_peak = 0;
+  logic drain_watch = 1'b0;
+  logic drain_stalled;
+  logic drain_started;
+  logic drain_ended;
+  int drain_beats;
+  int drain_failures = 0;
 
   always #5 clk = !clk;
 
@@ -77,9 +86,44 @@ module tb_mpdu;
     end
     if (rst_n && event_out.valid) begin
       $fdisplay(out_file, "event %0d %0d %0d", case_number, event_out.event_code, event_out.tag);
+    end
+    // Events of PPDUs still finishing behind a later case belong to their own case
+    if (rst_n && event_out.valid && event_out.tag == unit.tag) begin
       event_seen <= 1'b1;
       event_code_seen <= int'(event_out.event_code);
       events_in_case <= events_in_case + 1;
+    end
+  end
+
+  // Track how many beats wait in the start queue
+  always @(posedge clk) begin
+    if (rst_n && int'(u_mpdu.u_queue.count) > queue_peak) begin
+      queue_peak <= int'(u_mpdu.u_queue.count);
+    end
+  end
+
+  // After a stall the held words leave one per cycle, the first in the cycle tready rises
+  always @(posedge clk) begin
+    if (rst_n && drain_watch && !axis.tready) begin
+      drain_stalled <= 1'b1;
+    end
+    if (rst_n && drain_watch && drain_stalled && axis.tready) begin
+      if (!drain_started) begin
+        drain_started <= 1'b1;
+        if (!axis.tvalid) begin
+          drain_failures <= drain_failures + 1;
+          $display("tb_mpdu: FAIL case %0d: no beat in the cycle tready rose", case_number);
+        end
+      end
+      if (!axis.tvalid) begin
+        drain_ended <= 1'b1;
+      end else if (drain_ended) begin
+        drain_failures <= drain_failures + 1;
+        $display("tb_mpdu: FAIL case %0d: idle cycle in the drain after %0d beats", case_number,
+                 drain_beats);
+      end else begin
+        drain_beats <= drain_beats + 1;
+      end
     end
   end
 
@@ -101,12 +145,16 @@ module tb_mpdu;
 
   task automatic drive_beat(int port, int count, int value, logic last, logic sig_mode);
     if (port == PORT_LDPC) begin
+      bits.valid <= 1'b0;
+      bits.last <= 1'b0;
       ldpc_bits.valid <= 1'b1;
       ldpc_bits.count <= BEAT_COUNT_W'(count);
       ldpc_bits.bits <= MAX_BITS_PER_BEAT'(value);
       ldpc_bits.last <= last;
       ldpc_bits.sig_mode <= sig_mode;
     end else begin
+      ldpc_bits.valid <= 1'b0;
+      ldpc_bits.last <= 1'b0;
       bits.valid <= 1'b1;
       bits.count <= BEAT_COUNT_W'(count);
       bits.bits <= MAX_BITS_PER_BEAT'(value);
@@ -147,6 +195,7 @@ module tb_mpdu;
     logic interrupted;
     logic chained;
     logic gap;
+    logic contiguous;
     int start_cycle;
 
     if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
@@ -166,6 +215,7 @@ module tb_mpdu;
     event_seen = 1'b0;
     events_in_case = 0;
     chained = 1'b0;
+    contiguous = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -192,15 +242,21 @@ module tb_mpdu;
       end
       if (word == "end") break;
 
-      // Set up the PPDU context and configuration
+      // Set up the PPDU context and configuration, with the first beat after a PPDU sent
+      // without a gap
       stall_mode = stall;
       event_seen = 1'b0;
       events_in_case = 0;
+      drain_watch = stall == STALL_UNTIL_EVENT;
+      drain_stalled = 1'b0;
+      drain_started = 1'b0;
+      drain_ended = 1'b0;
+      drain_beats = 0;
       unit.tag <= TAG_W'(tag);
       sig_result.ctx.aggregation <= aggregation[0];
       sig_result.ctx.length <= LENGTH_W'(length);
       cfg.ra_filter_enable <= ra[0];
-      @(posedge clk);
+      if (!contiguous) @(posedge clk);
 
       // Send the SIG first where the case asks, which the unit must ignore
       if (sig != 0) begin
@@ -233,6 +289,10 @@ module tb_mpdu;
           interrupted = 1'b1;
           continue;
         end
+        if (b == 0 && contiguous) begin
+          $display("tb_mpdu: case %0d starts in the cycle after the last beat of the case before",
+                   case_number);
+        end
         if (b == 0 && chained) begin
           $display("tb_mpdu: case %0d starts %0d cycles after the last bit of the case before",
                    case_number, cycle_count - last_in_cycle);
@@ -246,11 +306,21 @@ module tb_mpdu;
         drive_beat(port, count, value, last != 0, 1'b0);
         @(posedge clk);
         last_in_cycle = cycle_count;
+        last_queue_wait = int'(u_mpdu.u_queue.count);
         gap = feed == FEED_GAPS && $urandom_range(0, 2) == 0;
-        if (gap || (last != 0 && feed != FEED_CHAINED)) begin
+        if (gap || (last != 0 && feed != FEED_CHAINED && feed != FEED_CONTIGUOUS)) begin
           stop_beats();
           @(posedge clk);
         end
+      end
+
+      // Go straight on to the next case's first beat; check.py judges the MPDUs and events
+      contiguous = feed == FEED_CONTIGUOUS && !interrupted;
+      if (contiguous) begin
+        passed++;
+        $display("tb_mpdu: case %0d sent, the next case follows without a gap", case_number);
+        case_number++;
+        continue;
       end
       stop_beats();
 
@@ -304,6 +374,11 @@ module tb_mpdu;
       end
       repeat (DRAIN_CYCLES) @(posedge clk);
 
+      drain_watch = 1'b0;
+      if (stall == STALL_UNTIL_EVENT) begin
+        $display("tb_mpdu: case %0d drained %0d beats, one per cycle from the rise of tready",
+                 case_number, drain_beats);
+      end
       if (cycles >= WATCHDOG_CYCLES) begin
         failed++;
         $display("tb_mpdu: FAIL case %0d: watchdog", case_number);
@@ -314,16 +389,17 @@ module tb_mpdu;
         failed++;
         $display("tb_mpdu: FAIL case %0d: not idle at the end", case_number);
       end else if (feed == FEED_BURST && stall == STALL_NONE
-                   && last_out_cycle - last_in_cycle > BURST_DRAIN_LIMIT) begin
+                   && last_out_cycle - last_in_cycle - last_queue_wait > BURST_DRAIN_LIMIT) begin
         failed++;
-        $display("tb_mpdu: FAIL case %0d: last beat %0d cycles after the last bit", case_number,
-                 last_out_cycle - last_in_cycle);
+        $display("tb_mpdu: FAIL case %0d: last beat %0d cycles after the last bit, %0d in the queue",
+                 case_number, last_out_cycle - last_in_cycle, last_queue_wait);
       end else begin
         passed++;
       end
+      // The limit counts from the cycle the last bit leaves the start queue
       if (feed == FEED_BURST && stall == STALL_NONE) begin
-        $display("tb_mpdu: case %0d, last beat %0d cycles after the last bit", case_number,
-                 last_out_cycle - last_in_cycle);
+        $display("tb_mpdu: case %0d, last beat %0d cycles after the last bit, %0d in the queue",
+                 case_number, last_out_cycle - last_in_cycle, last_queue_wait);
       end
       $display("tb_mpdu: case %0d done, event %0d", case_number, event_seen ? event_code_seen : -1);
       case_number++;
@@ -332,6 +408,12 @@ module tb_mpdu;
     $fclose(out_file);
     if (case_number == 0) $fatal(1, "tb_mpdu: no cases read");
 
+    $display("tb_mpdu: start queue held at most %0d of %0d beats", queue_peak,
+             kd_mpdu_pkg::START_QUEUE_DEPTH);
+    if (drain_failures != 0) begin
+      failed++;
+      $display("tb_mpdu: FAIL %0d drain checks", drain_failures);
+    end
     $display("tb_mpdu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mpdu: failures");
     $finish;
