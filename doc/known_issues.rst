@@ -171,11 +171,16 @@ Missed targets and checks not run
        cycles after the last sample in ``ldpc_low_snr_w2`` and 1,659 to 1,676 in
        ``sta_ldpc_low_snr_w2``.
    * - LDPC counters of a PPDU that stops early
-     - The specification does not say which codewords of a PPDU filtered by receiver
-       address, cut by carrier loss or ended by an overflow are decoded, so
-       ``ldpc_counters`` checks only bounds for them (1 to N_CW, 0 to N_CW and 0 to
-       N_CW). The check compares sums over a run and cannot tell which PPDU a codeword
-       came from.
+     - ``doc/ldpc.rst`` (Codewords of a PPDU that ends early) gives the codewords that a
+       PPDU filtered by receiver address, cut by carrier loss or ended by an overflow
+       counts. The count is exact for the address filter. After an overflow before the
+       computed end, codeword ``k + 1`` counts only when its iterations let it finish
+       before the flush, and after carrier loss the same holds for the codewords that
+       end in the last data symbol before ``rx_end``. The ports do not show the
+       iterations of a single codeword, so a test can check these counts only as one
+       of two values, or choose cases in which no codeword ends in that window. An
+       output gap between codewords would make the overflow count exact, at the cost of
+       latency at the end of a PPDU, and was not built.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------

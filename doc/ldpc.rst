@@ -1031,6 +1031,73 @@ no PPDU is open, no LLR is held, no beat or status pulse is pending and the
 core is not busy. After a flush the unit is idle as soon as the core is, and
 a new PPDU is taken only then. A reset has the same effect.
 
+Codewords of a PPDU that ends early
+-----------------------------------
+
+A codeword is counted by ``LDPC_CODEWORDS``, ``LDPC_FAILED`` and
+``LDPC_ITERATIONS`` through its ``codeword_done`` report, which comes in the
+cycle after its decode ends and before its first output beat. A flush drops
+every codeword that has not been reported. ``kd_ctl`` flushes the decoder after
+some terminal events, and a PPDU then counts exactly the codewords reported
+before the flush. Codewords are decoded one at a time and in order, so these
+are always codewords 0 to some ``n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Terminal event
+     - Flush of ``kd_ldpc``
+     - Codewords counted
+   * - Good, or ``CTRL.RX_EN`` cleared during the PPDU
+     - none
+     - all N_CW
+   * - Overflow after the computed end (back state DRAIN)
+     - none
+     - all N_CW
+   * - Receiver-address filter on the first MPDU's address
+     - 2 cycles after the ``kd_mpdu`` event in DATA, 1 in DRAIN
+     - codeword 0 only
+   * - Overflow before the computed end
+     - 2 cycles after the ``kd_mpdu`` event
+     - 0 to ``k``, and ``k + 1`` if it was reported before the flush
+   * - Carrier loss
+     - 1 cycle after the power report that decides it, 1 cycle before
+       ``rx_end``
+     - every codeword reported before the flush, see below
+
+Here ``k`` is the codeword that holds the last bit of the PSDU word on which
+``kd_mpdu`` raised the event: the word after the overflow word, or the
+overflow word itself when it is the last word of its MPDU or of the PSDU.
+
+The address of an unaggregated PPDU is judged on PSDU word 2, which ends at
+data-field bit 103, and that of an A-MPDU judged on its first MPDU on the
+MPDU's word 2, which ends at bit 135. Codeword 0 carries every bit of a PPDU
+of one codeword and at least 486 bits otherwise, so the deciding word lies in
+codeword 0 and ends in its sixth beat at the latest. Beat ``b`` of codeword 0
+leaves ``b + 1`` cycles after its report, ``kd_mpdu`` raises the event two
+cycles after the beat (six when its start queue still holds beats of a BCC
+PPDU before), and the flush follows two cycles later, so it comes at most 14
+cycles after the report of codeword 0. Codeword 1 is decoded only after
+codeword 0 and needs at least one iteration and the pipeline (more than 20
+cycles with 4 columns, more than 40 with 2), so it is never counted.
+
+After an overflow before the computed end, codeword ``k + 1`` is counted when
+its LLRs were complete and its decode ended before the flush, which depends on
+its iterations and is not seen at the ports. Codeword ``k + 2`` is never
+counted, because its bank is freed only by the last beat of codeword ``k``,
+and filling and decoding it takes longer than the flush.
+
+After carrier loss, a codeword is counted when its decode ended before the
+flush. At the reset caps of ``LDPC_CFG`` every codeword whose coded bits all
+lie in data symbols whose last sample came at least 770 cycles before
+``rx_end`` has been reported, because the interface specification holds the
+last byte of any PPDU to 768 cycles after its last sample, and a codeword's
+report precedes its bytes. No codeword with a coded bit in a data symbol whose
+last sample comes after ``rx_end`` is counted, because its LLRs are not
+complete at the flush. A codeword whose last coded bit lies in a data symbol
+between these two limits, at most one symbol before ``rx_end``, is counted
+when its iterations let it finish before the flush.
+
 Assertions
 ----------
 

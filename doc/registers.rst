@@ -484,6 +484,14 @@ The damage shows as ``fcs_ok`` low on the MPDU that holds the wrong bits, or as 
 A-MPDU delimiter, after which the next MPDU is found by the signature scan (``resync``). The
 average iteration count is LDPC_ITERATIONS divided by LDPC_CODEWORDS.
 
+A PPDU that ends before all its codewords are decoded counts only the codewords that the
+decoder reported before the receiver stopped it. A PPDU dropped by the receiver-address
+filter on its first MPDU counts its first codeword only. One that overflows before its
+computed end counts the codewords up to the one that carried the overflow, and perhaps the
+next. One cut by carrier loss counts those decoded before the loss was decided. A PPDU that
+overflows after its computed end, or during which ``CTRL.RX_EN`` is cleared, counts all its
+codewords. The exact rule is in ``doc/ldpc.rst`` (Codewords of a PPDU that ends early).
+
 .. list-table::
    :header-rows: 1
 
