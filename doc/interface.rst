@@ -286,9 +286,10 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - sleeps to the computed end
    * - RA filter on and a protocol version 0 data, management or control
        frame whose receiver address is neither ``MAC_ADDR`` nor a group
-       address (unaggregated PPDUs only)
+       address (see Filters)
      - filtered
-     - nothing
+     - nothing, or in an A-MPDU judged on a later MPDU, the MPDUs up to and
+       including the judged one
      - sleeps to the computed end
    * - Signal power falls below the noise floor plus ``CARRIER_CFG`` for two
        symbols
@@ -396,12 +397,25 @@ A station typically programs its own ID in one pair and the ID used for group
 traffic in the other. With the filter on, a PPDU is filtered only if it
 matches no enabled pair.
 
-The receiver-address filter acts on unaggregated PPDUs only. It decodes the
-frame control field first. For protocol version 0 frames of the data,
-management and control types, it holds the first ten bytes until the first
-address is known. A group address (bit 0 of its first byte set) passes, as
-does ``MAC_ADDR``. Extension frames (the S1G Beacon) and protocol version 1
-frames always pass. A filtered PPDU delivers nothing.
+The receiver-address filter judges one MPDU of each PPDU, at every width.
+It decodes the MPDU's frame control field first. For protocol version 0
+frames of the data, management and control types, the first address decides:
+a group address (bit 0 of its first byte set) passes, as does ``MAC_ADDR``,
+and any other address filters the PPDU. Extension frames (the S1G Beacon) and
+protocol version 1 frames always pass. Every MPDU of an A-MPDU carries the
+same receiver address, so the first judgement holds for the whole PPDU.
+
+In an unaggregated PPDU, and in an A-MPDU whose first PSDU word is a valid
+delimiter with EOF set and a nonzero length, the filter judges the first
+MPDU. It holds the first ten bytes of that MPDU until the address is known,
+so a filtered PPDU delivers nothing.
+
+In any other A-MPDU a bit error in the first address must not drop your own
+MPDUs, so the filter waits for the first MPDU whose FCS is good and that holds
+at least ten bytes, and judges that one. The MPDUs before it are delivered
+whatever their address, and so is the judged MPDU itself. If it filters the
+PPDU, no later MPDU is delivered and ``rx_end`` reports filtered. An A-MPDU
+with no such MPDU is never filtered.
 
 Output buffer
 -------------

@@ -146,18 +146,30 @@ the PSDU, the framer writes at most one word per cycle.
 Receiver-address filter
 -----------------------
 
-With ``cfg.ra_filter_enable`` and aggregation 0, the first ten bytes of a
-frame of protocol version 0 whose type is data, management or control are
-held in the buffer, uncommitted, until the receiver address (bytes 4 to 9) is
-known. The frame type is read from word 0, and the address is judged when
-word 2, with bytes 8 and 9, arrives. ``cfg.mac_address[7:0]`` is compared with
-byte 4. The frame is released if the address matches or has the group bit
-(bit 0 of byte 4) set. Otherwise the uncommitted words are dropped, nothing of
-the PPDU is delivered and EV_RA_FILTER is raised. Extension frames (type 3,
-such as the S1G Beacon) and protocol version 1 frames are released after
-word 0. A PSDU that ends before byte 9 is released with its FCS result. If
-the held word 1 finds the buffer full when word 2 arrives, the overflow rule
-below applies and the address is not judged.
+``cfg.ra_filter_enable`` is latched with the PPDU context. The filter reads
+the frame type from word 0 of an MPDU and its first address from words 1 and
+2. ``cfg.mac_address[7:0]`` is compared with byte 4. An address passes if it
+matches or has the group bit (bit 0 of byte 4) set, and so does every frame of
+protocol version 1 or of the extension type (type 3, such as the S1G Beacon).
+The first judgement of a PPDU is final.
+
+With aggregation 0, and with aggregation 1 when the first PSDU word is a valid
+delimiter with EOF set and a nonzero length, the first ten bytes of the first
+MPDU are held in the buffer, uncommitted, until the address is known. The
+frame type is read from word 0, and the address is judged when word 2, with
+bytes 8 and 9, arrives. The MPDU is released if it passes. Otherwise the
+uncommitted words are dropped, nothing of the PPDU is delivered and
+EV_RA_FILTER is raised. Extension and protocol version 1 frames are released
+after word 0. An MPDU that ends before byte 9 is released with its FCS result.
+If the held word 1 finds the buffer full when word 2 arrives, the overflow
+rule below applies and the address is not judged.
+
+In any other A-MPDU, including one whose first MPDU was found by the scan,
+nothing is held. The type and address of every MPDU are kept as its words pass,
+and the first MPDU that closes with a good FCS and has at least ten bytes is
+judged. If it fails, its close is still written, EV_RA_FILTER is raised with
+that write, and the rest of the PPDU is dropped with no EV_DONE. An overflow
+at that close takes precedence, and the address is not judged.
 
 Output stream
 -------------
