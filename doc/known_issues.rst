@@ -173,13 +173,14 @@ Missed targets and checks not run
    * - LDPC counters of a PPDU that stops early
      - ``doc/ldpc.rst`` (Codewords of a PPDU that ends early) gives the codewords that a
        PPDU filtered by receiver address, cut by carrier loss or ended by an overflow
-       counts. The count is exact for the address filter. After an overflow before the
-       computed end, codeword ``k + 1`` counts only when its iterations let it finish
-       before the flush, and after carrier loss the same holds for the codewords that
+       counts. The count is exact for the address filter on the first MPDU. After an
+       overflow before the computed end, or an address filter on a later MPDU of an
+       A-MPDU, codeword ``k + 1`` counts only when its iterations let it finish before
+       the flush, and after carrier loss the same holds for the codewords that
        end in the last data symbol before ``rx_end``. The ports do not show the
        iterations of a single codeword, so a test can check these counts only as one
        of two values, or choose cases in which no codeword ends in that window. An
-       output gap between codewords would make the overflow count exact, at the cost of
+       output gap between codewords would make those counts exact, at the cost of
        latency at the end of a PPDU, and was not built.
 
 Weaknesses found by reasoning or by probes

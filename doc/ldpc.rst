@@ -1057,6 +1057,10 @@ are always codewords 0 to some ``n``.
    * - Receiver-address filter on the first MPDU's address
      - 2 cycles after the ``kd_mpdu`` event in DATA, 1 in DRAIN
      - codeword 0 only
+   * - Receiver-address filter on a later MPDU of an A-MPDU (the first with a
+       good FCS)
+     - 2 cycles after the ``kd_mpdu`` event in DATA, 1 in DRAIN
+     - 0 to ``k``, and ``k + 1`` if it was reported before the flush
    * - Overflow before the computed end
      - 2 cycles after the ``kd_mpdu`` event
      - 0 to ``k``, and ``k + 1`` if it was reported before the flush
@@ -1067,7 +1071,8 @@ are always codewords 0 to some ``n``.
 
 Here ``k`` is the codeword that holds the last bit of the PSDU word on which
 ``kd_mpdu`` raised the event: the word after the overflow word, or the
-overflow word itself when it is the last word of its MPDU or of the PSDU.
+overflow word itself when it is the last word of its MPDU or of the PSDU, and
+the last word of the judged MPDU for the address filter.
 
 The address of an unaggregated PPDU is judged on PSDU word 2, which ends at
 data-field bit 103, and that of an A-MPDU judged on its first MPDU on the
@@ -1081,7 +1086,8 @@ cycles after the report of codeword 0. Codeword 1 is decoded only after
 codeword 0 and needs at least one iteration and the pipeline (more than 20
 cycles with 4 columns, more than 40 with 2), so it is never counted.
 
-After an overflow before the computed end, codeword ``k + 1`` is counted when
+After an overflow before the computed end or an address filter on a later
+MPDU, codeword ``k + 1`` is counted when
 its LLRs were complete and its decode ended before the flush, which depends on
 its iterations and is not seen at the ports. Codeword ``k + 2`` is never
 counted, because its bank is freed only by the last beat of codeword ``k``,

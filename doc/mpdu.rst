@@ -273,6 +273,16 @@ these:
      - either
      - unaggregated frames and A-MPDUs
 
+Sixteen ``ampdu_ra_`` cases run A-MPDUs with the address filter on, in
+Viterbi and LDPC beats: a foreign and an own A-MPDU of one MPDU behind an EOF
+delimiter and of four MPDUs, an own A-MPDU of five MPDUs whose first address
+has a bit error (all five delivered, the first with a bad FCS), an own single
+MPDU with the same error (dropped, as an unaggregated frame would be), a
+foreign A-MPDU whose first MPDU fails its FCS, a foreign MPDU found by the scan,
+and group-addressed and protocol version 1 A-MPDUs. ``gen.py`` applies the
+filter rule of the interface to the expected MPDUs. Seven of them fail on the
+framer without the A-MPDU filter.
+
 Two cases send the SIG on ``bits`` with ``sig_mode`` set before the data, which
 the unit must ignore. Four cases run back to back: the first three send
 their data field every cycle and the next case starts as soon as the unit

@@ -77,6 +77,11 @@ module kd_mpdu_deagg
   logic ra_applies;
   logic ra_group;
   logic ra_equal;
+  logic ra_high_equal;
+  logic ra_seen;
+  logic ra_decided;
+  logic ra_reject;
+  logic word_seen;
 
   logic overflow_pending;
 
@@ -119,6 +124,9 @@ module kd_mpdu_deagg
     logic [31:0] fcs_next;
     logic ra_pass;
     logic filtered;
+    logic address_now;
+    logic high_equal_now;
+    logic fcs_ok_now;
     logic issue_write;
     logic mpdu_ends;
     parse_e state_next;
@@ -143,6 +151,10 @@ module kd_mpdu_deagg
       resync_pending <= 1'b0;
       subframe_count <= '0;
       word_index <= '0;
+      ra_seen <= 1'b0;
+      ra_decided <= 1'b1;
+      ra_reject <= 1'b0;
+      word_seen <= 1'b0;
     end else if (enable) begin
       write_valid <= 1'b0;
       rollback <= 1'b0;
@@ -174,6 +186,10 @@ module kd_mpdu_deagg
         resync_pending <= 1'b0;
         subframe_count <= '0;
         word_index <= '0;
+        ra_seen <= 1'b0;
+        ra_decided <= !(aggregation && ra_filter_enable);
+        ra_reject <= 1'b0;
+        word_seen <= 1'b0;
         mpdu_subframe <= '0;
         mpdu_resync <= 1'b0;
         count_next = '0;
@@ -217,12 +233,20 @@ module kd_mpdu_deagg
           quiet_next = 1'b1;
           state_next = PARSE_DROP;
           dropped = 1'b1;
+        end else if (ra_reject) begin
+          // A foreign address on an MPDU with a good FCS ends the A-MPDU after its close
+          event_valid <= 1'b1;
+          event_code  <= EV_RA_FILTER;
+          event_tag   <= ppdu_tag;
+          quiet_next = 1'b1;
         end
+        ra_reject <= 1'b0;
         count_next = '0;
       end
 
       // Take one word
       if (ppdu_active && psdu_valid && !flush && !dropped) begin
+        word_seen <= 1'b1;
         case (parse_state)
           PARSE_MPDU: begin
             mpdu_ends = mpdu_remaining <= MPDU_LENGTH_W'(psdu_bytes);
@@ -232,6 +256,11 @@ module kd_mpdu_deagg
             mpdu_remaining <= mpdu_remaining - MPDU_LENGTH_W'(take);
 
             // Judge the receiver address once bytes 8 and 9 are in
+            address_now = ra_seen
+                || (word_index == WORD_INDEX_W'(RA_LAST_WORD) && take >= WORD_BYTES_W'(2));
+            high_equal_now = (word_index == WORD_INDEX_W'(RA_LAST_WORD))
+                ? psdu_word[15:0] == expected_address[47:32] : ra_high_equal;
+            fcs_ok_now = fcs_next == FCS_RESIDUE && !mpdu_short;
             filtered = 1'b0;
             if (hold && word_index == WORD_INDEX_W'(RA_LAST_WORD) && take >= WORD_BYTES_W'(2)) begin
               ra_pass = !ra_applies || ra_group
@@ -283,17 +312,24 @@ module kd_mpdu_deagg
               word_data <= keep_bytes(psdu_word, take);
               count_next = take;
 
+              // Keep the frame type and first address of every MPDU
+              if (word_index == '0) begin
+                ra_applies <= psdu_word[1:0] == 2'd0 && psdu_word[3:2] != 2'd3;
+              end else if (word_index == WORD_INDEX_W'(RA_FIRST_WORD)) begin
+                ra_group <= psdu_word[0];
+                ra_equal <= psdu_word == expected_address[31:0];
+              end else if (word_index == WORD_INDEX_W'(RA_LAST_WORD) && take >= WORD_BYTES_W'(2)) begin
+                ra_high_equal <= high_equal_now;
+                ra_seen <= 1'b1;
+              end
+
               // Release the frame once its type or its receiver address is known
               if (hold) begin
                 if (word_index == '0) begin
-                  ra_applies <= psdu_word[1:0] == 2'd0 && psdu_word[3:2] != 2'd3;
                   if (psdu_word[1:0] != 2'd0 || psdu_word[3:2] == 2'd3) begin
                     hold_next = 1'b0;
                   end
-                end else if (word_index == WORD_INDEX_W'(RA_FIRST_WORD)) begin
-                  ra_group <= psdu_word[0];
-                  ra_equal <= psdu_word == expected_address[31:0];
-                end else begin
+                end else if (word_index != WORD_INDEX_W'(RA_FIRST_WORD)) begin
                   hold_next = 1'b0;
                 end
               end
@@ -304,9 +340,18 @@ module kd_mpdu_deagg
 
             if (mpdu_ends) begin
               close_next = 1'b1;
-              close_fcs_ok <= fcs_next == FCS_RESIDUE && !mpdu_short;
+              close_fcs_ok <= fcs_ok_now;
               close_truncated <= 1'b0;
               state_next = aggregated ? PARSE_DELIMITER : PARSE_DROP;
+
+              // Judge an A-MPDU on its first MPDU with a good FCS and a whole address
+              if (!ra_decided && fcs_ok_now && address_now) begin
+                ra_decided <= 1'b1;
+                if (ra_applies && !ra_group && !(ra_equal && high_equal_now)) begin
+                  ra_reject <= 1'b1;
+                  state_next = PARSE_DROP;
+                end
+              end
             end
           end
 
@@ -325,6 +370,15 @@ module kd_mpdu_deagg
                 end
               end else begin
                 state_next = PARSE_MPDU;
+                word_index <= '0;
+                ra_seen <= 1'b0;
+
+                // A single MPDU behind an EOF first delimiter is held and judged as an
+                // unaggregated frame
+                if (!ra_decided && !word_seen && delimiter_field[0]) begin
+                  ra_decided <= 1'b1;
+                  hold_next = 1'b1;
+                end
                 mpdu_remaining <= delimiter_length;
                 mpdu_short <= delimiter_length < MPDU_LENGTH_W'(FCS_BYTES);
                 mpdu_subframe <= subframe_count;

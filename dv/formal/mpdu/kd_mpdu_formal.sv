@@ -477,9 +477,17 @@ module kd_mpdu_formal
           assert (held_beat[first_uncommitted-1'b1].last);
           else assert (!in_packet);
       end
+      if (!u_deagg.word_seen) begin
+        assert (u_deagg.subframe_count == '0);
+      end
       if (u_deagg.hold) begin
-        assert (u_deagg.ppdu_active && !u_deagg.aggregated && !rollback);
+        assert (u_deagg.ppdu_active && !rollback);
         assert (mpdu_open == (uncommitted != '0));
+        if (u_deagg.aggregated) begin
+          assert (u_deagg.subframe_count == 1 && u_deagg.mpdu_subframe == '0);
+          assert (u_deagg.parse_state == PARSE_MPDU || u_deagg.close_pending
+                  || u_deagg.finish_pending);
+        end
       end
       if (rollback) begin
         assert (mpdu_open && uncommitted != '0 && !write_valid);

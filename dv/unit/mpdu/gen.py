@@ -3,6 +3,7 @@
 
 import json
 import random
+import struct
 import sys
 from pathlib import Path
 
@@ -41,6 +42,29 @@ def expected_ampdu(psdu):
     """MPDUs that the model finds in an A-MPDU, those with no byte left out."""
     return [(mpdu, index, resync, ok, truncated)
             for index, resync, ok, truncated, mpdu in mac.parse_ampdu(psdu) if mpdu]
+
+
+def ra_ampdu(psdu, mpdus, own):
+    """Apply the receiver-address filter of the interface to an A-MPDU's expected MPDUs.
+
+    An EOF first delimiter judges the first MPDU on its address and delivers nothing if it
+    fails; otherwise the first MPDU with a good FCS and ten bytes is judged and delivered, and
+    a foreign one ends delivery. Returns the MPDUs and whether the PPDU was filtered.
+    """
+    first = psdu[:4]
+    if len(first) == 4 and mac.delimiter_valid(first):
+        value = struct.unpack("<H", first[:2])[0]
+        length = (((value >> 2) & 3) << 12) | ((value >> 4) & 0xFFF)
+        if value & 1 and length:
+            if mpdus and not mac.receiver_address_check(mpdus[0][0], own):
+                return [], True
+            return mpdus, False
+    for position, (data, _, _, ok, _) in enumerate(mpdus):
+        if ok and len(data) >= 10:
+            if not mac.receiver_address_check(data, own):
+                return mpdus[:position + 1], True
+            break
+    return mpdus, False
 
 
 def fill_buffer(mpdus, held):
@@ -113,6 +137,10 @@ def main():
             kept = sent if stop is None else sent[:stop - stop % 4]
             if aggregation:
                 expected = expected_ampdu(kept)
+                if ra:
+                    expected, filtered = ra_ampdu(kept, expected, own)
+                    if filtered:
+                        event = EV_RA_FILTER
             else:
                 truncated = len(kept) < len(psdu)
                 expected = [] if not kept else [(kept, 0, False,
@@ -310,6 +338,40 @@ def main():
         feed=FEED_CONTIGUOUS)
     add("contiguous_vit_after_filter", qos_data(OWN, 60, 106), 0, ra=1, stall=STALL_NONE,
         plan="vit", feed=FEED_BURST)
+
+    # Receiver-address filter on A-MPDUs: a single MPDU behind an EOF first delimiter is judged
+    # on its address, otherwise the first MPDU with a good FCS decides
+    for plan in ("vit", "ldpc"):
+        add(f"ampdu_ra_foreign_single_{plan}", mac.build_ampdu([qos_data(OTHER, 90, 110)], 120), 1,
+            ra=1, plan=plan, feed=FEED_BURST if plan == "ldpc" else FEED_GAPS)
+        add(f"ampdu_ra_own_single_{plan}", mac.build_ampdu([qos_data(OWN, 90, 111)], 120), 1,
+            ra=1, plan=plan, feed=FEED_BURST if plan == "ldpc" else FEED_GAPS)
+        foreign = [qos_data(OTHER, 80 + 7 * j, 112 + j) for j in range(4)]
+        add(f"ampdu_ra_foreign_several_{plan}", mac.build_ampdu(foreign, 420), 1, ra=1, plan=plan,
+            feed=FEED_BURST if plan == "ldpc" else FEED_GAPS)
+        own_mpdus = [qos_data(OWN, 80 + 7 * j, 116 + j) for j in range(4)]
+        add(f"ampdu_ra_own_several_{plan}", mac.build_ampdu(own_mpdus, 420), 1, ra=1, plan=plan,
+            feed=FEED_BURST if plan == "ldpc" else FEED_GAPS)
+    # Own A-MPDU whose first address has a bit error: every MPDU is delivered, the first with a
+    # bad FCS, and the second decides
+    own_mpdus = [qos_data(OWN, 70 + 9 * j, 120 + j) for j in range(5)]
+    corrupt = bytearray(mac.build_ampdu(own_mpdus, 500))
+    corrupt[4 + 6] ^= 0x08
+    add("ampdu_ra_own_first_address_error", bytes(corrupt), 1, ra=1)
+    single = bytearray(mac.build_ampdu([qos_data(OWN, 90, 125)], 120))
+    single[4 + 5] ^= 0x01
+    add("ampdu_ra_own_single_address_error", bytes(single), 1, ra=1)
+    # Foreign A-MPDU whose first MPDU fails its FCS: the second decides after both are delivered
+    foreign = [qos_data(OTHER, 60 + 5 * j, 126 + j) for j in range(3)]
+    corrupt = bytearray(mac.build_ampdu(foreign, 240))
+    corrupt[4 + 30] ^= 0x02
+    add("ampdu_ra_foreign_first_fcs_bad", bytes(corrupt), 1, ra=1)
+    # A first MPDU found by the scan, group-addressed and PV1 A-MPDUs
+    scanned = bytes((0x00, 0x11, 0x22, 0x33)) + mac.build_ampdu([qos_data(OTHER, 60, 129)], 116)
+    add("ampdu_ra_foreign_scanned", scanned, 1, ra=1)
+    group = [qos_data("ff:ff:ff:ff:ff:ff", 50, 130), qos_data("ff:ff:ff:ff:ff:ff", 44, 131)]
+    add("ampdu_ra_group_passes", mac.build_ampdu(group, 120), 1, ra=1)
+    add("ampdu_ra_pv1_passes", mac.build_ampdu([pv1_frame(), pv1_frame()], 64), 1, ra=1)
 
     # Streams for the testbench, one beat per line
     with open(build / "mpdu_stream.txt", "w") as handle:
