@@ -764,7 +764,8 @@ Ports
 
 A PPDU starts with the first beat that ``kd_ldpc`` takes while it is idle.
 The context must be valid in that cycle and may change after it. The
-iteration cap is ``cfg.ldpc_iteration_cap`` of ``ctx.bw`` (2, 4 or 8 MHz).
+iteration cap is the field of ``cfg.ldpc_iteration_cap`` that
+``width_index(ctx.bw)`` selects (2, 4, 8 and 1 MHz in turn).
 Once the last LLR of a PPDU is taken, ``in.ready`` stays low until the last
 beat of the PPDU has left, so the first beat of the next PPDU always finds
 the unit idle.
@@ -1030,6 +1031,41 @@ registers, closes the PPDU and flushes the core. ``unit.idle`` is high when
 no PPDU is open, no LLR is held, no beat or status pulse is pending and the
 core is not busy. After a flush the unit is idle as soon as the core is, and
 a new PPDU is taken only then. A reset has the same effect.
+
+1 MHz channels
+--------------
+
+The decoder works at 1 MHz as at the other widths, with the layout that
+``kd_sig`` computes from the 1 MHz N_CBPS and N_DBPS: 24 times the bits per
+tone and its share at the code rate for MCS 0 to 9, and 12 and 6 for MCS 10.
+MCS 10 sends each block of 12 coded bits twice, and the repetition combiner
+ahead of the split between the decoders adds the two copies, so ``kd_ldpc``
+takes the 12 combined LLRs of each symbol and knows nothing of the
+repetition. The LLRs of a codeword then arrive over many symbols, up to 162
+symbols for a 1,944-bit codeword at MCS 10, and the decoder idles between
+them.
+
+The longest 1 MHz LDPC PPDU is 511 bytes at MCS 10: 683 symbols and five
+codewords of 1,944 bits at rate 1/2. The shortest ones puncture most of the
+parity bits of a 648-bit codeword (a 1-byte PSDU at MCS 10 leaves 48 LLRs of
+it). At the noise of ``unit/ldpc`` such a codeword runs to the cap and fails
+its checks, in the bench as in the model.
+
+The 1 MHz iteration cap resets to 11, as the 2 MHz cap does, for the same
+reason. The slowest code is 1,944 bits at rate 1/2, 48 cycles per iteration
+in the station build, and a codeword that reaches the cap with its checks
+holding takes one more reading of its layers for the check pass, so the cap
+of 11 costs at most 12 x 48 = 576 cycles of decoding. At 2 MHz the rest of
+the receive path, from the last sample to the start of that decode and from
+its end to the last byte, took 742 - 576 = 166 cycles (``make latency``, see
+the known issues), which leaves 26 cycles against the 768-cycle limit, and a
+cap of 12 took 790 cycles. At 1 MHz the last FFT window ends 128 cycles before
+the last sample and drains in under 100 cycles, and a symbol holds at most 24
+data tones, so the rest of the path is no longer than at 2 MHz and the cap of
+11 meets the limit. The access-point build takes 24 cycles per iteration, 288
+for the same codeword. No 1 MHz latency has been measured, because the 1 MHz
+receive path is not in this tree yet; ``make latency`` at 1 MHz must confirm
+the value.
 
 Codewords of a PPDU that ends early
 -----------------------------------

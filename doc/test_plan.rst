@@ -640,6 +640,17 @@ and how many cycles after the last beat each codeword was complete.
    * - ``random_00`` to ``random_11``
      - Random code, codeword count, shortening, puncturing or repetition, noise, caps and
        pacing
+   * - ``w1_mcs10_511_bytes``, ``w1_mcs10_1_bytes``, ``w1_mcs10_3_bytes``,
+       ``w1_mcs10_ampdu_extra``, ``w1_mcs0_100_bytes``, ``w1_mcs7_200_bytes``,
+       ``w1_mcs9_511_bytes``
+     - 1 MHz layouts (``ctx.bw`` 1 MHz): MCS 10's combined LLRs one per cycle for the
+       longest PSDU (five codewords of 1,944 bits) and for the heaviest puncturing of 1
+       and 3 bytes, an A-MPDU with the extra symbol, and MCS 0, 7 and 9 at one tone per
+       cycle. ``gen.py`` computes the layouts with the 1 MHz N_CBPS and N_DBPS.
+   * - ``w1_cap_low``, ``w1_cap_high``, ``w2_after_w1``
+     - The 1 MHz cap, field 3 of ``cfg.ldpc_iteration_cap``, at 2 and 9 against 31 and 1 at
+       the other widths, on random LLRs that run to the cap, then a 2 MHz PPDU with its own
+       cap
 
 Every case except the full-rate and ``short_`` ones offers beats of 1 to 8 LLRs with
 random gaps, and every case fills the unused LLR lanes with random values. The bench drives ``unit.tag``,

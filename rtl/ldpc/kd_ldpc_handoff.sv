@@ -104,11 +104,7 @@ module kd_ldpc_handoff
       repeat_extra <= sig_result.ctx.ldpc_params.repeat_extra;
       rate <= sig_result.ctx.rate;
       tag <= sig_result.ctx.tag;
-      case (sig_result.ctx.bw)
-        BW_2MHZ: iteration_cap <= cfg.ldpc_iteration_cap[0];
-        BW_4MHZ: iteration_cap <= cfg.ldpc_iteration_cap[1];
-        default: iteration_cap <= cfg.ldpc_iteration_cap[2];
-      endcase
+      iteration_cap <= cfg.ldpc_iteration_cap[width_index(sig_result.ctx.bw)];
     end
   end
 

@@ -19,9 +19,9 @@ CONSTANT = "constant"
 REPETITION = "repetition"
 
 # Header fields of a stimulus case, after its name
-FIELDS = ("tag", "bw", "rate", "cap0", "cap1", "cap2", "length", "n_cw", "shorten_base",
-          "shorten_extra", "puncture_base", "puncture_extra", "repeat_base", "repeat_extra",
-          "n_pld", "n_avbits", "pace", "abort", "abort_at", "abort_wait", "abort_bits",
+FIELDS = ("tag", "bw", "rate", "cap0", "cap1", "cap2", "cap3", "length", "n_cw",
+          "shorten_base", "shorten_extra", "puncture_base", "puncture_extra", "repeat_base",
+          "repeat_extra", "n_pld", "n_avbits", "pace", "abort", "abort_at", "abort_wait", "abort_bits",
           "enable_drops")
 
 

@@ -11,7 +11,12 @@ from kdmodel import ldpc, ldpc_fixed, phy  # noqa: E402
 
 SEED = 20261220
 LLR_GAIN = 8.0
-DEFAULT_CAPS = ldpc_fixed.RESET_CAPS
+# Caps of 2, 4, 8 and 1 MHz, the order of LDPC_CFG's fields
+CAP_1MHZ_RESET = 11
+DEFAULT_CAPS = tuple(ldpc_fixed.RESET_CAPS) + (CAP_1MHZ_RESET,)
+BW_1MHZ = 4
+WIDTH_INDEX = {0: 0, 1: 1, 2: 2, BW_1MHZ: 3}
+ONE_MHZ_DATA_TONES = 24
 RATE_INDEX = {(1, 2): 0, (2, 3): 1, (3, 4): 2, (5, 6): 3}
 LENGTH_INDEX = {648: 0, 1296: 1, 1944: 2}
 
@@ -75,6 +80,39 @@ def by_rule(width, mcs, aggregation, length):
     return from_sig(width, mcs, aggregation, length, int(extra))
 
 
+def one_mhz_mcs(mcs):
+    """Bits per tone, N_CBPS, N_DBPS and rate of a 1 MHz MCS, MCS 10 after the combiner."""
+    if mcs == 10:
+        return 1, 12, 6, (1, 2)
+    bits, num, den = phy.MCS_TABLE[mcs]
+    n_cbps = ONE_MHZ_DATA_TONES * bits
+    return bits, n_cbps, n_cbps * num // den, (num, den)
+
+
+def from_sig_1mhz(mcs, aggregation, length, extra):
+    """Layout of a 1 MHz SIG, as at the other widths with the 1 MHz N_CBPS and N_DBPS."""
+    _, n_cbps, n_dbps, rate = one_mhz_mcs(mcs)
+    if aggregation:
+        n_sym_init = length - extra
+    else:
+        n_sym_init = -(-(8 * length + phy.SERVICE_BITS) // n_dbps)
+    return ldpc.layout(n_sym_init, n_sym_init * n_dbps, n_cbps, rate, extra)
+
+
+def by_rule_1mhz(mcs, aggregation, length):
+    """1 MHz layout with the extra-symbol bit that the transmitter's rule sets."""
+    params = from_sig_1mhz(mcs, aggregation, length, 0)
+    _, n_cbps, _, rate = one_mhz_mcs(mcs)
+    extra = ldpc.tx_extra(params.n_sym_init, params.n_pld, n_cbps, rate)
+    return from_sig_1mhz(mcs, aggregation, length + int(extra) if aggregation else length,
+                         int(extra))
+
+
+def width_cap(caps, bw):
+    """Iteration cap of the PPDU's width, 0 taken as 1."""
+    return max(1, int(caps[WIDTH_INDEX[bw]]))
+
+
 def tone_pace(width, mcs):
     """LLRs of one tone in every cycle."""
     return PACE_FIXED + phy.mcs_params(width, mcs)[0]
@@ -93,7 +131,7 @@ class Bench:
         if llrs is None:
             data = self.rng.integers(0, 2, params.n_pld).astype(np.uint8)
             llrs = quantize(self.rng, ldpc.encode(params, data), sigma)
-        cap = ldpc_fixed.effective_cap(caps, bw)
+        cap = width_cap(caps, bw)
         stream, codewords = ldpc_fixed.decode_ppdu(params, rate, llrs, cap)
         tag = len(self.cases) % 15 + 1
         self.cases.append(dict(name=name, tag=tag, bw=bw, rate=rate, caps=caps, params=params,
@@ -261,23 +299,27 @@ def main():
         bw=1)
 
     # Stop rule and caps
-    add("early_stop", layout(1296, (3, 4), 4, shorten=4 * 30), 0.5, bw=1, caps=(12, 31, 5))
+    add("early_stop", layout(1296, (3, 4), 4, shorten=4 * 30), 0.5, bw=1,
+        caps=(12, 31, 5, CAP_1MHZ_RESET))
     bench.find("stop_after_change", layout(648, (3, 4), 1), 0.6,
                lambda result: (True, True) in result.trace, 31, attempts=4000, bw=1,
-               caps=(12, 31, 5))
-    add("cap_reached", layout(648, (2, 3), 4, shorten=11), 0.62, bw=0, caps=(3, 8, 5))
+               caps=(12, 31, 5, CAP_1MHZ_RESET))
+    add("cap_reached", layout(648, (2, 3), 4, shorten=11), 0.62, bw=0,
+        caps=(3, 8, 5, CAP_1MHZ_RESET))
 
     # At the cap with hard decisions that satisfy every check, and with ones that do not
     bench.find("cap_valid_codeword", by_rule(8, 9, 0, 75), 0.5,
                lambda result: result.syndrome_ok and not result.settled, 5, bw=2)
     bench.find("cap_invalid_codeword", by_rule(8, 9, 0, 75), 0.5,
                lambda result: not result.syndrome_ok, 5, bw=2)
-    add("cap_zero", layout(1296, (1, 2), 2, shorten=5), 0.6, bw=1, caps=(12, 0, 5))
-    add("cap_31", layout(648, (1, 2), 2), HOPELESS, bw=2, caps=(12, 8, 31))
+    add("cap_zero", layout(1296, (1, 2), 2, shorten=5), 0.6, bw=1,
+        caps=(12, 0, 5, CAP_1MHZ_RESET))
+    add("cap_31", layout(648, (1, 2), 2), HOPELESS, bw=2,
+        caps=(12, 8, 31, CAP_1MHZ_RESET))
 
     # Full-rate LLRs against slow codewords, so both banks fill and in.ready drops
-    add("backpressure", layout(1944, (1, 2), 4), HOPELESS, bw=2, caps=(12, 8, 31),
-        pace=PACE_FULL, require_stall=True)
+    add("backpressure", layout(1944, (1, 2), 4), HOPELESS, bw=2,
+        caps=(12, 8, 31, CAP_1MHZ_RESET), pace=PACE_FULL, require_stall=True)
     add("full_rate_clean", layout(1296, (5, 6), 4, shorten=4 * 11 + 3), 0.25, bw=2,
         pace=PACE_FULL)
 
@@ -285,13 +327,13 @@ def main():
     add("enable_low", layout(1296, (5, 6), 3, shorten=3 * 9 + 1), 0.3, bw=1, enable_drops=True)
 
     # Flush in mid-iteration, then a clean PPDU
-    add("flush_mid", layout(1944, (1, 2), 3), HOPELESS, bw=2, caps=(12, 8, 31),
-        abort=ABORT_FLUSH, abort_at=1944 + 500, abort_wait=40)
+    add("flush_mid", layout(1944, (1, 2), 3), HOPELESS, bw=2,
+        caps=(12, 8, 31, CAP_1MHZ_RESET), abort=ABORT_FLUSH, abort_at=1944 + 500, abort_wait=40)
     add("after_flush", layout(648, (1, 2), 1), 0.0, bw=0)
 
     # Reset in mid-decode, then a clean PPDU offered in the first cycle after reset
-    add("reset_mid", layout(1296, (2, 3), 2), HOPELESS, bw=1, caps=(12, 31, 5),
-        abort=ABORT_RESET, abort_at=1296 + 200, abort_wait=60)
+    add("reset_mid", layout(1296, (2, 3), 2), HOPELESS, bw=1,
+        caps=(12, 31, 5, CAP_1MHZ_RESET), abort=ABORT_RESET, abort_at=1296 + 200, abort_wait=60)
     add("after_reset", layout(648, (3, 4), 2, shorten=20), 0.0, bw=0, pace=PACE_FULL)
 
     # Flush while the first codeword still arrives, and while the first bits leave
@@ -316,10 +358,27 @@ def main():
             least_sent = length - shorten // n_cw - (1 if shorten % n_cw else 0)
             repeat = int(bench.rng.integers(0, n_cw * least_sent))
         sigma = float(bench.rng.choice((0.3, 0.5, 0.7, 0.9, HOPELESS)))
-        caps = tuple(int(cap) for cap in bench.rng.integers(0, 32, 3))
+        caps = tuple(int(cap) for cap in bench.rng.integers(0, 32, 3)) + (CAP_1MHZ_RESET,)
         add(f"random_{index:02d}", layout(length, rate, n_cw, shorten, puncture, repeat), sigma,
             bw=int(bench.rng.integers(0, 3)), caps=caps,
             pace=PACE_FULL if bench.rng.random() < 0.3 else PACE_RANDOM)
+
+    # 1 MHz: MCS 10's combined LLRs (12 per symbol) one per cycle, the longest PSDU (511 bytes,
+    # 684 symbols, five codewords) and the heaviest puncturing (one byte), an A-MPDU with the
+    # extra symbol, and MCS 0, 7 and 9 at the LLRs of one tone per cycle
+    add("w1_mcs10_511_bytes", from_sig_1mhz(10, 0, 511, 0), 0.5, bw=BW_1MHZ, pace=PACE_FIXED + 1)
+    for psdu in (1, 3):
+        add(f"w1_mcs10_{psdu}_bytes", by_rule_1mhz(10, 0, psdu), 0.3, bw=BW_1MHZ,
+            pace=PACE_FIXED + 1, prompt=True)
+    add("w1_mcs10_ampdu_extra", from_sig_1mhz(10, 1, 41, 1), 0.5, bw=BW_1MHZ)
+    for mcs, psdu in ((0, 100), (7, 200), (9, 511)):
+        add(f"w1_mcs{mcs}_{psdu}_bytes", by_rule_1mhz(mcs, 0, psdu), 0.4, bw=BW_1MHZ,
+            pace=PACE_FIXED + one_mhz_mcs(mcs)[0])
+
+    # The 1 MHz cap is its own: far from the caps of the other widths in both directions
+    add("w1_cap_low", from_sig_1mhz(10, 0, 60, 0), HOPELESS, bw=BW_1MHZ, caps=(31, 31, 31, 2))
+    add("w1_cap_high", from_sig_1mhz(0, 0, 40, 0), HOPELESS, bw=BW_1MHZ, caps=(1, 1, 1, 9))
+    add("w2_after_w1", layout(648, (1, 2), 1), HOPELESS, bw=0, caps=(3, 1, 1, 9))
 
     bench.write(build)
     total = sum(len(case["llrs"]) for case in bench.cases)

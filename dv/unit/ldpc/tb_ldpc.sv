@@ -418,7 +418,7 @@ module tb_ldpc_lane
     for (int index = 0; index < case_total; index++) begin
       if ($fscanf(
               file,
-              "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               name,
               tag,
               bw,
@@ -426,6 +426,7 @@ module tb_ldpc_lane
               caps[0],
               caps[1],
               caps[2],
+              caps[3],
               length,
               n_cw,
               shorten_base,
@@ -442,7 +443,7 @@ module tb_ldpc_lane
               abort_wait,
               abort_bits,
               enable_drops
-          ) != 23) begin
+          ) != 24) begin
         $fatal(1, "tb_ldpc: bad case header after case %s", case_name);
       end
       if (n_avbits > MAX_LLRS) $fatal(1, "tb_ldpc: case %s has too many LLRs", name);
