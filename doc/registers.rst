@@ -227,7 +227,7 @@ CTRL
    * - 2
      - RA_FILTER
      - 0
-     - Drop unaggregated frames addressed to another station
+     - Drop PPDUs addressed to another station, by the rule of the Filters section
    * - 3
      - SMOOTHING
      - 0
