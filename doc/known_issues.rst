@@ -50,6 +50,11 @@ Missed targets and checks not run
 
    * - Item
      - Reason
+   * - 1 MHz LDPC iteration cap
+     - The reset value of 11 for the 1 MHz cap of ``LDPC_CFG`` is reasoned from the 2 MHz
+       measurement in ``doc/ldpc.rst`` (1 MHz channels), not measured. The 1 MHz receive
+       path is not complete in this tree, so ``make latency`` has not run at 1 MHz, and a
+       cap of 12 might also meet the 768-cycle limit there.
    * - Latency budget per stage
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
