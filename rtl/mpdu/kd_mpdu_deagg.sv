@@ -233,7 +233,7 @@ module kd_mpdu_deagg
           quiet_next = 1'b1;
           state_next = PARSE_DROP;
           dropped = 1'b1;
-        end else if (ra_reject) begin
+        end else if (ra_reject && !quiet_next) begin
           // A foreign address on an MPDU with a good FCS ends the A-MPDU after its close
           event_valid <= 1'b1;
           event_code  <= EV_RA_FILTER;
