@@ -50,7 +50,7 @@ data field length from the context, because ``last`` ends the stream
 The PPDU context (aggregation, LENGTH, tag, RA filter enable and address) is
 latched when the unit takes the first data beat of the PPDU, so a later
 detection does not disturb a PPDU that is still draining. The context must
-hold from that beat's arrival until it is taken, at most 4 cycles later.
+hold from that beat's arrival until the unit takes it (see Start queue).
 
 Start queue
 -----------
@@ -63,7 +63,8 @@ write and event. A first beat that arrives before then waits in the start
 queue (``kd_mpdu_queue``, 8 beats), and the beats behind it queue up too,
 because neither bit port has a ready. The queue hands one beat per cycle to
 the descrambler. A first beat leaves it only when the realigner and the framer
-are free, every other beat at once. When the queue is empty a beat passes
+are free, at most 4 cycles after the last beat of the PPDU before it has left
+the queue, and every other beat at once. When the queue is empty a beat passes
 straight through in the cycle it arrives, so a PPDU that starts on a free unit
 is not delayed.
 
