@@ -63,7 +63,7 @@ write and event. A first beat that arrives before then waits in the start
 queue (``kd_mpdu_queue``, 8 beats), and the beats behind it queue up too,
 because neither bit port has a ready. The queue hands one beat per cycle to
 the descrambler. A first beat leaves it only when the realigner and the framer
-are free, at most 4 cycles after the last beat of the PPDU before it has left
+are free, at most 5 cycles after the last beat of the PPDU before it has left
 the queue, and every other beat at once. When the queue is empty a beat passes
 straight through in the cycle it arrives, so a PPDU that starts on a free unit
 is not delayed.
@@ -300,7 +300,7 @@ address filter. The first LDPC PPDU ends with a beat that completes a word
 and leaves one byte, so the realigner's extra cycle meets the next first beat.
 ``check.py`` gives each event and beat to the case of its tag. The bench
 prints the largest number of beats the start queue held (6 of 8 in the last
-run). On the RTL without the start queue, ``a_align_no_beat_in_tail`` fails at
+run) and the longest wait of the framer after a last beat (5 cycles). On the RTL without the start queue, ``a_align_no_beat_in_tail`` fails at
 the first of these cases, and with the checkers left out five of them end
 with no terminal event and the bench's watchdog fails.
 

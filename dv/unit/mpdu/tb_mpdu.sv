@@ -95,10 +95,24 @@ module tb_mpdu;
     end
   end
 
-  // Track how many beats wait in the start queue
+  // Track how many beats wait in the start queue, and how long the framer takes to be free for
+  // the next PPDU after a last beat
+  int free_wait = -1;
+  int free_wait_peak = 0;
+
   always @(posedge clk) begin
     if (rst_n && int'(u_mpdu.u_queue.count) > queue_peak) begin
       queue_peak <= int'(u_mpdu.u_queue.count);
+    end
+    if (!rst_n || unit.flush) begin
+      free_wait <= -1;
+    end else if (u_mpdu.beat_valid && u_mpdu.beat_last) begin
+      free_wait <= 1;
+    end else if (free_wait >= 0 && u_mpdu.start_ready) begin
+      if (free_wait > free_wait_peak) free_wait_peak <= free_wait;
+      free_wait <= -1;
+    end else if (free_wait >= 0 && unit.enable) begin
+      free_wait <= free_wait + 1;
     end
   end
 
@@ -410,6 +424,8 @@ module tb_mpdu;
 
     $display("tb_mpdu: start queue held at most %0d of %0d beats", queue_peak,
              kd_mpdu_pkg::START_QUEUE_DEPTH);
+    $display("tb_mpdu: framer free for a first beat at most %0d enabled cycles after a last beat",
+             free_wait_peak);
     if (drain_failures != 0) begin
       failed++;
       $display("tb_mpdu: FAIL %0d drain checks", drain_failures);
