@@ -50,6 +50,11 @@ Missed targets and checks not run
 
    * - Item
      - Reason
+   * - 1 MHz LDPC iteration cap
+     - The reset value of 11 for the 1 MHz cap of ``LDPC_CFG`` is reasoned from the 2 MHz
+       measurement in ``doc/ldpc.rst`` (1 MHz channels), not measured. The 1 MHz receive
+       path is not complete in this tree, so ``make latency`` has not run at 1 MHz, and a
+       cap of 12 might also meet the 768-cycle limit there.
    * - Latency budget per stage
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
@@ -171,11 +176,17 @@ Missed targets and checks not run
        cycles after the last sample in ``ldpc_low_snr_w2`` and 1,659 to 1,676 in
        ``sta_ldpc_low_snr_w2``.
    * - LDPC counters of a PPDU that stops early
-     - The specification does not say which codewords of a PPDU filtered by receiver
-       address, cut by carrier loss or ended by an overflow are decoded, so
-       ``ldpc_counters`` checks only bounds for them (1 to N_CW, 0 to N_CW and 0 to
-       N_CW). The check compares sums over a run and cannot tell which PPDU a codeword
-       came from.
+     - ``doc/ldpc.rst`` (Codewords of a PPDU that ends early) gives the codewords that a
+       PPDU filtered by receiver address, cut by carrier loss or ended by an overflow
+       counts. The count is exact for the address filter on the first MPDU. After an
+       overflow before the computed end, or an address filter on a later MPDU of an
+       A-MPDU, codeword ``k + 1`` counts only when its iterations let it finish before
+       the flush, and after carrier loss the same holds for the codewords that
+       end in the last data symbol before ``rx_end``. The ports do not show the
+       iterations of a single codeword, so a test can check these counts only as one
+       of two values, or choose cases in which no codeword ends in that window. An
+       output gap between codewords would make those counts exact, at the cost of
+       latency at the end of a PPDU, and was not built.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -303,14 +314,14 @@ Weaknesses found by reasoning or by probes
        start comes at least 27 enabled cycles after a flush and they empty in
        16. That margin is guarded by assertions in simulation only
        (``doc/det.rst``, ``doc/sync.rst``, ``doc/chest.rst``).
-   * - PPDUs back to back in ``kd_mpdu``
-     - The unit takes a PPDU's first data beat only once it is idle, 2 to 4
-       cycles after the last beat of the PPDU before (``doc/mpdu.rst``). A
-       beat that came earlier would be lost, or would end the PPDU before
-       it. The bit ports have no ready, so the rule is carried as an
-       assertion and rests on the receiver's timing, not on backpressure.
-       ``unit/mpdu`` runs PPDUs back to back at that spacing only, not with
-       no idle cycle at all.
+   * - Start queue of ``kd_mpdu``
+     - A PPDU's first data beat may follow the previous PPDU's last beat in the next
+       cycle. It waits with the beats behind it in an 8-beat start queue until the
+       framer has finished the PPDU before (``doc/mpdu.rst``). The queue fills by up to 4
+       beats for each PPDU start and empties only in cycles without a beat, so three or
+       more PPDUs in a row with no free cycle at all between any of them would overflow
+       it. The decoders leave far more than 4 free cycles between their PPDUs, and the
+       checker asserts that no beat is dropped, but the bit ports still have no ready.
    * - Output buffer
      - An MPDU whose last word lands in the spare word is flagged truncated
        with its FCS not good, and the PPDU ends with ``rx_end`` (overflow),
@@ -324,8 +335,9 @@ Weaknesses found by reasoning or by probes
        grew by more than about 6,400 cycles, the hold would end before the last words are
        written, and the test would still pass with fewer words held at once. The log
        gives both cycles. The rate at which held words leave after a
-       release is printed, not checked, because ``doc/interface.rst`` gives no figure
-       for it, and the last byte is not held to 768 cycles while the sink stalls.
+       release is printed, not checked, at the top level. ``doc/interface.rst`` (Output
+       buffer) now gives it, and ``unit/mpdu`` checks it after every overflow stall. The
+       last byte is not held to 768 cycles while the sink stalls.
    * - MPDU of four bytes
      - By the residue rule of ``doc/mpdu.rst``, a four-byte MPDU that is the FCS
        of no data (four zero bytes) leaves with ``fcs_ok`` set. No test plays one,

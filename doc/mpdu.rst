@@ -48,17 +48,36 @@ data field length from the context, because ``last`` ends the stream
 (``ctx.n_data_bits`` gives it for either coding).
 
 The PPDU context (aggregation, LENGTH, tag, RA filter enable and address) is
-latched with the first data beat after the unit was idle, so a later
-detection does not disturb a PPDU that is still draining.
+latched when the unit takes the first data beat of the PPDU, so a later
+detection does not disturb a PPDU that is still draining. The context must
+hold from that beat's arrival until the unit takes it (see Start queue).
 
-The first data beat of a PPDU must come while the unit reports ``idle``. After
-the last beat of a PPDU the realigner may need one more cycle for its last
-word, and the framer writes the last word and raises the terminal event up to
-three cycles after that, so the unit is idle 2 to 4 cycles after the last beat.
-Neither bit port has a ready, so the unit cannot hold a decoder off. In the
-receiver the rule holds by a wide margin, because the next PPDU's first data
-beat follows its preamble, its SIG and its first data symbol. The checker
-asserts it (``a_first_beat_when_idle``).
+Start queue
+-----------
+
+A PPDU's first data beat may arrive in any cycle after the last beat of the
+PPDU before it, on either port. The descrambler, realigner and framer work on
+one PPDU at a time, and after the last beat of a PPDU the realigner may need
+one more cycle for its last word and the framer up to three more for its last
+write and event. A first beat that arrives before then waits in the start
+queue (``kd_mpdu_queue``, 8 beats), and the beats behind it queue up too,
+because neither bit port has a ready. The queue hands one beat per cycle to
+the descrambler. A first beat leaves it only when the realigner and the framer
+are free, at most 5 cycles after the last beat of the PPDU before it has left
+the queue, and every other beat at once. When the queue is empty a beat passes
+straight through in the cycle it arrives, so a PPDU that starts on a free unit
+is not delayed.
+
+The queue fills only while a first beat waits, by at most 4 beats for each
+PPDU, and empties by one beat in every cycle without an arriving beat. It
+therefore holds two PPDUs that follow each other with no free cycle at all,
+and any number whose starts are each preceded by 4 cycles without a beat.
+``kd_ldpc`` leaves more than that between its PPDUs, because it decodes the
+next PPDU's first codeword before sending its first beat, and ``kd_vit`` leaves
+more than that between the data fields of two PPDUs. The checker asserts that
+no beat is ever dropped (``a_queue_no_loss``) and that a first beat leaves the
+queue only for a free realigner and framer (``a_first_beat_when_free``).
+``unit.idle`` is high only while the queue is empty.
 
 Bits to words
 -------------
@@ -128,18 +147,30 @@ the PSDU, the framer writes at most one word per cycle.
 Receiver-address filter
 -----------------------
 
-With ``cfg.ra_filter_enable`` and aggregation 0, the first ten bytes of a
-frame of protocol version 0 whose type is data, management or control are
-held in the buffer, uncommitted, until the receiver address (bytes 4 to 9) is
-known. The frame type is read from word 0, and the address is judged when
-word 2, with bytes 8 and 9, arrives. ``cfg.mac_address[7:0]`` is compared with
-byte 4. The frame is released if the address matches or has the group bit
-(bit 0 of byte 4) set. Otherwise the uncommitted words are dropped, nothing of
-the PPDU is delivered and EV_RA_FILTER is raised. Extension frames (type 3,
-such as the S1G Beacon) and protocol version 1 frames are released after
-word 0. A PSDU that ends before byte 9 is released with its FCS result. If
-the held word 1 finds the buffer full when word 2 arrives, the overflow rule
-below applies and the address is not judged.
+``cfg.ra_filter_enable`` is latched with the PPDU context. The filter reads
+the frame type from word 0 of an MPDU and its first address from words 1 and
+2. ``cfg.mac_address[7:0]`` is compared with byte 4. An address passes if it
+matches or has the group bit (bit 0 of byte 4) set, and so does every frame of
+protocol version 1 or of the extension type (type 3, such as the S1G Beacon).
+The first judgement of a PPDU is final.
+
+With aggregation 0, and with aggregation 1 when the first PSDU word is a valid
+delimiter with EOF set and a nonzero length, the first ten bytes of the first
+MPDU are held in the buffer, uncommitted, until the address is known. The
+frame type is read from word 0, and the address is judged when word 2, with
+bytes 8 and 9, arrives. The MPDU is released if it passes. Otherwise the
+uncommitted words are dropped, nothing of the PPDU is delivered and
+EV_RA_FILTER is raised. Extension and protocol version 1 frames are released
+after word 0. An MPDU that ends before byte 9 is released with its FCS result.
+If the held word 1 finds the buffer full when word 2 arrives, the overflow
+rule below applies and the address is not judged.
+
+In any other A-MPDU, including one whose first MPDU was found by the scan,
+nothing is held. The type and address of every MPDU are kept as its words pass,
+and the first MPDU that closes with a good FCS and has at least ten bytes is
+judged. If it fails, its close is still written, EV_RA_FILTER is raised with
+that write, and the rest of the PPDU is dropped with no EV_DONE. An overflow
+at that close takes precedence, and the address is not judged.
 
 Output stream
 -------------
@@ -243,18 +274,48 @@ these:
      - either
      - unaggregated frames and A-MPDUs
 
+Sixteen ``ampdu_ra_`` cases run A-MPDUs with the address filter on, in
+Viterbi and LDPC beats: a foreign and an own A-MPDU of one MPDU behind an EOF
+delimiter and of four MPDUs, an own A-MPDU of five MPDUs whose first address
+has a bit error (all five delivered, the first with a bad FCS), an own single
+MPDU with the same error (dropped, as an unaggregated frame would be), a
+foreign A-MPDU whose first MPDU fails its FCS, a foreign MPDU found by the scan,
+and group-addressed and protocol version 1 A-MPDUs. ``gen.py`` applies the
+filter rule of the interface to the expected MPDUs. Seven of them fail on the
+framer without the A-MPDU filter.
+
 Two cases send the SIG on ``bits`` with ``sig_mode`` set before the data, which
 the unit must ignore. Four cases run back to back: the first three send
 their data field every cycle and the next case starts as soon as the unit
 reports idle, without waiting for the buffer to drain. The bench prints how
 many cycles after the last bit each of them became idle and when the next
-one started (2 to 4 and 4 to 6 cycles in the last run). Two LDPC bursts run with a sink that never stalls, an
+one started (2 to 4 and 4 to 6 cycles in the last run).
+
+Nine ``contiguous_`` cases send PPDUs with no free cycle between them: the
+next PPDU's first beat comes in the cycle after the last beat of the one
+before. Three run on ``ldpc_bits`` with LDPC beats (32 bits every cycle, in
+codewords), three on ``bits`` with Viterbi beats (1 to 8 bits, every cycle),
+and three switch from an LDPC PPDU to BCC PPDUs, one of them dropped by the
+address filter. The first LDPC PPDU ends with a beat that completes a word
+and leaves one byte, so the realigner's extra cycle meets the next first beat.
+``check.py`` gives each event and beat to the case of its tag. The bench
+prints the largest number of beats the start queue held (6 of 8 in the last
+run) and the longest wait of the framer after a last beat (5 cycles). On the RTL without the start queue, ``a_align_no_beat_in_tail`` fails at
+the first of these cases, and with the checkers left out five of them end
+with no terminal event and the bench's watchdog fails.
+
+Two LDPC bursts run with a sink that never stalls, an
 A-MPDU of 3,612 bytes whose last MPDU ends with the PSDU and a 511-byte PSDU.
 In them the last beat of the PPDU must leave the port within 8 cycles of the
 last input beat, which holds only if the buffer passes a word in and a word
-out in every cycle. In the overflow cases the sink stalls until the event,
+out in every cycle. The limit counts from the cycle in which the last beat
+leaves the start queue, which matters only for the bursts that end a
+contiguous run. In the overflow cases the sink stalls until the event,
 and ``gen.py`` applies the overflow rule of the interface to the expected
-MPDUs word by word. The overflow word falls on the first, a middle and the
+MPDUs word by word. Once the sink takes beats again, every held word must
+leave one per cycle from the cycle that ``tready`` rises until the buffer is
+empty, and the bench fails a case with an idle cycle in that drain (1,024
+beats in each overflow case of the last run). The overflow word falls on the first, a middle and the
 last word of an MPDU, on the only word of MPDUs of four and three bytes, and
 on the truncated close of an MPDU that runs past the PSDU. Two cases keep the
 sink stalled into the next PPDU, which then starts with one word free and with
@@ -264,7 +325,8 @@ none.
 bits of the words that leave it and the bits it holds. Every bit is in one of
 them until the end of the stream, where fewer than eight are dropped. It also
 checks that only the last word of a stream is partial, that no word comes with
-the start of a PPDU, that at most one decoder sends in a cycle, and that the
+the start of a PPDU, that at most one decoder sends in a cycle, that the start
+queue drops no beat, and that the
 buffer reads only committed words that have been written, never at the write
 address of the same cycle.
 

@@ -227,7 +227,7 @@ CTRL
    * - 2
      - RA_FILTER
      - 0
-     - Drop unaggregated frames addressed to another station
+     - Drop PPDUs addressed to another station, by the rule of the Filters section
    * - 3
      - SMOOTHING
      - 0
@@ -483,6 +483,14 @@ delivers its hard decisions, and the PPDU goes on.
 The damage shows as ``fcs_ok`` low on the MPDU that holds the wrong bits, or as a failed CRC of an
 A-MPDU delimiter, after which the next MPDU is found by the signature scan (``resync``). The
 average iteration count is LDPC_ITERATIONS divided by LDPC_CODEWORDS.
+
+A PPDU that ends before all its codewords are decoded counts only the codewords that the
+decoder reported before the receiver stopped it. A PPDU dropped by the receiver-address
+filter on its first MPDU counts its first codeword only. One that overflows before its
+computed end counts the codewords up to the one that carried the overflow, and perhaps the
+next. One cut by carrier loss counts those decoded before the loss was decided. A PPDU that
+overflows after its computed end, or during which ``CTRL.RX_EN`` is cleared, counts all its
+codewords. The exact rule is in ``doc/ldpc.rst`` (Codewords of a PPDU that ends early).
 
 .. list-table::
    :header-rows: 1
