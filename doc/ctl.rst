@@ -205,11 +205,17 @@ the unit reports ``idle`` in a later cycle. The controller relies on these unit 
 The LDPC counters count every ``ldpc_status.codeword_done`` pulse, whatever its tag and the
 receiver state.
 
-``tables.tp_read`` is honoured only while the eq enable is high.
+``tables.tp_read`` is honoured only while the eq enable is high. The equalizer asserts it in every
+cycle in which it waits for tones, so the table keeps the word of the last read it served with
+its address. An APB transfer that needs the RAM takes it in a cycle whose equalizer read repeats
+that address, and ``tables.tp_pilot`` then shows the held word.
 
 Configuration ``cfg`` follows the registers in LISTEN and holds the values sampled in the
 detection cycle until the front is back in LISTEN. ``CTRL.RX_EN`` cleared during a PPDU
-therefore takes effect when it has ended.
+therefore takes effect when it has ended. The fields that the back end latches with a PPDU's
+first data beat (``ra_filter_enable``, ``mac_address`` and ``ldpc_iteration_cap``) are copied
+from the sampled values when the front enters DATA and shown while the back state is not IDLE,
+because that beat can come after the computed end.
 
 While ``CTRL.RX_EN`` is low in LISTEN, the gain loop, the ring and the detector are disabled, and
 the ring takes no samples. When it is set again, the detector rebuilds without history (see
@@ -222,13 +228,20 @@ Verification
 The unit testbench ``dv/unit/ctl/tb_ctl.sv`` drives ``kd_ctl`` alone through its interfaces and
 models every unit's idle and flush response. It covers the reset value of every register and
 counter, read and write of every writable register, byte strobes, each ``PSLVERR`` case, table
-writes and read-back including the equalizer port, a pilot-table read held off by equalizer
-reads, table writes refused while enabled and during a PPDU, each terminal event, a terminal
+writes and read-back including the equalizer port, a pilot-table read that takes the RAM from
+repeated equalizer reads while the equalizer keeps its data, table writes refused while enabled and during a PPDU, each terminal event, a terminal
 event after the computed end, a detection while the previous PPDU drains, a SIG that never
 comes, the return to LISTEN within 64 cycles after every kind of end, the sig unit enabled in
 the cycle of its PPDU's timing offset and not for an offset with another tag, ``RX_EN`` cleared in
-mid-PPDU, the ID filter with two pairs, and a reset in mid-PPDU followed by a transfer that
-starts in the first cycle after reset. For LDPC it covers the LDPC registers and ``cfg``
+mid-PPDU, the ID filter with two pairs, a reset in mid-PPDU followed by a transfer that
+starts in the first cycle after reset, and the meetings of Concurrent requests in the register
+guide: a chain-1 strobe one cycle before, in and after the access cycle of a write to
+``IRQ_STATUS`` and ``ERR_STATUS``, an ``rx_end`` in the access cycle of the clear of its bits, a
+detection and an LDPC codeword report one cycle before, in and after a ``COUNT_CLEAR``, a codeword
+report in and before the access cycle of a read of each LDPC counter, and the duty counter of an
+always-enabled unit read 0 to 2 cycles after a clear. It also writes the address filter, the MAC
+address and ``LDPC_CFG`` during a PPDU and checks that the back end keeps the sampled values
+while it drains after the computed end. For LDPC it covers the LDPC registers and ``cfg``
 fields, the enables of an LDPC PPDU, the DRAIN handshake with ``kd_ldpc``, duty counter 12
 against the enable cycles counted by the testbench, the three LDPC counters from status pulses
 and their clear, a BCC PPDU that leaves ``kd_ldpc`` off, the flush of ``kd_ldpc`` on a good end,

@@ -338,8 +338,9 @@ STATUS
 IRQ_STATUS, IRQ_ENABLE and ERR_STATUS
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status bit is set in the
-cycle after its cause and cleared by writing 1 to it.
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status bit is set by its
+cause and cleared by writing 1 to it. `Concurrent requests`_ gives the cycle in which each bit is
+set and what happens when a write meets it.
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +456,8 @@ The SIG fields NSTS and LDPC extra symbol are not mirrored.
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits wide and saturates at 0xFFFFFFFF. Duty counter u counts the cycles in
+Every counter is 32 bits wide and saturates at 0xFFFFFFFF. `Concurrent requests`_ gives the cycle
+in which each counter counts and the outcome of a clear or a read in that cycle. Duty counter u counts the cycles in
 which the enable of unit u is high, in the order agc, ring, det, sync, fft, chest, eq, demap,
 dint, vit, sig, mpdu, ldpc. The post-FFT duty is the sum of counters 5 to 12. For an LDPC PPDU
 the LDPC decoder (counter 12) runs in place of the deinterleaver and the Viterbi decoder
@@ -543,24 +545,109 @@ against a statement of the standard.
 Concurrent requests
 -------------------
 
+A transfer's access cycle is the cycle in which ``PSEL``, ``PENABLE`` and ``PREADY`` are high. A
+write takes effect at the clock edge that ends its access cycle, and a read returns the value
+that the register holds during its access cycle. A hardware update also takes effect at the edge
+that ends one cycle, called its update cycle below.
+
+.. list-table:: Update cycles
+   :header-rows: 1
+
+   * - Update
+     - Update cycle
+   * - IRQ_STATUS bits 0 to 4 set
+     - The cycle of the port pulse that sets the bit (``rx_start``, ``rxv_sig_valid`` or
+       ``rx_end``)
+   * - IRQ_STATUS bit 5 and ERR_STATUS bit 0 set
+     - The cycle after the chain-1 strobe
+   * - ERR_STATUS bits 1 and 2 set
+     - The cycle before the ``rx_end`` of the PPDU that the controller ends, once that PPDU's
+       ``rx_start`` has been given
+   * - Event counter 0 counts
+     - The detection cycle, two cycles before the PPDU's ``rx_start`` (later when the
+       ``rx_start`` is held behind an earlier PPDU)
+   * - Event counters 1 to 6 count
+     - The cycle of the ``rx_end`` pulse
+   * - Duty counter u counts
+     - Every cycle in which the enable of unit u is high
+   * - LDPC counters count
+     - The cycle of the decoder's codeword report, which no port shows
+
+A status bit therefore reads set from the cycle after its update cycle, and ``irq`` rises in that
+cycle too. A transfer meets an update when the update cycle is the transfer's access cycle, with
+these outcomes.
+
 .. list-table::
    :header-rows: 1
 
-   * - Requests in one cycle
+   * - Meeting in one cycle
      - Outcome
-   * - Hardware sets a bit of IRQ_STATUS or ERR_STATUS while an APB write clears it
-     - The bit ends set. Bits the hardware does not set are cleared as written.
-   * - An event, enabled cycle or LDPC codeword is counted while COUNT_CLEAR is written with
-       bit 0 set
-     - The counter ends at 0, so that count is lost.
+   * - A bit of IRQ_STATUS or ERR_STATUS set by hardware, and a write of 1 to that bit
+     - The bit ends set, so the event is never lost. The other bits written with 1 are cleared.
+   * - A counter's increment and a write to COUNT_CLEAR with bit 0 set
+     - The clear wins. The counter ends at 0 and the increment of that cycle is lost. Every
+       update from the next cycle on is counted.
+   * - A counter's increment or a status bit set, and a read of that register
+     - The read returns the value without the update. The next read shows it.
+
+For example, a read with access cycle r after a clear with access cycle c returns the updates
+of cycles c + 1 to r - 1, so the duty counter of a unit that is enabled throughout reads
+r - c - 1. A codeword report in cycle t shows first in a read with access cycle t + 1 or later. It
+survives a clear with access cycle t - 1 or earlier and is lost to a clear with access cycle t
+or later. An event whose update cycle falls before the access cycle of a status clear is cleared
+with it, even when you have not read it yet, so read IRQ_STATUS and write back exactly the bits
+that you read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Other meetings
+     - Outcome
    * - The equalizer reads the pilot table while an APB transfer needs it
-     - The equalizer is served and ``PREADY`` stays low. A read of the pilot table needs one
-       free RAM cycle, which it takes in the setup phase when it can, and a write needs one free
-       cycle for the read and one for the write of its 72-bit word. The transfer therefore waits
-       one cycle for each equalizer read that takes its cycle, and completes with no wait state
-       when the equalizer is quiet.
+     - The equalizer reads the table whenever it waits for the tones of the next symbol, mostly
+       the same word again. A transfer takes the RAM in any cycle in which the equalizer repeats
+       its last read, and the equalizer gets the held copy of that word. A read of the pilot
+       table therefore completes in its first access cycle or waits exactly one cycle, and a
+       write, allowed only while the receiver is idle, waits at most two cycles. The data read
+       is the table's content, whatever the equalizer does.
    * - An APB write to a configuration register during a PPDU
-     - The register changes at once and is read back, but the datapath keeps the configuration
-       sampled at detection until the front state is back in LISTEN. ``CTRL.LDPC_EN`` and the
-       caps of LDPC_CFG sampled at detection also hold for every codeword of the PPDU that is
-       decoded after that.
+     - See `Configuration written during a PPDU`_.
+
+Configuration written during a PPDU
+-----------------------------------
+
+A write to a configuration register changes it at once, and a read returns the new value from
+the next cycle. The receiver samples every configuration register in the detection cycle of a
+PPDU and receives that PPDU with the sampled values, also in the decoding that follows its
+computed end. A write whose access cycle is the detection cycle is not sampled for that PPDU.
+The units that run while the receiver listens (the gain loop, energy detect and the detector)
+take the register values again as soon as the front state is back in LISTEN, which is at the
+computed end, or at once after a SIG failure or a carrier loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register and field
+     - A write during a PPDU takes effect
+   * - CTRL.RX_EN
+     - When the PPDU's front state is back in LISTEN. The PPDU completes with its ``rx_end``.
+   * - CTRL.ID_FILTER, ID_MATCH0, ID_MATCH1, CTRL.SMOOTHING, CTRL.LDPC_EN, CARRIER_CFG
+     - From the next detection
+   * - CTRL.RA_FILTER, MAC_LO, MAC_HI, LDPC_CFG
+     - From the next detection. The PPDU keeps the values sampled at its detection until the
+       back state is IDLE, so a short frame whose address is decoded after the computed end is
+       filtered by them, and every LDPC codeword of the PPDU, also one decoded after the
+       computed end, runs with the sampled cap.
+   * - CHAN
+     - From the cycle that the front state is back in LISTEN, for listening, and from the next
+       detection for the PPDU
+   * - CTRL.AGC_EN, AGC_CFG (target, manual gain and energy-detect threshold), DET_CFG
+     - From the cycle that the front state is back in LISTEN. During the PPDU the gain is
+       frozen, and energy detect uses the threshold sampled at detection.
+   * - IRQ_ENABLE
+     - At once, so ``irq`` follows in the cycle after the access cycle
+   * - COUNT_CLEAR
+     - At once, as described above
+
+Writes to the tables are refused during a PPDU (see `Access rules`_), and reads of the tables
+are answered at any time.

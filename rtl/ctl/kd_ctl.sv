@@ -54,6 +54,7 @@ module kd_ctl
   localparam int unsigned ERR_CHAIN = 0;
   localparam int unsigned ERR_FORCED_END = 1;
   localparam int unsigned ERR_PREAMBLE_TIMEOUT = 2;
+  localparam int unsigned CAPS_W = LDPC_WIDTHS * LDPC_ITER_W;
 
   // Timebase
   logic                         sample_valid;
@@ -111,6 +112,9 @@ module kd_ctl
   // Registers and counters
   kd_cfg_t                      reg_cfg;
   kd_cfg_t                      cfg_held;
+  logic                         back_ra_filter;
+  logic        [          47:0] back_mac_address;
+  logic        [    CAPS_W-1:0] back_caps;
   logic                         count_clear;
   logic                         table_hit;
   logic                         table_ready;
@@ -161,7 +165,29 @@ module kd_ctl
     end
   end
 
-  assign cfg = (front_state == FRONT_LISTEN) ? reg_cfg : cfg_held;
+  // Keep the fields that the back end takes late for the PPDU it decodes. The MPDU unit and the
+  // LDPC decoder latch them with a PPDU's first data beat, which can come after the computed
+  // end, when the front is back in LISTEN.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_ra_filter   <= 1'b0;
+      back_mac_address <= '0;
+      back_caps        <= '0;
+    end else if (enter_data) begin
+      back_ra_filter   <= cfg_held.ra_filter_enable;
+      back_mac_address <= cfg_held.mac_address;
+      back_caps        <= cfg_held.ldpc_iteration_cap;
+    end
+  end
+
+  always_comb begin
+    cfg = (front_state == FRONT_LISTEN) ? reg_cfg : cfg_held;
+    if (back_state != BACK_IDLE) begin
+      cfg.ra_filter_enable = back_ra_filter;
+      cfg.mac_address = back_mac_address;
+      cfg.ldpc_iteration_cap = back_caps;
+    end
+  end
 
   // Run the front state machine
   kd_ctl_front u_front (

@@ -68,6 +68,14 @@ module kd_ctl_tables
   logic                              apb_read_issue;
   logic                              apb_write_issue;
   logic          [ PILOT_WORD_W-1:0] merged_word;
+  logic                              apb_wants;
+  logic                              eq_repeat;
+  logic                              eq_served;
+  logic                              eq_returning;
+  logic                              eq_word_valid;
+  logic          [ PILOT_ADDR_W-1:0] eq_word_address;
+  logic          [ PILOT_WORD_W-1:0] eq_word;
+  logic          [ PILOT_WORD_W-1:0] eq_read_data;
 
   // Decode the table space
   assign aligned = (paddr[1:0] == 2'b00);
@@ -126,9 +134,18 @@ module kd_ctl_tables
   assign pilot_write_refused = pwrite && !write_allowed;
   assign word_available = apb_returning || apb_have;
   assign current_word = apb_returning ? ram_read_data : apb_word;
-  assign apb_read_issue = pilot_access && !pilot_write_refused && !word_available && !eq_read;
+
+  // The equalizer reads in every cycle it waits for tones, mostly the same word again. Give a
+  // transfer the RAM in such a repeated read and hand the equalizer its held copy, so that a
+  // transfer never waits for a whole symbol.
+  assign apb_wants = pilot_access && !pilot_write_refused && (!word_available || (penable &&
+      pwrite));
+  assign eq_repeat = eq_read && eq_word_valid && (eq_address == eq_word_address);
+  assign eq_served = eq_read && !(eq_repeat && apb_wants);
+
+  assign apb_read_issue = pilot_access && !pilot_write_refused && !word_available && !eq_served;
   assign apb_write_issue = pilot_access && penable && pwrite && write_allowed && word_available &&
-      !eq_read;
+      !eq_served;
 
   always_comb begin
     merged_word = current_word;
@@ -136,9 +153,9 @@ module kd_ctl_tables
     merged_word[PAIR_W*pilot_pair+SUBCARRIER_W+:SUBCARRIER_W] = written[16+:SUBCARRIER_W];
   end
 
-  assign ram_enable = eq_read || apb_read_issue || apb_write_issue;
-  assign ram_write = !eq_read && apb_write_issue;
-  assign ram_address = eq_read ? eq_address : apb_address;
+  assign ram_enable = eq_served || apb_read_issue || apb_write_issue;
+  assign ram_write = !eq_served && apb_write_issue;
+  assign ram_address = eq_served ? eq_address : apb_address;
   assign ram_write_data = merged_word;
 
   kd_ram_sp #(
@@ -158,7 +175,7 @@ module kd_ctl_tables
     if (!pilot_hit) begin
       ready = 1'b1;
     end else if (pwrite) begin
-      ready = !write_allowed || (word_available && !eq_read);
+      ready = !write_allowed || (word_available && !eq_served);
     end else begin
       ready = word_available;
     end
@@ -183,6 +200,32 @@ module kd_ctl_tables
       apb_word <= ram_read_data;
     end
   end
+
+  // Keep the equalizer's last word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eq_returning  <= 1'b0;
+      eq_word_valid <= 1'b0;
+    end else begin
+      eq_returning <= eq_served;
+      if (ram_write) begin
+        eq_word_valid <= 1'b0;
+      end else if (eq_served) begin
+        eq_word_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eq_served) begin
+      eq_word_address <= eq_address;
+    end
+    if (eq_returning) begin
+      eq_word <= ram_read_data;
+    end
+  end
+
+  assign eq_read_data = eq_returning ? ram_read_data : eq_word;
 
   // Write the flop tables
   assign write_strobe = psel && penable && pwrite && ready && write_allowed;
@@ -230,7 +273,7 @@ module kd_ctl_tables
   assign tables.crc = crc;
 
   for (genvar pilot = 0; pilot < TP_MAX_PILOTS; pilot++) begin : g_pilot
-    assign tables.tp_pilot[pilot] = ram_read_data[SUBCARRIER_W*pilot+:SUBCARRIER_W];
+    assign tables.tp_pilot[pilot] = eq_read_data[SUBCARRIER_W*pilot+:SUBCARRIER_W];
   end
 
 endmodule

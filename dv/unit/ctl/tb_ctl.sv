@@ -139,11 +139,13 @@ module tb_ctl;
   // Play ADC strobes on both chains
   int   sample_phase = 0;
   logic orphan_request = 1'b0;
+  logic orphan_pulse = 1'b0;
 
   always @(negedge clk) begin
     sample_phase <= (sample_phase == CYCLES_PER_SAMPLE - 1) ? 0 : sample_phase + 1;
-    adc_valid[0] <= sample_stream && (sample_phase == 0);
-    adc_valid[1] <= (sample_stream && (sample_phase == 0)) || (orphan_request && sample_phase == 2);
+    adc_valid[0] <= sample_stream && (sample_phase == 0) && !orphan_pulse;
+    adc_valid[1] <= (sample_stream && (sample_phase == 0)) || (orphan_request && sample_phase == 2) ||
+        orphan_pulse;
     adc_re[0] <= 12'($urandom);
     adc_im[0] <= 12'($urandom);
     adc_re[1] <= 12'($urandom);
@@ -244,6 +246,7 @@ module tb_ctl;
 
   // Register port
   int wait_states;
+  int access_cycle;
 
   task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
                               input logic [31:0] data, input logic [3:0] strobe,
@@ -265,6 +268,7 @@ module tb_ctl;
       wait_states++;
       @(negedge clk);
     end
+    access_cycle = cycle;
     read_data = apb.prdata;
     error = apb.pslverr;
     @(negedge clk);
@@ -770,23 +774,40 @@ module tb_ctl;
       end
     end
 
-    // Hold PREADY low while the equalizer reads
+    // Take the RAM from the equalizer's repeated reads, which keep their data
     expected = {7'd0, 9'(100 + 52 + 3), 7'd0, 9'(-(100 + 52 + 2))};
     fork
       begin
         @(negedge clk);
         tables.tp_read = 1'b1;
-        tables.tp_bw = BW_2MHZ;
-        tables.tp_pattern = 5'd0;
-        next_cycle(4);
+        tables.tp_bw = BW_4MHZ;
+        tables.tp_pattern = 5'd13;
+        next_cycle(40);
         tables.tp_read = 1'b0;
       end
       begin
+        repeat (2) @(negedge clk);
+        for (int read = 0; read < 39; read++) begin
+          sample_point();
+          for (int pilot = 0; pilot < 8; pilot++) begin
+            check(
+                tables.tp_pilot[pilot] == ((pilot % 2 == 1) ? 9'(100 + 52 + pilot) :
+                                             9'(-(100 + 52 + pilot))),
+                $sformatf("equalizer read %0d pilot %0d during a transfer", read, pilot));
+          end
+          @(negedge clk);
+        end
+      end
+      begin
         read_expect(TBL_TP_PILOTS + 12'h200 + 12'(13 * 16) + 12'h4, expected, "pilot read");
+        check(wait_states == 1, $sformatf(
+              "pilot read waited %0d cycles for the equalizer's first read", wait_states));
+        next_cycle(3);
+        read_expect(TBL_TP_PILOTS + 12'h200 + 12'(13 * 16) + 12'h4, expected, "pilot read");
+        check(wait_states == 0, $sformatf(
+              "pilot read waited %0d cycles for repeated equalizer reads", wait_states));
       end
     join
-    check(wait_states >= 2, $sformatf("pilot read waited %0d cycles for the equalizer", wait_states
-          ));
     read_expect(TBL_TP_PILOTS + 12'h200 + 12'(13 * 16) + 12'h4, expected, "pilot read");
     check(wait_states == 0, "pilot read without collision has no wait state");
     write_error(TBL_TP_PILOTS, 32'h0, "pilot write during a PPDU");
@@ -1657,6 +1678,267 @@ module tb_ctl;
     write_ok(REG_CTRL, 32'h0000_0011);
   endtask
 
+  // Hardware updates that meet a register transfer. Each stimulus thread lands its cause so that
+  // the cause cycle is the access cycle plus the offset.
+  task automatic orphan_in(input int negedges);
+    repeat (negedges) @(negedge clk);
+    #1;
+    orphan_pulse = 1'b1;
+    @(negedge clk);
+    #1;
+    orphan_pulse = 1'b0;
+  endtask
+
+  task automatic detect_in(input int negedges);
+    repeat (negedges) @(negedge clk);
+    #1;
+    detection.detect  = 1'b1;
+    detection.stf_end = tb_index + 24'd16;
+    @(negedge clk);
+    #1;
+    detection.detect = 1'b0;
+  endtask
+
+  task automatic codeword_in(input int negedges);
+    repeat (negedges) @(negedge clk);
+    #1;
+    ldpc_status.codeword_done = 1'b1;
+    ldpc_status.parity_ok = 1'b0;
+    ldpc_status.iterations = 5'd5;
+    @(negedge clk);
+    #1;
+    ldpc_status.codeword_done = 1'b0;
+  endtask
+
+  // Write a status register while its bit is set by a chain-1 strobe without chain 0
+  task automatic status_meet(input logic [APB_ADDR_W-1:0] address, input logic [31:0] bit_mask,
+                             input int offset);
+    logic [31:0] data;
+    logic error;
+    int write_cycle;
+    int cause_cycle;
+    logic expected;
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    write_ok(REG_ERR_STATUS, 32'h7);
+    #1;
+    fork
+      begin
+        @(negedge clk);
+        apb_write(address, bit_mask, error);
+        write_cycle = access_cycle;
+      end
+      begin
+        orphan_in(1 + offset);
+      end
+      begin
+        @(posedge dut.chain_error);
+        #1;
+        cause_cycle = cycle;
+      end
+    join
+    next_cycle(3);
+    expected = offset >= 0;
+    apb_read(address, data, error);
+    check(cause_cycle - write_cycle == offset, $sformatf(
+          "0x%03h: cause %0d cycles from the write, aimed at %0d", address,
+          cause_cycle - write_cycle, offset));
+    check(!error && ((data & bit_mask) != 0) == expected, $sformatf(
+          "0x%03h cleared with its cause %0d cycles from the write reads 0x%08h", address,
+          offset, data));
+  endtask
+
+  task automatic test_status_meets();
+    int end_count;
+    logic [31:0] data;
+    logic error;
+    int write_cycle;
+    int end_cycle;
+    $display("tb_ctl: status bits set while written");
+    for (int offset = -1; offset <= 1; offset++) begin
+      status_meet(REG_IRQ_STATUS, 32'h20, offset);
+      status_meet(REG_ERR_STATUS, 32'h1, offset);
+    end
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    write_ok(REG_ERR_STATUS, 32'h7);
+
+    // An rx_end in the access cycle of the clear of its bits
+    write_ok(REG_CTRL, 32'h0000_0011);
+    detect_ppdu();
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    end_count = ends;
+    #1;
+    fork
+      begin
+        @(negedge clk);
+        apb_write(REG_IRQ_STATUS, 32'h0C, error);
+        write_cycle = access_cycle;
+      end
+      begin
+        finish_sig(1'b0, 1'b0, 1'b0, 1'b0, 0);
+      end
+      begin
+        @(posedge rx_end);
+        #1;
+        end_cycle = cycle;
+      end
+    join
+    check(end_cycle == write_cycle, $sformatf("rx_end %0d cycles from the clear, aimed at 0",
+                                              end_cycle - write_cycle));
+    read_expect(REG_IRQ_STATUS, 32'h0C, "rx_end bits set in the cycle of their clear");
+    check(ends == end_count + 1 && last_reason == END_SIG_CRC, "SIG CRC ends the meet PPDU");
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    write_ok(REG_CTRL, 32'h0000_0010);
+  endtask
+
+  task automatic test_count_meets();
+    logic [31:0] data;
+    logic error;
+    int clear_cycle;
+    int read_cycle;
+    int cause_cycle;
+    int end_count;
+    $display("tb_ctl: counters cleared or read while they count");
+
+    // Duty of an always-enabled unit: the cycle of the clear is not counted
+    write_ok(REG_CTRL, 32'h0000_0011);
+    for (int gap = 0; gap < 3; gap++) begin
+      write_ok(REG_COUNT_CLEAR, 32'h1);
+      clear_cycle = access_cycle;
+      next_cycle(gap);
+      apb_read(REG_DUTY_BASE + 12'(4 * UNIT_AGC), data, error);
+      read_cycle = access_cycle;
+      check(!error && data == 32'(read_cycle - clear_cycle - 1), $sformatf(
+            "agc duty %0d read %0d cycles after the clear", data, read_cycle - clear_cycle));
+    end
+
+    // Detections counted in event counter 0
+    for (int offset = -1; offset <= 1; offset++) begin
+      end_count = ends;
+      #1;
+      fork
+        begin
+          @(negedge clk);
+          apb_write(REG_COUNT_CLEAR, 32'h1, error);
+          clear_cycle = access_cycle;
+        end
+        begin
+          detect_in(3 + offset);
+        end
+        begin
+          @(posedge dut.detect_accept);
+          cause_cycle = cycle;
+        end
+      join
+      expected_tag = expected_tag + 1'b1;
+      check(cause_cycle - clear_cycle == offset, $sformatf(
+            "detection %0d cycles from the clear, aimed at %0d", cause_cycle - clear_cycle,
+            offset));
+      read_expect(REG_EVENT_BASE, (offset > 0) ? 32'd1 : 32'd0, $sformatf(
+                  "detections after a clear %0d cycles from the detection", -offset));
+      finish_sig(1'b0, 1'b0, 1'b0, 1'b0, 0);
+      wait_ends(end_count + 1, 20);
+      next_cycle(10);
+    end
+    write_ok(REG_CTRL, 32'h0000_0010);
+
+    // LDPC codeword reports against a read of each counter
+    write_ok(REG_COUNT_CLEAR, 32'h1);
+    for (int offset = -1; offset <= 0; offset++) begin
+      for (int index = 0; index < 3; index++) begin
+        logic [APB_ADDR_W-1:0] address;
+        logic [31:0] previous;
+        logic [31:0] step;
+        address = (index == 0) ? REG_LDPC_CODEWORDS :
+            (index == 1) ? REG_LDPC_FAILED : REG_LDPC_ITERATIONS;
+        step = (index == 2) ? 32'd5 : 32'd1;
+        apb_read(address, previous, error);
+        #1;
+        fork
+          begin
+            @(negedge clk);
+            apb_read(address, data, error);
+            read_cycle = access_cycle;
+          end
+          begin
+            codeword_in(3 + offset);
+          end
+          begin
+            @(posedge ldpc_status.codeword_done);
+            cause_cycle = cycle;
+          end
+        join
+        check(cause_cycle - read_cycle == offset, $sformatf(
+              "report %0d cycles from the read, aimed at %0d", cause_cycle - read_cycle, offset));
+        check(!error && data == previous + ((offset < 0) ? step : 32'd0), $sformatf(
+              "0x%03h read %0d cycles after a report gives %0d from %0d", address, -offset, data,
+              previous));
+        read_expect(address, previous + step, "LDPC counter after the report");
+      end
+    end
+
+    // LDPC codeword reports against a clear
+    for (int offset = -1; offset <= 1; offset++) begin
+      #1;
+      fork
+        begin
+          @(negedge clk);
+          apb_write(REG_COUNT_CLEAR, 32'h1, error);
+          clear_cycle = access_cycle;
+        end
+        begin
+          codeword_in(3 + offset);
+        end
+        begin
+          @(posedge ldpc_status.codeword_done);
+          cause_cycle = cycle;
+        end
+      join
+      check(cause_cycle - clear_cycle == offset, $sformatf(
+            "report %0d cycles from the clear, aimed at %0d", cause_cycle - clear_cycle, offset));
+      read_expect(REG_LDPC_CODEWORDS, (offset > 0) ? 32'd1 : 32'd0, $sformatf(
+                  "codewords after a clear %0d cycles from the report", -offset));
+      read_expect(REG_LDPC_FAILED, (offset > 0) ? 32'd1 : 32'd0, $sformatf(
+                  "failed codewords after a clear %0d cycles from the report", -offset));
+      read_expect(REG_LDPC_ITERATIONS, (offset > 0) ? 32'd5 : 32'd0, $sformatf(
+                  "iterations after a clear %0d cycles from the report", -offset));
+    end
+    write_ok(REG_COUNT_CLEAR, 32'h1);
+  endtask
+
+  // Configuration written during a PPDU holds for its back end past the computed end
+  task automatic test_back_config();
+    logic [TAG_W-1:0] tag;
+    int end_count;
+    $display("tb_ctl: configuration written during a PPDU");
+    write_ok(REG_CTRL, 32'h0000_0035);
+    write_ok(REG_MAC_LO, 32'h4433_2211);
+    write_ok(REG_MAC_HI, 32'h0000_6655);
+    write_ok(REG_LDPC_CFG, 32'h0003_0405);
+    end_count = ends;
+    ldpc_ppdu(30, tag);
+    write_ok(REG_CTRL, 32'h0000_0011);
+    write_ok(REG_MAC_LO, 32'h0);
+    write_ok(REG_MAC_HI, 32'h0);
+    write_ok(REG_LDPC_CFG, 32'h0005_080B);
+    check_listen_bound("configuration meet");
+    next_cycle(2);
+    check(dut.front_state == FRONT_LISTEN && dut.back_state == BACK_DRAIN,
+          "front in LISTEN while the back end drains");
+    check(cfg.ra_filter_enable && cfg.mac_address == 48'h6655_4433_2211 &&
+              cfg.ldpc_iteration_cap[0] == 5'd5 && cfg.ldpc_iteration_cap[1] == 5'd4 &&
+              cfg.ldpc_iteration_cap[2] == 5'd3,
+          "back end keeps the address filter and caps sampled at detection");
+    check(!cfg.ldpc_enable && !cfg.id_filter_enable, "front fields follow the registers in LISTEN");
+    pulse_mpdu_event(EV_DONE, tag);
+    wait_ends(end_count + 1, 20);
+    set_shared_busy(1'b0);
+    unit_busy[UNIT_LDPC] = 1'b0;
+    wait_back_idle(100);
+    next_cycle();
+    check(!cfg.ra_filter_enable && cfg.mac_address == 48'h0 &&
+              cfg.ldpc_iteration_cap[0] == 5'd11, "configuration follows the registers in IDLE");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     set_units_busy(1'b0);
@@ -1676,6 +1958,8 @@ module tb_ctl;
     test_tables();
     test_table_reads();
     test_status_and_counters();
+    test_status_meets();
+    test_count_meets();
     test_good();
     test_sig_crc();
     test_offset_enable();
@@ -1695,6 +1979,7 @@ module tb_ctl;
     test_bcc_leaves_ldpc_off();
     test_ldpc_terminal();
     test_ldpc_switch();
+    test_back_config();
     test_reset_mid_ppdu();
     test_ldpc_reset();
 
