@@ -2,7 +2,7 @@ SIG parser
 ==========
 
 ``kd_sig`` collects the 48 decoded bits of the SIG (S1G_SHORT) or SIG-A
-(single-user S1G_LONG) field from ``kd_vit``, parses them with the layout
+(single-user S1G_LONG) field, or the 36 bits of the S1G_1M SIG, from ``kd_vit``, parses them with the layout
 table, checks the CRC-4, decides whether the receiver can decode the PPDU and
 whether it is addressed to it, and computes the symbol count and the PPDU end
 as a sample index. For an LDPC PPDU it also computes the codeword layout that
@@ -26,7 +26,8 @@ Interfaces
        match pairs
    * - ``tables``
      - in
-     - ``sig_layout`` and ``crc``
+     - ``sig_layout`` and ``crc`` (the controller gives the CRC entry of the
+       configured width's SIG)
    * - ``detection``
      - in
      - ``detect`` and ``stf_end``
@@ -57,6 +58,16 @@ either order. The format selects ``sig_layout[0]`` (short) or
 significant bit, and a field of width 0 reads as 0. The CRC field of width W
 must equal result bits 7 down to 8-W, bit 7 first in air. A SIG that ended
 with fewer than 48 bits fails the CRC.
+
+With ``cfg.bw`` at 1 MHz the format is S1G_1M, which follows from the width,
+so the parse starts once 36 bits (or a beat with ``last``) have arrived and
+no format from the equalizer is awaited. The layout is ``sig_layout[2]``
+(``SIG_LAYOUT_1M``), and a SIG that ended with fewer than 36 bits fails the
+CRC. The S1G_1M SIG has no MU/SU, uplink, bandwidth or ID field, so their
+layout entries have width 0 and read as 0. The reserved bit (layout field 18)
+is not checked, as the reference model does not check it, and the LDPC
+extra-symbol bit of a BCC PPDU, which the transmitter sets to 1, is ignored
+as at the other widths.
 
 The STF end is latched from ``detection.stf_end`` on ``detect`` if the unit is
 enabled then. Otherwise it is taken from the same port when the first SIG bit
@@ -100,17 +111,18 @@ Checks and events
    * - ``crc_ok = 0``
      - CRC mismatch, or fewer than 48 bits
    * - ``end_valid = 0``
-     - CRC fails, MCS above 9, STBC with an odd N_STS, or a width, MCS and
-       stream count whose N_DBPS is not an integer (2 MHz MCS 9 with one, two
-       or four streams)
+     - CRC fails, MCS above 9 (above 10 at 1 MHz), STBC with an odd N_STS, or
+       a width, MCS and stream count whose N_DBPS is not an integer (2 MHz
+       MCS 9 with one, two or four streams)
    * - ``supported = 0``
      - any of the above, MU/SU = 1, STBC, N_STS above 1, NDP indication, a SIG
-       bandwidth other than ``cfg.bw`` or above ``MAX_BW``, an MCS above
-       ``MAX_MCS``, or coding = 1 (LDPC) with ``cfg.ldpc_enable`` clear or
-       with no data symbol to map (see LDPC codeword layout)
+       bandwidth other than ``cfg.bw`` or above ``MAX_BW`` (not at 1 MHz,
+       where the SIG has no bandwidth field), an MCS above ``MAX_MCS`` other
+       than MCS 10 at 1 MHz, or coding = 1 (LDPC) with ``cfg.ldpc_enable``
+       clear or with no data symbol to map (see LDPC codeword layout)
    * - ``id_match = 0``
      - ``cfg.id_filter_enable`` set and no enabled pair has the same ID and
-       uplink indication
+       uplink indication. A 1 MHz SIG carries no ID and always matches.
 
 At most one event is raised per SIG, with ``done``: EV_SIG_CRC if the CRC
 fails, else EV_UNSUPPORTED if unsupported, else EV_ID_FILTER if the ID does
@@ -120,15 +132,18 @@ Symbol count
 ------------
 
 N_DBPS comes from a constant table over the four SIG widths (2, 4, 8 and
-16 MHz), MCS 0 to 9 and one to four spatial streams (N_STS, or N_STS / 2
-with STBC). With aggregation 1 the LENGTH field is the symbol count. With
+16 MHz) and 1 MHz, MCS 0 to 9 (and MCS 10 at 1 MHz) and one to four spatial
+streams (N_STS, or N_STS / 2 with STBC). The 1 MHz rows have 24 data tones,
+so N_DBPS of MCS 0 to 9 is 12, 24, 36, 48, 72, 96, 108, 120, 144 and 160, and
+MCS 10 gives 6 (BPSK at rate 1/2 with each block of 12 coded bits sent
+twice). The 511-byte PSDU at MCS 10 takes the most symbols, 684. With aggregation 1 the LENGTH field is the symbol count. With
 aggregation 0 and BCC:
 
     N_sym = ceil((SERVICE + 8 LENGTH + 6) / N_DBPS)
 
 where SERVICE is ``kd_pkg::SERVICE_BITS``. The quotient is estimated with a
-table of floor(2^26 / N_DBPS), which is low by at most one for any numerator
-below 2^13, and corrected from the remainder. LDPC leaves out the 6 tail bits
+table of floor(2^26 / N_DBPS) of 24 bits, which is low by at most one for any
+numerator below 2^13, and corrected from the remainder. LDPC leaves out the 6 tail bits
 and adds one symbol when the extra-symbol bit is set. STBC rounds the count up
 to an even number, and the LDPC extra symbol then counts twice. The NDP
 indication gives N_sym = 0.
@@ -167,7 +182,9 @@ uses a divide operator.
      - Work
    * - 1
      - N_pld and N_avbits from N_SYM_init, N_DBPS and N_CBPS (from a table
-       like N_DBPS)
+       like N_DBPS). At 1 MHz MCS 10 N_CBPS is 12, the bits of one symbol
+       before the repetition, because ``kd_dint`` combines the two copies
+       ahead of the LDPC decoder.
    * - 2
      - codeword length and count for N_avbits up to 2,592, and the estimate
        N_pld floor(2^24 / 1944 R) / 2^24
@@ -214,7 +231,7 @@ PPDU end
 --------
 
 Durations are counted in samples of the configured channel (``cfg.bw``), with
-T_u = 64, 128 or 256 samples at 2, 4 or 8 MHz, T_cp = T_u / 4 and
+T_u = 32, 64, 128 or 256 samples at 1, 2, 4 or 8 MHz, T_cp = T_u / 4 and
 T_s = T_u + T_cp:
 
 .. list-table::
@@ -223,10 +240,10 @@ T_s = T_u + T_cp:
    * - Part
      - Duration
    * - LTF1
-     - 2 T_cp + 2 T_u
+     - 2 T_cp + 2 T_u, or 4 T_s at 1 MHz
    * - SIG or SIG-A
-     - 2 T_s
-   * - S1G_SHORT extra LTFs
+     - 2 T_s, or 6 T_s at 1 MHz
+   * - S1G_SHORT and S1G_1M extra LTFs
      - (N_LTF - 1) T_s
    * - S1G_LONG D-STF, D-LTFs and SIG-B
      - (N_LTF + 2) T_s
@@ -265,6 +282,11 @@ count and end on its own. The expected codeword layout, and the symbol count
 and N_pld of an LDPC PPDU, come from the reference model
 (``kdmodel.ldpc.codeword_params``), which ``gen.py`` asks for N_pld in whole
 symbols for both aggregation values.
+For the 1 MHz cases ``gen.py`` takes N_DBPS and N_CBPS from the rows above,
+which are those of the reference model's documentation of the format, and
+applies the model's layout rule (``kdmodel.ldpc.layout``) to them, because the
+model on this branch has no 1 MHz rates yet. The 1 MHz SIG layout and CRC
+entries come from the boot table file like the others.
 ``tb_sig`` runs each vector through an access-point (8 MHz, MCS 9) and a
 station (4 MHz, MCS 7) parameter set at once, with random beat sizes, enable
 gaps, late formats, missing detection pulses, and flushes and resets in the
@@ -336,8 +358,13 @@ the abandoned PPDU's offset out.
    * - ``ldpc``, ``ldpc_extra``, ``ldpc_disabled_*``
      - LDPC with ``cfg.ldpc_enable`` clear, which must be unsupported with an
        end
+   * - ``ldpc_1m_m<m>_a<a>_x<x>_l<n>``
+     - 1 MHz, MCS 0 to 10, aggregation 0 with LENGTH 1, 100 and 511,
+       aggregation 1 with LENGTH 1, 2, 37 and 511, extra-symbol bit clear and
+       set
    * - ``random_*``
-     - random SIGs, LDPC among them, with the enable set or clear
+     - random SIGs, LDPC among them, with the enable set or clear, the last
+       60 of them at 1 MHz
 
 The bench checks ``ctx.ldpc`` in every vector, every layout field against the
 model for every LDPC SIG that the model maps, and a zero layout for every BCC
@@ -346,3 +373,28 @@ split a count unevenly over their codewords. The checker asserts at every
 ``done`` of a supported LDPC PPDU that the codewords carry exactly N_pld
 information bits and fill exactly N_avbits, and that no PPDU is both
 punctured and repeated.
+
+.. list-table:: 1 MHz cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``rate_1m_m<m>_a<a>_l<n>_g<g>``
+     - MCS 0 to 10, aggregation 0 with LENGTH 1, 100 and 511, aggregation 1
+       with LENGTH 1, 37 and 511, both guard intervals, with the reserved and
+       extra-symbol bits set as a transmitter sends them
+   * - ``1m_reserved_bit_clear``
+     - the reserved bit received as 0, which is not checked
+   * - ``1m_crc_data_bit``, ``1m_crc_field_bit``
+     - a data bit and a CRC bit flipped
+   * - ``1m_two_streams``, ``1m_four_streams``, ``1m_stbc``, ``1m_ndp``
+     - unsupported with a computed end
+   * - ``1m_stbc_odd_streams``, ``1m_reserved_mcs11``, ``12``, ``15``
+     - no computable end
+   * - ``1m_id_filter_on``
+     - ID filter on with a pair that would not match, which the SIG passes
+   * - ``1m_ldpc_disabled``
+     - LDPC at MCS 10 with the enable clear
+   * - ``1m_longest``, ``1m_longest_wrap``
+     - 511 bytes at MCS 10 (684 symbols), with a timing offset and with the
+       end wrapping the sample index

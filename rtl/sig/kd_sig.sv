@@ -24,7 +24,7 @@ module kd_sig
   localparam int unsigned CRC_W = 8;
   localparam int unsigned NUMERATOR_W = 13;
   localparam int unsigned PRODUCT_W = NUMERATOR_W + kd_sig_rate_pkg::RECIPROCAL_W;
-  localparam int unsigned QUOTIENT_W = 9;
+  localparam int unsigned QUOTIENT_W = NSYM_W;
   localparam int unsigned FULL_NDBPS_W = kd_sig_rate_pkg::FULL_NDBPS_W;
   localparam int unsigned UNITS_W = 14;
   localparam int unsigned PIPE_STAGES = 5;
@@ -32,11 +32,19 @@ module kd_sig
   // Durations in eighths of T_u (half a short guard interval)
   localparam int unsigned UNITS_LTF1 = 20;
   localparam int unsigned UNITS_SIG = 20;
+  localparam int unsigned UNITS_LTF1_1MHZ = 40;
+  localparam int unsigned UNITS_SIG_1MHZ = 60;
   localparam int unsigned UNITS_SYMBOL = 10;
   localparam int unsigned UNITS_SHORT_SYMBOL = 9;
   localparam int unsigned UNITS_PER_TU_LOG2 = 3;
 
   typedef logic [FIELD_W-1:0] field_t;
+
+  // Width of the PPDU
+  logic narrow;
+  logic [BIT_COUNT_W-1:0] sig_length;
+  kd_fmt_e format_now;
+  logic [2:0] rate_width;
 
   // Collection state
   logic [SIG_BITS-1:0] sig_bits;
@@ -92,6 +100,12 @@ module kd_sig
   logic ldpc_done;
   logic ldpc_idle;
   kd_ldpc_params_t ldpc_params;
+
+  // The 1 MHz format follows from the width, with its own SIG length and layout
+  assign narrow = (cfg.bw == BW_1MHZ);
+  assign sig_length = narrow ? BIT_COUNT_W'(SIG_1M_BITS) : BIT_COUNT_W'(SIG_BITS);
+  assign format_now = narrow ? FMT_1M : format_latched;
+  assign rate_width = narrow ? 3'(BW_1MHZ) : 3'(fields_1.bw);
 
   // Latch the STF end
   always_ff @(posedge clk) begin
@@ -165,7 +179,7 @@ module kd_sig
         position = bit_count;
         register = (bit_count == '0) ? tables.crc.init : crc_register;
         for (int k = 0; k < MAX_BITS_PER_BEAT; k++) begin
-          if (k < int'(bits.count) && position < BIT_COUNT_W'(SIG_BITS)) begin
+          if (k < int'(bits.count) && position < sig_length) begin
             if (position < BIT_COUNT_W'(tables.crc.covered_bits)) begin
               register = crc_step(register, bits.bits[k], tables.crc.polynomial);
             end
@@ -174,7 +188,7 @@ module kd_sig
         end
         bit_count <= position;
         crc_register <= register;
-        collected <= bits.last || position == BIT_COUNT_W'(SIG_BITS);
+        collected <= bits.last || position == sig_length;
       end
     end
   end
@@ -183,14 +197,14 @@ module kd_sig
   always_ff @(posedge clk) begin
     if (unit.enable && bits.valid && bits.sig_mode && !collected) begin
       for (int k = 0; k < MAX_BITS_PER_BEAT; k++) begin
-        if (k < int'(bits.count) && int'(bit_count) + k < SIG_BITS) begin
+        if (k < int'(bits.count) && int'(bit_count) + k < int'(sig_length)) begin
           sig_bits[int'(bit_count)+k] <= bits.bits[k];
         end
       end
     end
   end
 
-  assign parse_start = collected && format_seen;
+  assign parse_start = collected && (format_seen || narrow);
 
   // Stage 1: extract the fields
   always_ff @(posedge clk) begin
@@ -199,8 +213,8 @@ module kd_sig
     logic [FIELD_W-1:0] crc_received;
     logic [FIELD_W-1:0] crc_expected;
     if (unit.enable && parse_start) begin
-      layout = tables.sig_layout[format_latched];
-      fields_1.fmt <= format_latched;
+      layout = tables.sig_layout[format_now];
+      fields_1.fmt <= format_now;
       fields_1.mu <= field_value(sig_bits, layout[FIELD_MU_SU]) != '0;
       fields_1.stbc <= field_value(sig_bits, layout[FIELD_STBC]) != '0;
       fields_1.uplink <= field_value(sig_bits, layout[FIELD_UPLINK]) != '0;
@@ -226,7 +240,7 @@ module kd_sig
       end
       crc_ok_1 <= ((crc_received ^ crc_expected) & field_mask(
           layout[FIELD_CRC].width
-      )) == '0 && bit_count == BIT_COUNT_W'(SIG_BITS);
+      )) == '0 && bit_count == sig_length;
     end
   end
 
@@ -238,10 +252,16 @@ module kd_sig
     logic pair_match0;
     logic pair_match1;
     logic ldpc_allowed;
+    logic width_ok;
+    logic mcs_ok;
     if (unit.enable && stage_valid[0]) begin
       n_ss_index = fields_1.stbc ? {1'b0, fields_1.nsts[1]} : fields_1.nsts;
       odd_stbc = fields_1.stbc && !fields_1.nsts[0];
-      n_dbps = odd_stbc ? '0 : kd_sig_rate_pkg::N_DBPS_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];
+      n_dbps = odd_stbc ? '0 : kd_sig_rate_pkg::N_DBPS_TABLE[rate_width][fields_1.mcs][n_ss_index];
+
+      // A 1 MHz SIG has no bandwidth field, and MCS 10 exists there in both builds
+      width_ok = narrow || (kd_bw_e'(fields_1.bw) == cfg.bw && kd_bw_e'(fields_1.bw) <= MAX_BW);
+      mcs_ok = 32'(fields_1.mcs) <= MAX_MCS || (narrow && fields_1.mcs == 4'd10);
 
       // Take LDPC only when enabled and the SIG leaves at least one data symbol to map
       ldpc_allowed = cfg.ldpc_enable && (fields_1.aggregation ?
@@ -256,12 +276,13 @@ module kd_sig
       crc_ok_2 <= crc_ok_1;
       end_valid_2 <= crc_ok_1 && n_dbps != '0;
       supported_2 <= crc_ok_1 && n_dbps != '0 && (!fields_1.coding || ldpc_allowed) && !fields_1.mu
-          && !fields_1.stbc && fields_1.nsts == '0 && !fields_1.ndp && kd_bw_e'(fields_1.bw) == cfg.bw
-          && kd_bw_e'(fields_1.bw) <= MAX_BW && 32'(fields_1.mcs) <= MAX_MCS;
-      id_match_2 <= !cfg.id_filter_enable || pair_match0 || pair_match1;
+          && !fields_1.stbc && fields_1.nsts == '0 && !fields_1.ndp && width_ok && mcs_ok;
+
+      // A 1 MHz SIG carries no ID, so it passes the ID filter
+      id_match_2 <= !cfg.id_filter_enable || narrow || pair_match0 || pair_match1;
       n_dbps_2 <= n_dbps;
-      n_cbps_2 <= kd_sig_rate_pkg::N_CBPS_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];
-      reciprocal_2 <= kd_sig_rate_pkg::RECIPROCAL_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];
+      n_cbps_2 <= kd_sig_rate_pkg::N_CBPS_TABLE[rate_width][fields_1.mcs][n_ss_index];
+      reciprocal_2 <= kd_sig_rate_pkg::RECIPROCAL_TABLE[rate_width][fields_1.mcs][n_ss_index];
       numerator_2 <= NUMERATOR_W'(SERVICE_BITS) + {fields_1.length, 3'b000}
           + (fields_1.coding ? NUMERATOR_W'(0) : NUMERATOR_W'(TAIL_BITS));
       n_ltf_2 <= (fields_1.nsts == 2'd0) ? 3'd1 : (fields_1.nsts == 2'd1) ? 3'd2 : 3'd4;
@@ -331,7 +352,10 @@ module kd_sig
     logic [DATA_BITS_W-1:0] aggregate_bits;
     if (unit.enable && stage_valid[4]) begin
       preamble = UNITS_W'(UNITS_LTF1 + UNITS_SIG);
-      if (fields_2.fmt == FMT_LONG) begin
+      if (fields_2.fmt == FMT_1M) begin
+        preamble = UNITS_W'(UNITS_LTF1_1MHZ + UNITS_SIG_1MHZ) +
+            UNITS_W'(UNITS_SYMBOL) * (UNITS_W'(n_ltf_2) - UNITS_W'(1));
+      end else if (fields_2.fmt == FMT_LONG) begin
         preamble = preamble + UNITS_W'(UNITS_SYMBOL) * (UNITS_W'(n_ltf_2) + UNITS_W'(2));
       end else begin
         preamble = preamble + UNITS_W'(UNITS_SYMBOL) * (UNITS_W'(n_ltf_2) - UNITS_W'(1));
@@ -414,7 +438,7 @@ module kd_sig
     int unsigned shift;
     logic [INDEX_W-1:0] start;
     if (publish) begin
-      shift = UNITS_PER_TU_LOG2 + int'(cfg.bw);
+      shift = fft_log2(cfg.bw) - UNITS_PER_TU_LOG2;
       start = offset_own ? stf_end + INDEX_W'(offset) : stf_end;
       result.crc_ok <= crc_ok_2;
       result.supported <= supported_2;
@@ -426,7 +450,7 @@ module kd_sig
 
       result.ctx.tag <= unit.tag;
       result.ctx.fmt <= fields_2.fmt;
-      result.ctx.bw <= kd_bw_e'(fields_2.bw);
+      result.ctx.bw <= (fields_2.fmt == FMT_1M) ? BW_1MHZ : kd_bw_e'(fields_2.bw);
       result.ctx.mcs <= fields_2.mcs;
       result.ctx.modulation <= mcs_modulation(fields_2.mcs);
       result.ctx.rate <= mcs_rate(fields_2.mcs);

@@ -3,25 +3,28 @@
 package kd_sig_rate_pkg;
   import kd_pkg::*;
 
-  localparam int unsigned WIDTHS = 4;
+  localparam int unsigned WIDTHS = 5;
+  localparam int unsigned WIDTH_1MHZ = 4;
+  localparam int unsigned MCS_REPEAT = 10;
   localparam int unsigned RATE_MCS = 16;
   localparam int unsigned STREAMS = 4;
   localparam int unsigned FULL_NDBPS_W = 14;
   localparam int unsigned RECIPROCAL_SHIFT = 26;
-  localparam int unsigned RECIPROCAL_W = 22;
+  localparam int unsigned RECIPROCAL_W = 24;
   localparam int unsigned FULL_NCBPS_W = 14;
 
   typedef logic [WIDTHS-1:0][RATE_MCS-1:0][STREAMS-1:0][FULL_NDBPS_W-1:0] ndbps_table_t;
   typedef logic [WIDTHS-1:0][RATE_MCS-1:0][STREAMS-1:0][FULL_NCBPS_W-1:0] ncbps_table_t;
   typedef logic [WIDTHS-1:0][RATE_MCS-1:0][STREAMS-1:0][RECIPROCAL_W-1:0] reciprocal_table_t;
 
-  // Data tones at 2, 4, 8 and 16 MHz
+  // Data tones at 2, 4, 8, 16 and 1 MHz, rows in kd_bw_e order
   function automatic int data_tones(int width);
     case (width)
       0: return 52;
       1: return 108;
       2: return 234;
-      default: return 468;
+      3: return 468;
+      default: return 24;
     endcase
   endfunction
 
@@ -57,6 +60,7 @@ package kd_sig_rate_pkg;
   // Zero marks a reserved MCS, or a width, MCS and stream count whose N_DBPS is not an integer
   function automatic int n_dbps_entry(int width, int mcs, int streams);
     int coded;
+    if (width == WIDTH_1MHZ && mcs == MCS_REPEAT) return 6 * streams;
     if (mcs > 9) return 0;
     coded = data_tones(width) * mcs_bits(mcs) * streams * mcs_numerator(mcs);
     if (coded % mcs_denominator(mcs) != 0) return 0;
@@ -91,13 +95,18 @@ package kd_sig_rate_pkg;
     return table_out;
   endfunction
 
-  // Coded bits per symbol, 0 for a reserved MCS
+  // Coded bits per symbol, 0 for a reserved MCS. MCS 10 gives the bits before the repetition,
+  // which is what the LDPC layout takes.
   function automatic ncbps_table_t build_n_cbps();
     ncbps_table_t table_out;
     for (int w = 0; w < WIDTHS; w++) begin
       for (int m = 0; m < RATE_MCS; m++) begin
         for (int s = 0; s < STREAMS; s++) begin
-          table_out[w][m][s] = (m > 9) ? '0 : FULL_NCBPS_W'(data_tones(w) * mcs_bits(m) * (s + 1));
+          if (w == WIDTH_1MHZ && m == MCS_REPEAT) begin
+            table_out[w][m][s] = FULL_NCBPS_W'(12 * (s + 1));
+          end else begin
+            table_out[w][m][s] = (m > 9) ? '0 : FULL_NCBPS_W'(data_tones(w) * mcs_bits(m) * (s + 1));
+          end
         end
       end
     end

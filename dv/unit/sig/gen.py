@@ -14,10 +14,16 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from kdmodel import ldpc, phy  # noqa: E402
 
 FIELDS = ("MU_SU", "STBC", "UPLINK", "BW", "NSTS", "ID", "SGI", "CODING", "LDPC_EXTRA", "MCS",
-          "SMOOTHING", "AGGREGATION", "LENGTH", "RESPONSE", "TRAVELING", "NDP", "CRC", "TAIL")
+          "SMOOTHING", "AGGREGATION", "LENGTH", "RESPONSE", "TRAVELING", "NDP", "CRC", "TAIL",
+          "RESERVED")
+DATA_FIELDS = tuple(name for name in FIELDS if name not in ("CRC", "TAIL"))
+FMT_1M = 2
+BW_1MHZ = 4
+SIG_LENGTH = {0: 48, 1: 48, FMT_1M: 36}
+LAYOUT_BASE = {0: 0x400, 1: 0x480, FMT_1M: 0x580}
 SERVICE_BITS = 8
 TAIL_BITS = 6
-DATA_TONES = {0: 52, 1: 108, 2: 234, 3: 468}
+DATA_TONES = {0: 52, 1: 108, 2: 234, 3: 468, BW_1MHZ: 24}
 MCS_RATES = [(1, Fraction(1, 2)), (2, Fraction(1, 2)), (2, Fraction(3, 4)), (4, Fraction(1, 2)),
              (4, Fraction(3, 4)), (6, Fraction(2, 3)), (6, Fraction(3, 4)), (6, Fraction(5, 6)),
              (8, Fraction(3, 4)), (8, Fraction(5, 6))]
@@ -77,9 +83,39 @@ def ldpc_edges():
     return edges
 
 
+def ldpc_layout_1mhz(values):
+    """The model's layout rule applied with the 1 MHz N_CBPS and N_DBPS of the documents, MCS 10
+    with 12 and 6, the bits before the repetition."""
+    mcs = values["MCS"]
+    if mcs > 10:
+        return None
+    if mcs == 10:
+        n_cbps, n_dbps, rate = 12, 6, (1, 2)
+    else:
+        bits, rate = MCS_RATES[mcs]
+        n_cbps = DATA_TONES[BW_1MHZ] * bits
+        n_dbps = int(n_cbps * rate)
+        rate = (rate.numerator, rate.denominator)
+    extra = int(bool(values["LDPC_EXTRA"]))
+    length = values["LENGTH"]
+    if values["AGGREGATION"]:
+        n_sym_init = length - extra
+        if n_sym_init < 1:
+            return None
+    else:
+        if length < 1:
+            return None
+        n_sym_init = -(-(8 * length + SERVICE_BITS) // n_dbps)
+    return ldpc.layout(n_sym_init, n_sym_init * n_dbps, n_cbps, rate, extra)
+
+
 def ldpc_layout(values):
     """The model's codeword layout of an LDPC SIG with one stream, or None."""
-    if not values["CODING"] or values["STBC"] or values["NSTS"] or values["BW"] not in WIDTH_MHZ:
+    if not values["CODING"] or values["STBC"] or values["NSTS"]:
+        return None
+    if values["FMT"] == FMT_1M:
+        return ldpc_layout_1mhz(values)
+    if values["BW"] not in WIDTH_MHZ:
         return None
     return ldpc.codeword_params(WIDTH_MHZ[values["BW"]], values["MCS"], values["AGGREGATION"],
                                 values["LENGTH"], values["LDPC_EXTRA"])
@@ -92,13 +128,13 @@ def read_tables():
         if len(text) == 2:
             memory[int(text[0], 16)] = int(text[1], 16)
     layout = []
-    for fmt in range(2):
+    for fmt in range(3):
         entries = {}
         for index, name in enumerate(FIELDS):
-            data = memory.get(0x400 + fmt * 0x80 + index * 4, 0)
+            data = memory.get(LAYOUT_BASE[fmt] + index * 4, 0)
             entries[name] = (data & 0x3F, (data >> 8) & 0xF)
         layout.append(entries)
-    crc = memory[0x500]
+    crc = {0: memory[0x500], 1: memory[0x500], FMT_1M: memory[0x504]}
     return layout, crc
 
 
@@ -116,11 +152,11 @@ def crc_value(bits, crc):
 
 def pack(layout, crc, fmt, values):
     bits = [0] * 48
-    for name in FIELDS[:-2]:
+    for name in DATA_FIELDS:
         offset, width = layout[fmt][name]
         for i in range(width):
             bits[offset + i] = (values.get(name, 0) >> i) & 1
-    result = crc_value(bits, crc)
+    result = crc_value(bits, crc[fmt])
     offset, width = layout[fmt]["CRC"]
     for i in range(width):
         bits[offset + i] = (result >> (7 - i)) & 1
@@ -130,17 +166,21 @@ def pack(layout, crc, fmt, values):
 def unpack(layout, crc, fmt, bits):
     """Fields and CRC check of 48 received bits, a truncated CRC can miss an error."""
     values = {"FMT": fmt}
-    for name in FIELDS[:-2]:
+    for name in DATA_FIELDS:
         offset, width = layout[fmt][name]
         values[name] = sum(bits[offset + i] << i for i in range(width))
-    result = crc_value(bits, crc)
+    result = crc_value(bits, crc[fmt])
     offset, width = layout[fmt]["CRC"]
     crc_ok = int(all(bits[offset + i] == (result >> (7 - i)) & 1 for i in range(width)))
     return values, crc_ok
 
 
 def n_dbps(width, mcs, streams):
-    if mcs > 9 or streams == 0:
+    if streams == 0:
+        return None
+    if width == BW_1MHZ and mcs == 10:
+        return 6 * streams
+    if mcs > 9:
         return None
     bits, rate = MCS_RATES[mcs]
     value = DATA_TONES[width] * bits * streams * rate
@@ -150,10 +190,11 @@ def n_dbps(width, mcs, streams):
 def expected(values, cfg, build):
     """Return the expected result of one SIG, parsed from its own fields."""
     max_bw, max_mcs = BUILDS[build]
+    narrow = values["FMT"] == FMT_1M
     n_sts = values["NSTS"] + 1
     stbc = values["STBC"]
     streams = n_sts // 2 if stbc and n_sts % 2 == 0 else (0 if stbc else n_sts)
-    rate = n_dbps(values["BW"], values["MCS"], streams)
+    rate = n_dbps(BW_1MHZ if narrow else values["BW"], values["MCS"], streams)
     length = values["LENGTH"]
     ldpc = values["CODING"]
     n_sym = 0
@@ -173,18 +214,23 @@ def expected(values, cfg, build):
     ldpc_ok = cfg["ldpc_enable"] and layout is not None
     if layout is not None and not values["NDP"]:
         n_sym = layout.n_sym
+    # A 1 MHz SIG has no bandwidth field, and MCS 10 exists there in both builds
+    width_ok = narrow or (values["BW"] == cfg["bw"] and values["BW"] <= max_bw)
+    mcs_ok = values["MCS"] <= max_mcs or (narrow and values["MCS"] == 10)
     supported = (rate is not None and (not ldpc or ldpc_ok) and not values["MU_SU"] and not stbc
-                 and values["NSTS"] == 0 and not values["NDP"] and values["BW"] == cfg["bw"]
-                 and values["BW"] <= max_bw and values["MCS"] <= max_mcs)
+                 and values["NSTS"] == 0 and not values["NDP"] and width_ok and mcs_ok)
     pairs = [(cfg["en0"], cfg["id0"], cfg["ul0"]), (cfg["en1"], cfg["id1"], cfg["ul1"])]
-    id_match = not cfg["id_filter"] or any(
+    id_match = not cfg["id_filter"] or narrow or any(
         en and ident == values["ID"] and up == values["UPLINK"] for en, ident, up in pairs)
-    t_u = 64 << cfg["bw"]
+    t_u = 32 if cfg["bw"] == BW_1MHZ else 64 << cfg["bw"]
     t_cp = t_u // 4
     t_s = t_u + t_cp
     n_ltf = {1: 1, 2: 2, 3: 4, 4: 4}[n_sts]
     preamble = 2 * t_cp + 2 * t_u + 2 * t_s
-    if values["FMT"]:
+    if narrow:
+        # LTF1 of four symbols and SIG of six: 400 samples after the STF
+        preamble = 10 * t_s + t_s * (n_ltf - 1)
+    elif values["FMT"]:
         preamble += t_s * (2 + n_ltf)
     else:
         preamble += t_s * (n_ltf - 1)
@@ -220,16 +266,16 @@ def main():
     offset_rng = random.Random(2025)
 
     with open(build / "sig_tables.txt", "w") as handle:
-        for fmt in range(2):
+        for fmt in range(3):
             for name in FIELDS:
                 offset, width = layout[fmt][name]
                 handle.write(f"{width:x} {offset:x}\n")
-        handle.write(f"{crc:08x}\n")
+        handle.write(f"{crc[0]:08x}\n{crc[FMT_1M]:08x}\n")
 
     cases = []
 
     def base(**changes):
-        values = {name: 0 for name in FIELDS[:-2]}
+        values = {name: 0 for name in DATA_FIELDS}
         values.update(FMT=0, ID=90, MCS=0, LENGTH=100)
         values.update(changes)
         return values
@@ -363,10 +409,47 @@ def main():
             base(BW=2, MCS=9, CODING=1, LENGTH=length),
             config(bw=2, ldpc_enable=0, stf_end=ldpc_rng.randrange(1 << 24)))
 
+    # S1G_1M SIGs over MCS 0 to 10, lengths, aggregation and guard interval
+    for mcs in range(11):
+        for aggregation, length in ((0, 1), (0, 100), (0, 511), (1, 1), (1, 37), (1, 511)):
+            for sgi in (0, 1):
+                add(f"rate_1m_m{mcs}_a{aggregation}_l{length}_g{sgi}",
+                    base(FMT=FMT_1M, MCS=mcs, AGGREGATION=aggregation, LENGTH=length, SGI=sgi,
+                         LDPC_EXTRA=1, RESERVED=1), config(bw=BW_1MHZ))
+    add("1m_reserved_bit_clear", base(FMT=FMT_1M, MCS=2, RESERVED=0), config(bw=BW_1MHZ))
+    add("1m_crc_data_bit", base(FMT=FMT_1M, MCS=3), config(bw=BW_1MHZ), corrupt=9)
+    add("1m_crc_field_bit", base(FMT=FMT_1M, MCS=10), config(bw=BW_1MHZ),
+        corrupt=layout[FMT_1M]["CRC"][0] + 2)
+    add("1m_two_streams", base(FMT=FMT_1M, NSTS=1, MCS=1, LENGTH=200), config(bw=BW_1MHZ))
+    add("1m_four_streams", base(FMT=FMT_1M, NSTS=3, MCS=10, LENGTH=20), config(bw=BW_1MHZ))
+    add("1m_stbc", base(FMT=FMT_1M, STBC=1, NSTS=1, MCS=0, LENGTH=40), config(bw=BW_1MHZ))
+    add("1m_stbc_odd_streams", base(FMT=FMT_1M, STBC=1, MCS=0), config(bw=BW_1MHZ))
+    add("1m_ndp", base(FMT=FMT_1M, NDP=1, LENGTH=0), config(bw=BW_1MHZ))
+    for mcs in (11, 12, 15):
+        add(f"1m_reserved_mcs{mcs}", base(FMT=FMT_1M, MCS=mcs), config(bw=BW_1MHZ))
+    add("1m_id_filter_on", base(FMT=FMT_1M, MCS=10, LENGTH=30), config(bw=BW_1MHZ, id_filter=1,
+                                                                        en0=1, id0=17))
+    add("1m_ldpc_disabled", base(FMT=FMT_1M, CODING=1, MCS=10, LENGTH=30), config(bw=BW_1MHZ))
+    add("1m_longest", base(FMT=FMT_1M, MCS=10, LENGTH=511), config(bw=BW_1MHZ, sto=-9,
+                                                                    sto_mode=OFFSET_OWN))
+    add("1m_longest_wrap", base(FMT=FMT_1M, MCS=10, LENGTH=511, SGI=1),
+        config(bw=BW_1MHZ, stf_end=(1 << 24) - 100))
+    add("1m_offset_other_tag", base(FMT=FMT_1M, MCS=4, LENGTH=90),
+        config(bw=BW_1MHZ, sto=7, sto_mode=OFFSET_OTHER))
+    for mcs in range(11):
+        for aggregation, lengths in ((0, (1, 100, 511)), (1, (1, 2, 37, 511))):
+            for extra in (0, 1):
+                for length in lengths:
+                    add(f"ldpc_1m_m{mcs}_a{aggregation}_x{extra}_l{length}",
+                        base(FMT=FMT_1M, MCS=mcs, CODING=1, LDPC_EXTRA=extra,
+                             AGGREGATION=aggregation, LENGTH=length, SGI=(mcs + length) % 2),
+                        config(bw=BW_1MHZ, ldpc_enable=1, stf_end=ldpc_rng.randrange(1 << 24),
+                               sto=ldpc_rng.randrange(-20, 20), sto_mode=OFFSET_OWN))
+
     # Random SIGs
-    for number in range(200):
-        values = base(FMT=rng.randrange(2))
-        for name in FIELDS[:-2]:
+    for number in range(260):
+        values = base(FMT=rng.randrange(2) if number < 200 else FMT_1M)
+        for name in DATA_FIELDS:
             offset, width = layout[values["FMT"]][name]
             if width:
                 values[name] = rng.randrange(1 << width)
@@ -376,22 +459,23 @@ def main():
                 values[name] = 0
         if rng.random() < 0.6:
             values["NSTS"] = 0
-        cfg = config(bw=rng.randrange(3), id_filter=rng.randrange(2), id0=values["ID"] ^ (
+        cfg = config(bw=BW_1MHZ if number >= 200 else rng.randrange(3),
+                     id_filter=rng.randrange(2), id0=values["ID"] ^ (
             rng.randrange(2)), ul0=rng.randrange(2), en1=rng.randrange(2),
             id1=rng.randrange(512), ul1=rng.randrange(2))
-        if rng.random() < 0.5:
+        if rng.random() < 0.5 and cfg["bw"] != BW_1MHZ:
             values["BW"] = cfg["bw"]
         cfg.update(sto=offset_rng.randrange(-128, 128), sto_mode=offset_rng.randrange(7),
                    ldpc_enable=offset_rng.randrange(2))
-        add(f"random_{number}", values, cfg, corrupt=rng.randrange(48) if rng.random() < 0.1
-            else None)
+        add(f"random_{number}", values, cfg,
+            corrupt=rng.randrange(SIG_LENGTH[values["FMT"]]) if rng.random() < 0.1 else None)
 
     layouts = 0
     spread = 0
     with open(build / "sig_vectors.txt", "w") as handle:
         for index, (name, values, cfg, corrupt) in enumerate(cases):
             fmt = values["FMT"]
-            for field in FIELDS[:-2]:
+            for field in DATA_FIELDS:
                 if layout[fmt][field][1] == 0:
                     values[field] = 0
                 else:

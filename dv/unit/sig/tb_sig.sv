@@ -173,6 +173,10 @@ module tb_sig;
     end
   end
 
+  // CRC configuration of each SIG length, chosen by the width as the controller does
+  kd_crc_cfg_t crc_wide;
+  kd_crc_cfg_t crc_narrow;
+
   // Load the layout and CRC tables
   task automatic load_tables();
     int file;
@@ -189,7 +193,10 @@ module tb_sig;
       end
     end
     if ($fscanf(file, "%h", crc) != 1) $fatal(1, "tb_sig: bad CRC line");
-    tables.crc = kd_crc_cfg_t'(crc[29:0]);
+    crc_wide = kd_crc_cfg_t'(crc[29:0]);
+    if ($fscanf(file, "%h", crc) != 1) $fatal(1, "tb_sig: bad 1 MHz CRC line");
+    crc_narrow = kd_crc_cfg_t'(crc[29:0]);
+    tables.crc <= crc_wide;
     $fclose(file);
   endtask
 
@@ -281,11 +288,13 @@ module tb_sig;
     end
   endtask
 
-  // Drive one SIG: format and the 48 bits in random beats
+  // Drive one SIG: format and its 48 or 36 bits in random beats
   task automatic drive_sig(input logic [SIG_BITS-1:0] word, input int fmt, input bit late_format,
                            input int stop_after);
     int position;
     int count;
+    int length;
+    length = (fmt == FMT_1M) ? SIG_1M_BITS : SIG_BITS;
     if (!late_format) begin
       eq_status.format <= kd_fmt_e'(fmt);
       eq_status.format_valid <= 1'b1;
@@ -293,9 +302,9 @@ module tb_sig;
       eq_status.format_valid <= 1'b0;
     end
     position = 0;
-    while (position < SIG_BITS && position < stop_after) begin
+    while (position < length && position < stop_after) begin
       count = $urandom_range(1, MAX_BITS_PER_BEAT);
-      if (position + count > SIG_BITS) count = SIG_BITS - position;
+      if (position + count > length) count = length - position;
       // Hold the enable low now and then, nothing may move
       if ($urandom_range(0, 5) == 0) begin
         bits.valid <= 1'b0;
@@ -307,16 +316,16 @@ module tb_sig;
       bits.sig_mode <= 1'b1;
       bits.count <= BEAT_COUNT_W'(count);
       bits.bits <= MAX_BITS_PER_BEAT'(word >> position);
-      bits.last <= position + count == SIG_BITS;
+      bits.last <= position + count == length;
       @(posedge clk);
       position += count;
-      if ($urandom_range(0, 1) == 0 || position >= SIG_BITS || position >= stop_after) begin
+      if ($urandom_range(0, 1) == 0 || position >= length || position >= stop_after) begin
         bits.valid <= 1'b0;
         bits.last  <= 1'b0;
         @(posedge clk);
       end
     end
-    if (late_format && stop_after >= SIG_BITS) begin
+    if (late_format && stop_after >= length) begin
       repeat (3) @(posedge clk);
       eq_status.format <= kd_fmt_e'(fmt);
       eq_status.format_valid <= 1'b1;
@@ -535,6 +544,7 @@ module tb_sig;
       end
 
       cfg.bw <= kd_bw_e'(bw);
+      tables.crc <= (kd_bw_e'(bw) == BW_1MHZ) ? crc_narrow : crc_wide;
       cfg.ldpc_enable <= ldpc_enable[0];
       cfg.id_filter_enable <= id_filter[0];
       cfg.match_enable0 <= en0[0];
