@@ -89,6 +89,34 @@ returns to LISTEN at once. An unsupported PPDU, or one refused by the ID filter
 (``cfg.id_filter_enable`` and not ``id_match``), sleeps to the computed end. Any other PPDU
 enters DATA, and the back state goes to RUN.
 
+1 MHz preamble
+--------------
+
+With ``cfg.bw`` at 1 MHz the front state machine keeps its shape, and PREAMBLE covers LTF1A to
+LTF1D and the six SIG symbols. A symbol lasts 1,280 cycles there and the work on it about 150, so
+the controller enables some units for each window burst only, as ``kd_sync`` reports it with
+``window_issue`` and the window's tag:
+
+* ``kd_chest`` from the cycle after an LTF1 burst of the front PPDU starts,
+* eq, demap, dint, vit and sig from the cycle after a SIG burst starts, inside the SIG window, and
+  ``kd_chest`` with them, because the equalizer reads the channel weights through the estimator's
+  enabled read port.
+
+Each burst enable holds for at least 32 cycles after its burst starts, which covers the burst's way
+through the FFT, and then until the FFT and the units it enables report idle. sync and fft stay
+enabled through the whole preamble as at the other widths. In the detection cycle, in DATA and while
+the back end runs, every unit is enabled as at the other widths. A unit whose enable drops between
+bursts holds its state, as every unit does with its enable low.
+
+``kd_chest`` checks LTF1 against the configured width's sequence at every width and reports a PPDU
+that fails with ``EV_UNSUPPORTED`` and its tag on ``chest_event``. In PREAMBLE such an event of the
+front PPDU ends it with ``rx_end`` unsupported, and the front returns to LISTEN in the next cycle,
+because no computed end exists yet. The preamble units are flushed as after a SIG failure, and
+``cca_busy`` drops with the PPDU term. An event with another tag, or outside PREAMBLE, is ignored.
+
+The SIG report of a 1 MHz PPDU carries the format S1G_1M, which ``RXV3`` and ``rxv_format`` show.
+Counters and the interrupt work as at the other widths.
+
 Terminal events
 ---------------
 
@@ -221,6 +249,85 @@ While ``CTRL.RX_EN`` is low in LISTEN, the gain loop, the ring and the detector 
 the ring takes no samples. When it is set again, the detector rebuilds without history (see
 ``doc/det.rst``), so a PPDU is detected when its STF starts four STF periods (T_u) or more after
 the write.
+
+Duty counters
+-------------
+
+Duty counter u adds one for every cycle in which the enable of unit u is high
+(``doc/registers.rst``, Counters). For one PPDU at 2, 4 or 8 MHz, received
+while ``CTRL.RX_EN`` stays set and no other PPDU is in flight, the enables
+follow from five cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Meaning
+     - At the ports
+   * - D
+     - detection
+     - ``rx_start`` in cycle D + 2
+   * - W
+     - first cycle of the SIG window, the cycle after the SIG1 burst starts
+     - none; the burst start follows from the SIG1 window position and the burst rule of
+       ``doc/sync.rst``
+   * - S
+     - SIG report
+     - ``rxv_sig_valid`` in S + 2 for a good SIG, ``rx_end`` in S + 2 for a SIG CRC failure or a
+       PPDU refused at its SIG
+   * - E
+     - the first cycle in which ``samples.index`` has reached the computed end
+     - the cycle after the strobe of the sample at the computed end, which lies within two
+       samples of the PPDU's true end
+   * - Q
+     - last cycle of DRAIN, four cycles after every back-end unit last turned idle
+     - for a PPDU that ends good after its computed end, Q is ``rx_end`` + 2
+
+The enabled cycles of each unit are then as follows, both ends included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units
+     - PPDU that enters DATA
+     - PPDU that fails or is refused at its SIG
+   * - agc, ring
+     - every cycle (``CTRL.RX_EN`` set)
+     - every cycle
+   * - det
+     - every cycle except D + 1 to E
+     - every cycle except D + 1 to S for a failure, D + 1 to E for a PPDU that sleeps
+   * - sync, fft, chest
+     - D to Q
+     - D to S + 2
+   * - eq, demap
+     - W to Q
+     - W to S + 2
+   * - dint, vit
+     - W to Q for BCC, W to S for LDPC
+     - W to S + 2
+   * - sig
+     - W to S + 1, and the cycle of the timing offset
+     - W to S + 2, and the cycle of the timing offset
+   * - mpdu
+     - S + 1 to Q
+     - none
+   * - ldpc
+     - S + 1 to Q for LDPC, none for BCC
+     - none
+
+A flushed unit stays enabled in the flush cycle and until it reports idle, so
+the S + 2 of the right-hand column is the earliest end. Every unit in this
+receiver answers a flush of a preamble within one cycle, so it is also the
+exact end there. A terminal event during DATA (address filter, overflow,
+carrier loss) flushes the back end in the second cycle after the event and
+moves Q accordingly. At 1 MHz the SIG units and ``kd_chest`` run per burst
+(see 1 MHz preamble), so their counts there follow from the bursts and the
+units' idle reports and are not fixed by these cycles.
+
+The duty counters therefore leave one quantity open to a verifier that sees
+only the ports: W, which rests on the measured timing of the PPDU. The
+counters of eq, demap, dint, vit and sig depend on it, the others do not.
 
 Verification
 ------------

@@ -194,6 +194,29 @@ Weaknesses found by reasoning or by probes
        unchecked. The model and the RTL read the same file, so they agree
        with each other. ``doc/model.rst`` lists what was checked and against
        what.
+   * - Duty counters
+     - The enable rule of ``doc/ctl.rst`` (Duty counters) fixes every duty counter of a PPDU at
+       2, 4 and 8 MHz from cycles a verifier sees at the ports, except the first cycle of the
+       SIG window, which follows the measured timing of the PPDU through the burst rule of
+       ``kd_sync``. The counters of eq, demap, dint, vit and sig carry that uncertainty. The
+       table was compared with the enables of three played PPDUs and one filtered PPDU in a
+       simulation with a monitor that is not part of the repository, not with a test.
+   * - Controller at 1 MHz
+     - The per-burst enables of the SIG units and of ``kd_chest`` rely on each unit keeping
+       ``idle`` low while it holds work for the next unit, and on ``kd_fft`` doing so from
+       32 cycles after the burst start. ``unit/ctl`` models the units, and no top-level
+       1 MHz test was run on this RTL. In this branch ``kd_rx_core`` ties the width-check
+       event off, because ``kd_chest`` does not yet drive it, so a PPDU of another width is
+       not ended at LTF1 there.
+   * - SIG parser at 1 MHz
+     - ``unit/sig`` takes the 1 MHz N_DBPS and N_CBPS rows from the format's documentation,
+       not from the reference model, which has no 1 MHz rates on this branch, and applies the
+       model's layout rule to them. The received reserved bit of the S1G_1M SIG is not
+       checked.
+   * - 1 MHz LDPC cap
+     - The reset value 11 of the 1 MHz field of ``LDPC_CFG`` is the 2 MHz value. It has not
+       been measured against the latency target at 1 MHz, and the reference model's
+       ``RESET_CAPS`` lists no 1 MHz cap, so ``unit/regs`` skips that comparison and says so.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
        data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads

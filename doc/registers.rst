@@ -18,8 +18,8 @@ transfer completes. A transfer can start in the first cycle after reset.
 
 * an address that is not in the map below, including any address with ``PADDR[1:0]`` not zero,
 * a write to a read-only register,
-* a write to ``CHAN`` with a width the build lacks (the access-point build refuses 3, the
-  station build refuses 2 and 3),
+* a write to ``CHAN`` with a value that is no width of the build (the access-point build refuses
+  3, 5, 6 and 7, the station build also refuses 2),
 * a write to any table unless the receiver is disabled and idle, which means ``CTRL.RX_EN`` is 0,
   the front state is LISTEN, the back state is IDLE and no PPDU is outstanding (``STATUS`` bits
   4 and 0 to 3 show this).
@@ -52,7 +52,7 @@ Register map
      - CHAN
      - RW
      - 0x00000000
-     - [1:0] channel width (0: 2 MHz, 1: 4 MHz, 2: 8 MHz)
+     - [2:0] channel width (0: 2 MHz, 1: 4 MHz, 2: 8 MHz, 4: 1 MHz)
    * - 0x00C
      - ID_MATCH0
      - RW
@@ -137,7 +137,7 @@ Register map
    * - 0x04C
      - LDPC_CFG
      - RW
-     - 0x0005080B
+     - 0x0B05080B
      - LDPC iteration cap of each width
    * - 0x050
      - LDPC_CODEWORDS
@@ -154,6 +154,11 @@ Register map
      - RO
      - 0x00000000
      - LDPC iterations summed over the decoded codewords
+   * - 0x05C
+     - RXV3
+     - RO
+     - 0x00000000
+     - Receive vector, format
    * - 0x080 + 4u
      - DUTY[u]
      - RO
@@ -190,7 +195,7 @@ BUILD
      - 2
      - 1
    * - [9:8]
-     - Widest channel (``CHAN`` coding)
+     - Widest channel of 2 MHz and up (``CHAN`` coding). Both builds also receive 1 MHz.
      - 2
      - 1
    * - [7:4]
@@ -308,13 +313,17 @@ from the next PPDU on.
    * - [20:16]
      - Iteration cap at 8 MHz
      - 5
+   * - [28:24]
+     - Iteration cap at 1 MHz
+     - 11
 
 A higher cap lengthens the decoding of a codeword that does not converge. The reset values are
 the caps that the receive latency of the interface specification is given for. The 2 MHz reset
 is 11 rather than 12 because the station decoder takes 48 cycles per iteration of a 1,944-bit
 codeword at rate 1/2, and a codeword that reaches the cap with its checks holding takes as many
 again for the check pass. At a cap of 12 such a codeword ends a 2 MHz PPDU in the station build
-after more than 768 cycles.
+after more than 768 cycles. The 1 MHz reset of 11 is the 2 MHz value and has not yet been measured
+against the latency target at 1 MHz.
 
 STATUS
 ~~~~~~
@@ -401,7 +410,7 @@ the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``
      - Bandwidth as coded in the SIG
    * - RXV0
      - 15
-     - Format (0 S1G_SHORT, 1 S1G_LONG)
+     - 1 for S1G_LONG, 0 for S1G_SHORT and S1G_1M
    * - RXV0
      - 16
      - Aggregation
@@ -450,8 +459,12 @@ the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``
    * - RXV2
      - 31
      - NDP
+   * - RXV3
+     - [1:0]
+     - Format (0 S1G_SHORT, 1 S1G_LONG, 2 S1G_1M)
 
-The SIG fields NSTS and LDPC extra symbol are not mirrored.
+The SIG fields NSTS and LDPC extra symbol are not mirrored. An S1G_1M SIG has no bandwidth, uplink
+or ID field, and those fields read 0.
 
 Counters
 ~~~~~~~~
@@ -520,24 +533,33 @@ until you write them.
      - Table
      - Bits
    * - 0x400 + 0x80 f + 4 k
-     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 17 in
+     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 18 in
        ``kd_sig_field_e`` order
      - [5:0] offset of the first air bit, [11:8] width
    * - 0x500
-     - SIG CRC
+     - CRC of the 48-bit SIG and SIG-A
      - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits
+   * - 0x504
+     - CRC of the 36-bit S1G_1M SIG
+     - as 0x500
+   * - 0x580 + 4 k
+     - SIG layout of S1G_1M, field k = 0 to 18
+     - as 0x400
    * - 0x600 + 4 w
-     - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz)
+     - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz, 3 1 MHz)
      - [5:0] count, 1 to 32
    * - 0x800 + 0x200 w + 0x10 m + 4 j
      - Pilots 2j and 2j+1 of pattern m of width w
      - [8:0] pilot 2j, [24:16] pilot 2j+1, signed subcarrier indices
 
-Addresses 0x448 to 0x47F, 0x4C8 to 0x4FF, 0x504 to 0x5FF, 0x60C to 0x7FF and 0xE00 up are
-unmapped. Unused bits read as 0.
+Addresses 0x44C to 0x47F, 0x4CC to 0x4FF, 0x508 to 0x57F, 0x5CC to 0x5FF and 0x610 to 0x7FF are
+unmapped. Unused bits read as 0. A layout entry of width 0 marks a field that the format does not
+have, and field 18 is the reserved bit of the S1G_1M SIG, which the receiver does not check. The
+controller gives the SIG parser the CRC entry of the configured width, 0x504 at 1 MHz and 0x500 at
+the other widths.
 
 The boot table shipped in ``dv/tables/kd_tables.txt`` holds stand-in traveling-pilot patterns
-for 4 and 8 MHz (widths 1 and 2 at 0xA00 and 0xC00). They were built by a rule, not taken from
+for 4, 8 and 1 MHz (widths 1, 2 and 3 at 0xA00, 0xC00 and 0xE00). They were built by a rule, not taken from
 the standard, and must be replaced by the standard's patterns before you use the receiver at
 those widths with traveling pilots. ``doc/model.rst`` lists which rows of the file were checked
 against a statement of the standard.

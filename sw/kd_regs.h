@@ -29,6 +29,7 @@
 #define KD_REG_LDPC_CODEWORDS 0x050u
 #define KD_REG_LDPC_FAILED 0x054u
 #define KD_REG_LDPC_ITERATIONS 0x058u
+#define KD_REG_RXV3 0x05Cu
 #define KD_REG_DUTY_BASE 0x080u
 #define KD_REG_EVENT_BASE 0x0C0u
 
@@ -85,10 +86,11 @@
 #define KD_CTRL_RESET 0x00000010u
 
 /* CHAN */
-#define KD_CHAN_WIDTH_MASK 0x00000003u
+#define KD_CHAN_WIDTH_MASK 0x00000007u
 #define KD_CHAN_2MHZ 0u
 #define KD_CHAN_4MHZ 1u
 #define KD_CHAN_8MHZ 2u
+#define KD_CHAN_1MHZ 4u
 #define KD_CHAN_RESET 0x00000000u
 
 /* ID_MATCH0 and ID_MATCH1 */
@@ -127,10 +129,13 @@
 #define KD_LDPC_CFG_CAP_4MHZ_MASK 0x00001F00u
 #define KD_LDPC_CFG_CAP_8MHZ_SHIFT 16u
 #define KD_LDPC_CFG_CAP_8MHZ_MASK 0x001F0000u
+#define KD_LDPC_CFG_CAP_1MHZ_SHIFT 24u
+#define KD_LDPC_CFG_CAP_1MHZ_MASK 0x1F000000u
 #define KD_LDPC_CFG_CAP_2MHZ_RESET 11u
 #define KD_LDPC_CFG_CAP_4MHZ_RESET 8u
 #define KD_LDPC_CFG_CAP_8MHZ_RESET 5u
-#define KD_LDPC_CFG_RESET 0x0005080Bu
+#define KD_LDPC_CFG_CAP_1MHZ_RESET 11u
+#define KD_LDPC_CFG_RESET 0x0B05080Bu
 
 /* STATUS */
 #define KD_STATUS_FRONT_SHIFT 0u
@@ -175,6 +180,7 @@
 #define KD_RXV0_MCS_MASK 0x00001E00u
 #define KD_RXV0_BW_SHIFT 13u
 #define KD_RXV0_BW_MASK 0x00006000u
+/* Set for S1G_LONG, RXV3 gives the whole format */
 #define KD_RXV0_FORMAT (1u << 15)
 #define KD_RXV0_AGGREGATION (1u << 16)
 #define KD_RXV0_SHORT_GI (1u << 17)
@@ -204,6 +210,13 @@
 #define KD_RXV2_MU (1u << 30)
 #define KD_RXV2_NDP (1u << 31)
 
+/* RXV3 */
+#define KD_RXV3_FORMAT_SHIFT 0u
+#define KD_RXV3_FORMAT_MASK 0x00000003u
+#define KD_FORMAT_S1G_SHORT 0u
+#define KD_FORMAT_S1G_LONG 1u
+#define KD_FORMAT_S1G_1M 2u
+
 /* End reasons */
 #define KD_END_GOOD 0u
 #define KD_END_SIG_CRC 1u
@@ -214,11 +227,15 @@
 
 /* SIG layout table */
 #define KD_TBL_SIG_LAYOUT 0x400u
-#define KD_SIG_FORMATS 2u
-#define KD_SIG_FIELDS 18u
+#define KD_TBL_SIG_LAYOUT_1M 0x580u
+#define KD_SIG_FORMATS 3u
+#define KD_SIG_FIELDS 19u
 #define KD_SIG_FORMAT_STRIDE 0x80u
+/* Layout entry of S1G_SHORT (format 0) and S1G_LONG (format 1) */
 #define KD_TBL_SIG_LAYOUT_ADDR(format, field) \
   (KD_TBL_SIG_LAYOUT + KD_SIG_FORMAT_STRIDE * (uint32_t)(format) + 4u * (uint32_t)(field))
+/* Layout entry of S1G_1M */
+#define KD_TBL_SIG_LAYOUT_1M_ADDR(field) (KD_TBL_SIG_LAYOUT_1M + 4u * (uint32_t)(field))
 #define KD_SIG_LAYOUT_OFFSET_SHIFT 0u
 #define KD_SIG_LAYOUT_OFFSET_MASK 0x0000003Fu
 #define KD_SIG_LAYOUT_WIDTH_SHIFT 8u
@@ -226,6 +243,7 @@
 
 /* SIG CRC table */
 #define KD_TBL_SIG_CRC 0x500u
+#define KD_TBL_SIG_CRC_1M 0x504u
 #define KD_SIG_CRC_POLYNOMIAL_SHIFT 0u
 #define KD_SIG_CRC_POLYNOMIAL_MASK 0x000000FFu
 #define KD_SIG_CRC_INIT_SHIFT 8u
@@ -238,7 +256,8 @@
 /* Traveling-pilot tables */
 #define KD_TBL_TP_COUNT 0x600u
 #define KD_TBL_TP_PILOTS 0x800u
-#define KD_TP_WIDTHS 3u
+#define KD_TP_WIDTHS 4u
+#define KD_TP_WIDTH_1MHZ 3u
 #define KD_TP_MAX_PATTERNS 32u
 #define KD_TP_MAX_PILOTS 8u
 #define KD_TP_COUNT_MASK 0x0000003Fu

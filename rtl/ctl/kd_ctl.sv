@@ -38,6 +38,7 @@ module kd_ctl
     kd_ldpc_status_if.sink ldpc_status,
     kd_event_if.ctl sig_event,
     kd_event_if.ctl mpdu_event,
+    kd_event_if.ctl chest_event,
     kd_table_if.ctl tables,
     output kd_cfg_t cfg,
     output logic rx_start,
@@ -84,6 +85,7 @@ module kd_ctl
   logic                         sig_known;
   logic                         carrier_lost;
   logic                         preamble_timeout;
+  logic                         width_fail;
 
   // Back
   kd_back_e                     back_state;
@@ -189,6 +191,10 @@ module kd_ctl
     end
   end
 
+  // End a PPDU whose LTF1 fails the configured width's check
+  assign width_fail = chest_event.valid && (chest_event.tag == front_tag) &&
+      (chest_event.event_code == EV_UNSUPPORTED);
+
   // Run the front state machine
   kd_ctl_front u_front (
       .clk(clk),
@@ -204,6 +210,7 @@ module kd_ctl
       .sig_supported(sig_result.supported),
       .sig_id_match(sig_result.id_match),
       .sig_end_valid(sig_result.end_valid),
+      .width_fail(width_fail),
       .end_reached(end_reached),
       .end_load(end_load),
       .end_clear(end_clear),
@@ -269,6 +276,10 @@ module kd_ctl
       .enter_data(enter_data),
       .leave_data(leave_data),
       .data_ldpc(sig_result.ctx.ldpc),
+      .narrow(cfg.bw == BW_1MHZ),
+      .window_issue(sync_status.window_issue),
+      .window_sym(sync_status.window_tag.sym),
+      .window_tag(sync_status.window_tag.tag),
       .ra_accept(ra_accept),
       .ra_accept_tag(ra_accept_tag),
       .unit_idle(unit_idle),
@@ -468,6 +479,7 @@ module kd_ctl
       .hit(table_hit),
       .ready(table_ready),
       .read_data(table_read_data),
+      .bw(cfg.bw),
       .eq_enable(unit_enable[UNIT_EQ]),
       .tables(tables)
   );
@@ -485,10 +497,9 @@ module kd_ctl
     detection.coarse_cfo,
     detection.metric,
     detection.ready,
-    sync_status.window_issue,
-    sync_status.window_tag,
     sync_status.schedule_done,
     sig_result.data_start,
+    sync_status.window_tag.data_index,
     sig_result.ctx,
     ldpc_status.tag,
     eq_status.format_valid,

@@ -3,7 +3,8 @@
 module kd_ctl_back
   import kd_pkg::*;
 #(
-    parameter int unsigned DRAIN_QUIET = 4
+    parameter int unsigned DRAIN_QUIET  = 4,
+    parameter int unsigned BURST_SETTLE = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,12 @@ module kd_ctl_back
     input logic                  enter_data,
     input logic                  leave_data,
     input logic                  data_ldpc,
+
+    // Window bursts of a 1 MHz preamble
+    input logic                  narrow,
+    input logic                  window_issue,
+    input kd_sym_e               window_sym,
+    input logic      [TAG_W-1:0] window_tag,
 
     // First RA filter event of a PPDU
     input logic             ra_accept,
@@ -57,6 +64,11 @@ module kd_ctl_back
       DECODE_GROUP | LDPC_GROUP | (NUM_UNITS'(1) << UNIT_MPDU);
   localparam logic [NUM_UNITS-1:0] DRAIN_GROUP = FRONT_GROUP | BACK_GROUP;
   localparam int unsigned QUIET_W = $clog2(DRAIN_QUIET + 1);
+  localparam int unsigned SETTLE_W = $clog2(BURST_SETTLE + 1);
+  localparam logic [NUM_UNITS-1:0] SIG_BURST_GROUP =
+      (NUM_UNITS'(1) << UNIT_FFT) | DECODE_GROUP | (NUM_UNITS'(1) << UNIT_SIG);
+  localparam logic [NUM_UNITS-1:0] LTF_BURST_GROUP =
+      (NUM_UNITS'(1) << UNIT_FFT) | (NUM_UNITS'(1) << UNIT_CHEST);
 
   kd_back_e                 back_next;
   logic                     back_flush;
@@ -71,6 +83,13 @@ module kd_ctl_back
   logic                     back_active;
   logic                     bcc_idle;
   logic                     back_ldpc;
+  logic                     own_window;
+  logic                     sig_burst;
+  logic                     ltf_burst;
+  logic     [ SETTLE_W-1:0] burst_age;
+  logic                     burst_settled;
+  logic                     decode_window;
+  logic                     chest_window;
 
   assign front_active = (front_state == FRONT_PREAMBLE) || (front_state == FRONT_DATA);
   assign back_active  = (back_state != BACK_IDLE);
@@ -125,6 +144,41 @@ module kd_ctl_back
   assign flush_units = flush_now | flush_pending;
   assign flush_busy  = |flush_units;
 
+  // Follow the window bursts of a 1 MHz preamble. A symbol there lasts 1,280 cycles and its work
+  // about 150, so the SIG units and the estimator run for each burst only, from its start until
+  // the units that take it report idle. The settling time covers the burst's way into the FFT.
+  assign own_window = narrow && window_issue && (window_tag == front_tag) &&
+      (front_state == FRONT_PREAMBLE);
+  assign burst_settled = (burst_age == SETTLE_W'(BURST_SETTLE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (front_state != FRONT_PREAMBLE)) begin
+      sig_burst <= 1'b0;
+      ltf_burst <= 1'b0;
+      burst_age <= '0;
+    end else begin
+      if (own_window && is_sig_symbol(window_sym)) begin
+        sig_burst <= 1'b1;
+      end else if (burst_settled && ((idle_mask & SIG_BURST_GROUP) == SIG_BURST_GROUP)) begin
+        sig_burst <= 1'b0;
+      end
+      if (own_window && is_ltf1_symbol(window_sym)) begin
+        ltf_burst <= 1'b1;
+      end else if (burst_settled && ((idle_mask & LTF_BURST_GROUP) == LTF_BURST_GROUP)) begin
+        ltf_burst <= 1'b0;
+      end
+      if (own_window) begin
+        burst_age <= '0;
+      end else if (!burst_settled) begin
+        burst_age <= burst_age + 1'b1;
+      end
+    end
+  end
+
+  // The equalizer reads the channel weights during each SIG burst, so the estimator runs then too
+  assign decode_window = sig_window && (!narrow || sig_burst);
+  assign chest_window = !narrow || (front_state != FRONT_PREAMBLE) || ltf_burst || sig_burst;
+
   // Enable units by state
   always_comb begin
     state_enable = '0;
@@ -133,8 +187,9 @@ module kd_ctl_back
     state_enable[UNIT_DET] = det_enable;
     if (front_active || detect_accept || back_active) begin
       state_enable = state_enable | FRONT_GROUP;
+      state_enable[UNIT_CHEST] = chest_window || back_active;
     end
-    if (sig_window) begin
+    if (decode_window) begin
       state_enable = state_enable | DECODE_GROUP;
     end
     if (back_active) begin
@@ -146,7 +201,7 @@ module kd_ctl_back
     if (bcc_hold) begin
       state_enable = state_enable | BCC_GROUP;
     end
-    state_enable[UNIT_SIG]  = sig_window || sig_drain || sig_offset;
+    state_enable[UNIT_SIG]  = decode_window || sig_drain || sig_offset;
     state_enable[UNIT_MPDU] = back_active;
   end
 

@@ -23,6 +23,9 @@ module kd_ctl_front
     input logic sig_id_match,
     input logic sig_end_valid,
 
+    // LTF1 of another width
+    input logic width_fail,
+
     // End comparator
     input  logic end_reached,
     output logic end_load,
@@ -125,7 +128,13 @@ module kd_ctl_front
         end
       end
       FRONT_PREAMBLE: begin
-        if (sig_report) begin
+        if (width_fail) begin
+          // No end is known yet, so the PPDU ends at once
+          front_next = FRONT_LISTEN;
+          preamble_abort = 1'b1;
+          local_event_valid = 1'b1;
+          local_event_code = EV_UNSUPPORTED;
+        end else if (sig_report) begin
           if (sig_fail) begin
             front_next = FRONT_LISTEN;
             preamble_abort = 1'b1;
@@ -201,7 +210,8 @@ module kd_ctl_front
       ppdu_busy <= 1'b0;
     end else if (detect_accept) begin
       ppdu_busy <= 1'b1;
-    end else if ((sig_report && sig_fail) || end_reached) begin
+    end else if ((front_state == FRONT_PREAMBLE && width_fail) || (sig_report && sig_fail) ||
+                 end_reached) begin
       ppdu_busy <= 1'b0;
     end
   end

@@ -65,6 +65,7 @@ module kd_ctl_regs
   logic   [  LDPC_ITER_W-1:0] ldpc_cap_2mhz;
   logic   [  LDPC_ITER_W-1:0] ldpc_cap_4mhz;
   logic   [  LDPC_ITER_W-1:0] ldpc_cap_8mhz;
+  logic   [  LDPC_ITER_W-1:0] ldpc_cap_1mhz;
   logic   [        IRQ_W-1:0] irq_enable;
   logic   [        IRQ_W-1:0] irq_status;
   logic   [        ERR_W-1:0] err_status;
@@ -159,6 +160,10 @@ module kd_ctl_regs
         };
         read_only = 1'b1;
       end
+      REG_RXV3: begin
+        register_image[1:0] = rxv.sig.fmt;
+        read_only = 1'b1;
+      end
       REG_RXV1: begin
         register_image = {rxv.rssi, rxv.cfo};
         read_only = 1'b1;
@@ -179,6 +184,7 @@ module kd_ctl_regs
         register_image[LDPC_CAP_2MHZ_LSB+:LDPC_ITER_W] = ldpc_cap_2mhz;
         register_image[LDPC_CAP_4MHZ_LSB+:LDPC_ITER_W] = ldpc_cap_4mhz;
         register_image[LDPC_CAP_8MHZ_LSB+:LDPC_ITER_W] = ldpc_cap_8mhz;
+        register_image[LDPC_CAP_1MHZ_LSB+:LDPC_ITER_W] = ldpc_cap_1mhz;
       end
       REG_LDPC_CODEWORDS: begin
         register_image = ldpc_codewords;
@@ -220,7 +226,7 @@ module kd_ctl_regs
   // Check the transfer
   assign receiver_idle = (front_state == FRONT_LISTEN) && (back_state == BACK_IDLE) && !outstanding;
   assign table_write_allowed = !ctrl[CTRL_RX_ENABLE] && receiver_idle;
-  assign chan_refused = (apb.paddr == REG_CHAN) && (written[1:0] > 2'(MAX_BW));
+  assign chan_refused = (apb.paddr == REG_CHAN) && !width_in_build(kd_bw_e'(written[2:0]), MAX_BW);
 
   always_comb begin
     if (table_space) begin
@@ -260,11 +266,12 @@ module kd_ctl_regs
       ldpc_cap_2mhz  <= LDPC_CAP_2MHZ_RESET;
       ldpc_cap_4mhz  <= LDPC_CAP_4MHZ_RESET;
       ldpc_cap_8mhz  <= LDPC_CAP_8MHZ_RESET;
+      ldpc_cap_1mhz  <= LDPC_CAP_1MHZ_RESET;
       irq_enable     <= '0;
     end else if (config_write) begin
       unique case (apb.paddr)
         REG_CTRL: ctrl <= written[CTRL_W-1:0];
-        REG_CHAN: chan <= kd_bw_e'(written[1:0]);
+        REG_CHAN: chan <= kd_bw_e'(written[2:0]);
         REG_ID_MATCH0: id_match0 <= written[ID_MATCH_W-1:0];
         REG_ID_MATCH1: id_match1 <= written[ID_MATCH_W-1:0];
         REG_MAC_LO: mac_low <= written;
@@ -280,6 +287,7 @@ module kd_ctl_regs
           ldpc_cap_2mhz <= written[LDPC_CAP_2MHZ_LSB+:LDPC_ITER_W];
           ldpc_cap_4mhz <= written[LDPC_CAP_4MHZ_LSB+:LDPC_ITER_W];
           ldpc_cap_8mhz <= written[LDPC_CAP_8MHZ_LSB+:LDPC_ITER_W];
+          ldpc_cap_1mhz <= written[LDPC_CAP_1MHZ_LSB+:LDPC_ITER_W];
         end
         REG_IRQ_ENABLE: irq_enable <= written[IRQ_W-1:0];
         default: ;
@@ -334,6 +342,7 @@ module kd_ctl_regs
     reg_cfg.ldpc_iteration_cap[0] = at_least_one(ldpc_cap_2mhz);
     reg_cfg.ldpc_iteration_cap[1] = at_least_one(ldpc_cap_4mhz);
     reg_cfg.ldpc_iteration_cap[2] = at_least_one(ldpc_cap_8mhz);
+    reg_cfg.ldpc_iteration_cap[3] = at_least_one(ldpc_cap_1mhz);
   end
 
   // Take an iteration cap of 0 as 1

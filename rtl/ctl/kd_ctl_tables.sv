@@ -19,7 +19,8 @@ module kd_ctl_tables
     output logic [APB_DATA_W-1:0] read_data,
 
     // Readers
-    input logic eq_enable,
+    input kd_bw_e bw,
+    input logic   eq_enable,
     kd_table_if.ctl tables
 );
 
@@ -31,14 +32,16 @@ module kd_ctl_tables
 
   kd_field_pos_t                     layout              [SIG_FORMATS] [SIG_FIELDS];
   kd_crc_cfg_t                       crc;
+  kd_crc_cfg_t                       crc_1mhz;
   logic          [   TP_PATTERN_W:0] tp_count            [  TP_WIDTHS];
 
   logic                              aligned;
   logic                              layout_hit;
   logic                              crc_hit;
+  logic                              crc_1mhz_hit;
   logic                              count_hit;
   logic                              pilot_hit;
-  logic                              layout_format;
+  logic          [              1:0] layout_format;
   logic          [FIELD_INDEX_W-1:0] layout_field;
   logic          [              1:0] count_width;
   logic          [              1:0] pilot_width;
@@ -79,11 +82,12 @@ module kd_ctl_tables
 
   // Decode the table space
   assign aligned = (paddr[1:0] == 2'b00);
-  assign layout_format = paddr[7];
+  assign layout_format = paddr[8] ? 2'(SIG_LAYOUT_1M) : {1'b0, paddr[7]};
   assign layout_field = paddr[6:2];
-  assign layout_hit = aligned && (paddr[11:8] == TBL_SIG_LAYOUT[11:8]) &&
-      (32'(layout_field) < SIG_FIELDS);
+  assign layout_hit = aligned && ((paddr[11:8] == TBL_SIG_LAYOUT[11:8]) ||
+      (paddr[11:7] == TBL_SIG_LAYOUT_1M[11:7])) && (32'(layout_field) < SIG_FIELDS);
   assign crc_hit = (paddr == TBL_SIG_CRC);
+  assign crc_1mhz_hit = (paddr == TBL_SIG_CRC_1M);
   assign count_width = paddr[3:2];
   assign count_hit = aligned && (paddr[11:4] == TBL_TP_COUNT[11:4]) &&
       (32'(count_width) < TP_WIDTHS);
@@ -91,7 +95,7 @@ module kd_ctl_tables
   assign pilot_pattern = paddr[8:4];
   assign pilot_pair = paddr[3:2];
   assign pilot_hit = aligned && paddr[11] && (32'(pilot_width) < TP_WIDTHS);
-  assign hit = layout_hit || crc_hit || count_hit || pilot_hit;
+  assign hit = layout_hit || crc_hit || crc_1mhz_hit || count_hit || pilot_hit;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
     assign byte_mask[8*lane+:8] = {8{pstrb[lane]}};
@@ -103,12 +107,14 @@ module kd_ctl_tables
     if (layout_hit) begin
       for (int field = 0; field < SIG_FIELDS; field++) begin
         if (32'(layout_field) == field) begin
-          image[5:0]  = layout[2'(layout_format)][field].offset;
-          image[11:8] = layout[2'(layout_format)][field].width;
+          image[5:0]  = layout[layout_format][field].offset;
+          image[11:8] = layout[layout_format][field].width;
         end
       end
     end else if (crc_hit) begin
       image[29:0] = crc;
+    end else if (crc_1mhz_hit) begin
+      image[29:0] = crc_1mhz;
     end else if (count_hit) begin
       for (int width = 0; width < TP_WIDTHS; width++) begin
         if (32'(count_width) == width) begin
@@ -126,8 +132,9 @@ module kd_ctl_tables
   assign unused_written = ^written[APB_DATA_W-1:30];
 
   // Serve the pilot table, the equalizer first
-  assign eq_read = tables.tp_read && eq_enable && (tables.tp_bw != BW_16MHZ);
-  assign eq_address = PILOT_ADDR_W'({tables.tp_bw[1:0], tables.tp_pattern});
+  assign eq_read = tables.tp_read && eq_enable && (tables.tp_bw != BW_16MHZ) &&
+      (tables.tp_bw <= BW_1MHZ);
+  assign eq_address = PILOT_ADDR_W'({width_index(tables.tp_bw), tables.tp_pattern});
   assign apb_address = PILOT_ADDR_W'({pilot_width, pilot_pattern});
 
   assign pilot_access = rst_n && psel && pilot_hit;
@@ -238,17 +245,21 @@ module kd_ctl_tables
         end
       end
       crc <= '0;
+      crc_1mhz <= '0;
       for (int width = 0; width < TP_WIDTHS; width++) begin
         tp_count[width] <= '0;
       end
     end else if (write_strobe) begin
       for (int field = 0; field < SIG_FIELDS; field++) begin
         if (layout_hit && (32'(layout_field) == field)) begin
-          layout[2'(layout_format)][field] <= '{width: written[11:8], offset: written[5:0]};
+          layout[layout_format][field] <= '{width: written[11:8], offset: written[5:0]};
         end
       end
       if (crc_hit) begin
         crc <= written[29:0];
+      end
+      if (crc_1mhz_hit) begin
+        crc_1mhz <= written[29:0];
       end
       for (int width = 0; width < TP_WIDTHS; width++) begin
         if (count_hit && (32'(count_width) == width)) begin
@@ -270,7 +281,8 @@ module kd_ctl_tables
     end
   end
 
-  assign tables.crc = crc;
+  // Give the SIG parser the CRC of the configured width's SIG
+  assign tables.crc = (bw == BW_1MHZ) ? crc_1mhz : crc;
 
   for (genvar pilot = 0; pilot < TP_MAX_PILOTS; pilot++) begin : g_pilot
     assign tables.tp_pilot[pilot] = eq_read_data[SUBCARRIER_W*pilot+:SUBCARRIER_W];

@@ -88,8 +88,14 @@ module kd_rx_core
   kd_table_if tables ();
   kd_event_if sig_event ();
   kd_event_if mpdu_event ();
+  kd_event_if chest_event ();
 
   kd_cfg_t cfg;
+
+  // Tie off the width check until the estimator reports it
+  assign chest_event.valid = 1'b0;
+  assign chest_event.tag = '0;
+  assign chest_event.event_code = EV_UNSUPPORTED;
 
   // Controller, registers and timebase
   kd_ctl #(
@@ -128,6 +134,7 @@ module kd_rx_core
       .ldpc_status(ldpc_status),
       .sig_event(sig_event),
       .mpdu_event(mpdu_event),
+      .chest_event(chest_event),
       .tables(tables),
       .cfg(cfg),
       .rx_start(rx_start),

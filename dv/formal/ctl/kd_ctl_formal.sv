@@ -40,6 +40,11 @@ module kd_ctl_formal
     input logic           [  SNR_W-1:0] snr,
     input logic signed    [  SFO_W-1:0] sfo,
     input logic                         data_ldpc,
+    input logic                         width_fail,
+    input logic                         narrow,
+    input logic                         window_issue,
+    input kd_sym_e                      window_sym,
+    input logic           [  TAG_W-1:0] window_tag,
     input logic                         unit_idle         [NUM_UNITS]
 );
 
@@ -109,6 +114,7 @@ module kd_ctl_formal
       .sig_supported(sig_supported),
       .sig_id_match(sig_id_match),
       .sig_end_valid(sig_end_valid),
+      .width_fail(width_fail),
       .end_reached(end_reached),
       .end_load(end_load),
       .end_clear(end_clear),
@@ -152,6 +158,10 @@ module kd_ctl_formal
       .enter_data(enter_data),
       .leave_data(leave_data),
       .data_ldpc(data_ldpc),
+      .narrow(narrow),
+      .window_issue(window_issue),
+      .window_sym(window_sym),
+      .window_tag(window_tag),
       .ra_accept(ra_accept),
       .ra_accept_tag(ra_accept_tag),
       .unit_idle(unit_idle),

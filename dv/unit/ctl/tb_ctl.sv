@@ -29,6 +29,7 @@ module tb_ctl;
   kd_ldpc_status_if ldpc_status ();
   kd_event_if sig_event ();
   kd_event_if mpdu_event ();
+  kd_event_if chest_event ();
   kd_table_if tables ();
 
   kd_cfg_t cfg;
@@ -77,6 +78,7 @@ module tb_ctl;
       .ldpc_status(ldpc_status),
       .sig_event(sig_event),
       .mpdu_event(mpdu_event),
+      .chest_event(chest_event),
       .tables(tables),
       .cfg(cfg),
       .rx_start(rx_start),
@@ -350,6 +352,9 @@ module tb_ctl;
     mpdu_event.valid = 1'b0;
     mpdu_event.tag = '0;
     mpdu_event.event_code = EV_DONE;
+    chest_event.valid = 1'b0;
+    chest_event.tag = '0;
+    chest_event.event_code = EV_UNSUPPORTED;
     agc.energy_busy = 1'b0;
     agc.settled = 1'b1;
     agc.rssi = -8'sd40;
@@ -433,6 +438,8 @@ module tb_ctl;
   endtask
 
   // Report a SIG result
+  kd_fmt_e sig_format = FMT_SHORT;
+
   task automatic finish_sig(input logic crc_ok, input logic supported, input logic id_match,
                             input logic end_valid, input int end_samples,
                             input logic [ID_W-1:0] id = 9'd90, input logic with_event = 1'b0,
@@ -448,6 +455,7 @@ module tb_ctl;
     sig_result.end_valid = end_valid;
     sig_result.end_index = tb_index + 24'(end_samples);
     sig_result.fields = '0;
+    sig_result.fields.fmt = sig_format;
     sig_result.fields.id = id;
     sig_result.fields.mcs = 4'd3;
     sig_result.fields.length = 9'd100;
@@ -529,6 +537,11 @@ module tb_ctl;
           "%s: LISTEN %0d cycles after the computed end", name, listen_wait));
   endtask
 
+  function automatic logic [APB_ADDR_W-1:0] layout_address(input int format, input int field);
+    return (format == SIG_LAYOUT_1M) ? TBL_SIG_LAYOUT_1M + 12'(4 * field) :
+        TBL_SIG_LAYOUT + 12'(128 * format + 4 * field);
+  endfunction
+
   // Test bodies
   task automatic test_reset_values();
     $display("tb_ctl: reset values");
@@ -550,16 +563,18 @@ module tb_ctl;
     read_expect(REG_RXV2, 32'h0, "RXV2");
     read_expect(REG_ERR_STATUS, 32'h0, "ERR_STATUS");
     read_expect(REG_COUNT_CLEAR, 32'h0, "COUNT_CLEAR");
-    read_expect(REG_LDPC_CFG, 32'h0005_080B, "LDPC_CFG");
+    read_expect(REG_LDPC_CFG, 32'h0B05_080B, "LDPC_CFG");
+    read_expect(REG_RXV3, 32'h0, "RXV3");
     read_expect(REG_LDPC_CODEWORDS, 32'h0, "LDPC_CODEWORDS");
     read_expect(REG_LDPC_FAILED, 32'h0, "LDPC_FAILED");
     read_expect(REG_LDPC_ITERATIONS, 32'h0, "LDPC_ITERATIONS");
     for (int format = 0; format < SIG_FORMATS; format++) begin
       for (int field = 0; field < SIG_FIELDS; field++) begin
-        read_expect(TBL_SIG_LAYOUT + 12'(128 * format + 4 * field), 32'h0, "SIG layout");
+        read_expect(layout_address(format, field), 32'h0, "SIG layout");
       end
     end
     read_expect(TBL_SIG_CRC, 32'h0, "CRC");
+    read_expect(TBL_SIG_CRC_1M, 32'h0, "1 MHz CRC");
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       read_expect(REG_DUTY_BASE + 12'(4 * unit), 32'h0, $sformatf("duty counter %0d", unit));
     end
@@ -576,7 +591,7 @@ module tb_ctl;
               cfg.ed_threshold_db == 7'd40 && cfg.manual_gain == 7'd64 &&
               cfg.carrier_margin_db == 8'd2 && !cfg.ldpc_enable &&
               cfg.ldpc_iteration_cap[0] == 5'd11 && cfg.ldpc_iteration_cap[1] == 5'd8 &&
-              cfg.ldpc_iteration_cap[2] == 5'd5,
+              cfg.ldpc_iteration_cap[2] == 5'd5 && cfg.ldpc_iteration_cap[3] == 5'd11,
         "cfg carries the reset values");
     check(!irq && !rx_start && !rx_end && !cca_busy, "outputs quiet after reset");
   endtask
@@ -592,6 +607,9 @@ module tb_ctl;
     write_ok(REG_CHAN, 32'h0000_0002);
     read_expect(REG_CHAN, 32'h2, "CHAN");
     check(cfg.bw == BW_8MHZ, "cfg.bw follows CHAN in LISTEN");
+    write_ok(REG_CHAN, 32'hFFFF_FFFC);
+    read_expect(REG_CHAN, 32'h4, "CHAN at 1 MHz");
+    check(cfg.bw == BW_1MHZ, "cfg.bw at 1 MHz");
     write_ok(REG_CHAN, 32'h0000_0000);
     write_ok(REG_ID_MATCH0, 32'hFFFF_F5A5);
     read_expect(REG_ID_MATCH0, 32'h0000_05A5, "ID_MATCH0");
@@ -627,43 +645,52 @@ module tb_ctl;
 
     // Iteration caps, a cap of 0 taken as 1
     write_ok(REG_LDPC_CFG, 32'hFFFF_FFFF);
-    read_expect(REG_LDPC_CFG, 32'h001F_1F1F, "LDPC_CFG with every bit written");
+    read_expect(REG_LDPC_CFG, 32'h1F1F_1F1F, "LDPC_CFG with every bit written");
     check(cfg.ldpc_iteration_cap[0] == 5'd31 && cfg.ldpc_iteration_cap[1] == 5'd31 &&
-              cfg.ldpc_iteration_cap[2] == 5'd31, "cfg caps at 31");
+              cfg.ldpc_iteration_cap[2] == 5'd31 && cfg.ldpc_iteration_cap[3] == 5'd31,
+          "cfg caps at 31");
     write_ok(REG_LDPC_CFG, 32'h0000_0000);
     read_expect(REG_LDPC_CFG, 32'h0, "LDPC_CFG reads 0 back");
     check(cfg.ldpc_iteration_cap[0] == 5'd1 && cfg.ldpc_iteration_cap[1] == 5'd1 &&
-              cfg.ldpc_iteration_cap[2] == 5'd1, "cfg takes a cap of 0 as 1");
-    write_ok(REG_LDPC_CFG, 32'h0003_0A07);
+              cfg.ldpc_iteration_cap[2] == 5'd1 && cfg.ldpc_iteration_cap[3] == 5'd1,
+          "cfg takes a cap of 0 as 1");
+    write_ok(REG_LDPC_CFG, 32'h0C03_0A07);
     check(cfg.ldpc_iteration_cap[0] == 5'd7 && cfg.ldpc_iteration_cap[1] == 5'd10 &&
-              cfg.ldpc_iteration_cap[2] == 5'd3, "cfg caps by width");
+              cfg.ldpc_iteration_cap[2] == 5'd3 && cfg.ldpc_iteration_cap[3] == 5'd12,
+          "cfg caps by width");
     apb_transfer(1'b1, REG_LDPC_CFG, 32'h0011_0000, 4'b0100, data, error);
     check(!error, "strobed LDPC_CFG write accepted");
-    read_expect(REG_LDPC_CFG, 32'h0011_0A07, "LDPC_CFG after a lane-2 write");
-    write_ok(REG_LDPC_CFG, 32'h0005_080B);
+    read_expect(REG_LDPC_CFG, 32'h0C11_0A07, "LDPC_CFG after a lane-2 write");
+    apb_transfer(1'b1, REG_LDPC_CFG, 32'h0900_0000, 4'b1000, data, error);
+    read_expect(REG_LDPC_CFG, 32'h0911_0A07, "LDPC_CFG after a lane-3 write");
+    check(cfg.ldpc_iteration_cap[3] == 5'd9, "1 MHz cap from lane 3");
+    write_ok(REG_LDPC_CFG, 32'h0B05_080B);
   endtask
 
   task automatic test_errors();
     logic [31:0] data;
     logic error;
     $display("tb_ctl: PSLVERR cases");
-    apb_read(12'h05C, data, error);
-    check(error, "unmapped 0x05C read gives PSLVERR");
+    apb_read(12'h060, data, error);
+    check(error, "unmapped 0x060 read gives PSLVERR");
     apb_read(12'h3FC, data, error);
     check(error, "unmapped 0x3FC read gives PSLVERR");
     apb_read(12'h006, data, error);
     check(error, "unaligned read gives PSLVERR");
-    apb_read(12'h448, data, error);
-    check(error, "SIG layout field 18 gives PSLVERR");
-    apb_read(12'h504, data, error);
-    check(error, "0x504 gives PSLVERR");
-    apb_read(12'h60C, data, error);
-    check(error, "pilot count of width 3 gives PSLVERR");
-    apb_read(12'hE00, data, error);
-    check(error, "pilot table of width 3 gives PSLVERR");
+    apb_read(12'h44C, data, error);
+    check(error, "SIG layout field 19 gives PSLVERR");
+    apb_read(12'h508, data, error);
+    check(error, "0x508 gives PSLVERR");
+    apb_read(12'h57C, data, error);
+    check(error, "0x57C gives PSLVERR");
+    apb_read(12'h5CC, data, error);
+    check(error, "1 MHz layout field 19 gives PSLVERR");
+    apb_read(12'h610, data, error);
+    check(error, "pilot count of width 4 gives PSLVERR");
     apb_read(REG_EVENT_BASE + 12'(4 * NUM_EVENT_COUNTERS), data, error);
     check(error, "address past the event counters gives PSLVERR");
-    write_error(12'h05C, 32'h1, "unmapped");
+    write_error(12'h060, 32'h1, "unmapped");
+    write_error(REG_RXV3, 32'h1, "RXV3 is read-only");
     write_error(REG_LDPC_CODEWORDS, 32'h1, "LDPC_CODEWORDS is read-only");
     write_error(REG_LDPC_FAILED, 32'h1, "LDPC_FAILED is read-only");
     write_error(REG_LDPC_ITERATIONS, 32'h1, "LDPC_ITERATIONS is read-only");
@@ -676,6 +703,9 @@ module tb_ctl;
     write_error(REG_DUTY_BASE, 32'h1, "duty counter is read-only");
     write_error(REG_EVENT_BASE + 12'h4, 32'h1, "event counter is read-only");
     write_error(REG_CHAN, 32'h3, "16 MHz is not in the build");
+    for (int value = 5; value < 8; value++) begin
+      write_error(REG_CHAN, 32'(value), "CHAN value above 1 MHz");
+    end
     read_expect(REG_CHAN, 32'h0, "CHAN after a refused width");
     read_expect(REG_BUILD, BUILD_EXPECTED, "BUILD after a refused write");
 
@@ -716,8 +746,28 @@ module tb_ctl;
     read_expect(TBL_TP_COUNT + 12'h4, 32'h13, "pilot count 4 MHz");
     check(tables.tp_count[0] == 6'd14 && tables.tp_count[2] == 6'd30, "counts on the table port");
 
+    // 1 MHz layout, CRC and pilot count
+    write_ok(TBL_SIG_LAYOUT_1M + 12'(4 * FIELD_MCS), 32'h0000_0407);
+    write_ok(TBL_SIG_LAYOUT_1M + 12'(4 * FIELD_RESERVED), 32'h0000_0106);
+    read_expect(TBL_SIG_LAYOUT_1M + 12'(4 * FIELD_MCS), 32'h0000_0407, "1 MHz layout MCS");
+    read_expect(TBL_SIG_LAYOUT + 12'(4 * FIELD_MCS), 32'h0, "short layout untouched");
+    check(tables.sig_layout[SIG_LAYOUT_1M][FIELD_MCS].offset == 6'd7 &&
+              tables.sig_layout[SIG_LAYOUT_1M][FIELD_RESERVED].width == 4'd1,
+          "1 MHz layout on the table port");
+    write_ok(TBL_SIG_CRC_1M, 32'h1AF0_F030);
+    read_expect(TBL_SIG_CRC_1M, 32'h1AF0_F030, "1 MHz CRC");
+    read_expect(TBL_SIG_CRC, 32'h26FF_FF07, "CRC kept");
+    write_ok(REG_CHAN, 32'h4);
+    check(tables.crc.covered_bits == 6'd26 && tables.crc.polynomial == 8'h30,
+          "1 MHz CRC on the table port at 1 MHz");
+    write_ok(REG_CHAN, 32'h0);
+    check(tables.crc.covered_bits == 6'd38, "48-bit SIG CRC on the table port at 2 MHz");
+    write_ok(TBL_TP_COUNT + 12'hC, 32'h0000_000D);
+    read_expect(TBL_TP_COUNT + 12'hC, 32'hD, "pilot count 1 MHz");
+    check(tables.tp_count[3] == 6'd13, "1 MHz count on the table port");
+
     // Fill a few pilot patterns
-    for (int width = 0; width < 3; width++) begin
+    for (int width = 0; width < TP_WIDTHS; width++) begin
       for (int pattern = 0; pattern < 32; pattern += 13) begin
         for (int pair = 0; pair < 4; pair++) begin
           write_ok(TBL_TP_PILOTS + 12'(width * 12'h200 + pattern * 16 + pair * 4), {
@@ -729,7 +779,7 @@ module tb_ctl;
         end
       end
     end
-    for (int width = 0; width < 3; width++) begin
+    for (int width = 0; width < TP_WIDTHS; width++) begin
       for (int pattern = 0; pattern < 32; pattern += 13) begin
         for (int pair = 0; pair < 4; pair++) begin
           read_expect(TBL_TP_PILOTS + 12'(width * 12'h200 + pattern * 16 + pair * 4), {
@@ -759,10 +809,10 @@ module tb_ctl;
     end_count = ends;
     detect_ppdu();
     start_sig();
-    for (int width = 0; width < 3; width++) begin
+    for (int width = 0; width < TP_WIDTHS; width++) begin
       @(negedge clk);
       tables.tp_read = 1'b1;
-      tables.tp_bw = kd_bw_e'(width);
+      tables.tp_bw = (width == 3) ? BW_1MHZ : kd_bw_e'(width);
       tables.tp_pattern = 5'd13;
       @(negedge clk);
       tables.tp_read = 1'b0;
@@ -1657,7 +1707,7 @@ module tb_ctl;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     read_expect(REG_LDPC_CODEWORDS, 32'h0, "LDPC_CODEWORDS after reset");
-    read_expect(REG_LDPC_CFG, 32'h0005_080B, "LDPC_CFG after reset");
+    read_expect(REG_LDPC_CFG, 32'h0B05_080B, "LDPC_CFG after reset");
     read_expect(REG_CTRL, 32'h10, "LDPC disabled after reset");
     check(!unit_port[UNIT_LDPC].enable && !cfg.ldpc_enable, "LDPC decoder off after reset");
     starts = 0;
@@ -1939,6 +1989,154 @@ module tb_ctl;
               cfg.ldpc_iteration_cap[0] == 5'd11, "configuration follows the registers in IDLE");
   endtask
 
+  // Issue one window burst of the front PPDU
+  task automatic issue_window(input kd_sym_e sym, input logic [TAG_W-1:0] tag);
+    @(negedge clk);
+    sync_status.window_issue = 1'b1;
+    sync_status.window_tag.sym = sym;
+    sync_status.window_tag.tag = tag;
+    sync_status.sig_start = (sym == SYM_SIG1);
+    @(negedge clk);
+    sync_status.window_issue = 1'b0;
+    sync_status.sig_start = 1'b0;
+  endtask
+
+  // Hold the given units busy for a while after a burst starts, then count the enabled cycles
+  task automatic run_burst(input kd_sym_e sym, input logic [TAG_W-1:0] tag, input int work,
+                           output int enabled);
+    int start_cycles;
+    start_cycles = enable_cycles[sym == SYM_SIG1 || is_sig_symbol(sym) ? UNIT_VIT : UNIT_CHEST];
+    issue_window(sym, tag);
+    next_cycle(10);
+    if (is_sig_symbol(sym)) begin
+      unit_busy[UNIT_EQ]  = 1'b1;
+      unit_busy[UNIT_VIT] = 1'b1;
+    end else begin
+      unit_busy[UNIT_CHEST] = 1'b1;
+    end
+    next_cycle(work);
+    unit_busy[UNIT_EQ] = 1'b0;
+    unit_busy[UNIT_VIT] = 1'b0;
+    unit_busy[UNIT_CHEST] = 1'b0;
+    next_cycle(60);
+    enabled = enable_cycles[is_sig_symbol(sym) ? UNIT_VIT : UNIT_CHEST] - start_cycles;
+  endtask
+
+  // A 1 MHz preamble runs the estimator per LTF1 burst and the SIG units per SIG burst
+  task automatic test_narrow();
+    logic [TAG_W-1:0] tag;
+    int enabled;
+    int end_count;
+    int start_count;
+    int sig_count;
+    $display("tb_ctl: 1 MHz preamble, bursts and the width check");
+    write_ok(REG_CHAN, 32'h4);
+    write_ok(REG_CTRL, 32'h0000_0011);
+    end_count = ends;
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(2);
+    check(cfg.bw == BW_1MHZ && unit_port[UNIT_SYNC].enable && unit_port[UNIT_FFT].enable,
+          "sync and FFT run through the 1 MHz preamble");
+    check(!unit_port[UNIT_CHEST].enable, "estimator off between LTF1 bursts");
+
+    // LTF1 bursts, one of another PPDU's tag
+    issue_window(SYM_LTF1A, tag + 1'b1);
+    next_cycle(3);
+    check(!unit_port[UNIT_CHEST].enable, "estimator off for another PPDU's window");
+    for (int window = 0; window < 4; window++) begin
+      run_burst(kd_sym_e'((window < 2) ? window : 8 + window - 2), tag, 20 + 30 * window,
+                enabled);
+      check(enabled >= 30 + 30 * window && enabled <= 80 + 30 * window, $sformatf(
+            "estimator enabled %0d cycles for LTF1 window %0d", enabled, window));
+      check(!unit_port[UNIT_CHEST].enable && !unit_port[UNIT_EQ].enable,
+            "estimator and equalizer off after the LTF1 burst");
+    end
+
+    // SIG bursts inside the SIG window
+    for (int window = 0; window < SIG_SYMBOLS_1M; window++) begin
+      run_burst((window < 2) ? kd_sym_e'(SYM_SIG1 + window) : kd_sym_e'(SYM_SIG3 + window - 2),
+                tag, 40, enabled);
+      check(enabled >= 40 && enabled <= 100, $sformatf(
+            "decoder enabled %0d cycles for SIG window %0d", enabled, window));
+      check(dut.sig_window && !unit_port[UNIT_VIT].enable && !unit_port[UNIT_EQ].enable &&
+                !unit_port[UNIT_SIG].enable && !unit_port[UNIT_CHEST].enable,
+            "SIG units off between SIG bursts");
+    end
+    issue_window(SYM_SIG6, tag);
+    next_cycle(2);
+    check(unit_port[UNIT_EQ].enable && unit_port[UNIT_DEMAP].enable &&
+              unit_port[UNIT_DINT].enable && unit_port[UNIT_VIT].enable &&
+              unit_port[UNIT_SIG].enable && unit_port[UNIT_CHEST].enable,
+          "every SIG unit and the estimator on in a SIG burst");
+    sig_count = sig_valids;
+    sig_format = FMT_1M;
+    finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 40);
+    sig_format = FMT_SHORT;
+    next_cycle(1);
+    check(dut.front_state == FRONT_DATA && unit_port[UNIT_CHEST].enable &&
+              unit_port[UNIT_VIT].enable && unit_port[UNIT_MPDU].enable,
+          "data of a 1 MHz PPDU runs every unit");
+    pulse_mpdu_event(EV_DONE, tag);
+    wait_ends(end_count + 1, 40);
+    check(last_reason == END_GOOD && sig_valids == sig_count + 1, "1 MHz PPDU ends good");
+    read_expect(REG_RXV3, 32'h2, "RXV3 reports S1G_1M");
+    check_listen_bound("1 MHz");
+    set_back_busy(1'b0);
+    wait_back_idle(100);
+
+    // The width check ends a PPDU at once, and only for its own tag
+    end_count = ends;
+    start_count = starts;
+    sig_count = sig_valids;
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(4);
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag + 1'b1;
+    chest_event.event_code = EV_UNSUPPORTED;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    next_cycle(2);
+    check(dut.front_state == FRONT_PREAMBLE, "width check of another tag ignored");
+    clear_flush_counts();
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    sample_point();
+    check(dut.front_state == FRONT_LISTEN, "width check returns to LISTEN at once");
+    wait_ends(end_count + 1, 20);
+    check(ends == end_count + 1 && last_reason == END_UNSUPPORTED && starts == start_count + 1,
+          "width check ends the PPDU unsupported");
+    check(sig_valids == sig_count && !cca_busy, "no SIG report and cca_busy released");
+    next_cycle(4);
+    check(flush_count[UNIT_SYNC] == 1 && flush_count[UNIT_FFT] == 1 &&
+              flush_count[UNIT_CHEST] == 1 && flush_count[UNIT_SIG] == 1,
+          "width check flushes the front units");
+    check(dut.det_enable, "detector enabled again after the width check");
+
+    // The same at 2 MHz, where every preamble unit runs throughout
+    write_ok(REG_CHAN, 32'h0);
+    end_count = ends;
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(2);
+    check(unit_port[UNIT_CHEST].enable, "estimator on through a 2 MHz preamble");
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    wait_ends(end_count + 1, 20);
+    check(last_reason == END_UNSUPPORTED && dut.front_state == FRONT_LISTEN,
+          "width check at 2 MHz ends the PPDU unsupported");
+    next_cycle(10);
+    write_ok(REG_CTRL, 32'h0000_0011);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     set_units_busy(1'b0);
@@ -1980,6 +2178,7 @@ module tb_ctl;
     test_ldpc_terminal();
     test_ldpc_switch();
     test_back_config();
+    test_narrow();
     test_reset_mid_ppdu();
     test_ldpc_reset();
 

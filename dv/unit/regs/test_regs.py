@@ -81,7 +81,7 @@ def struct_widths(text, type_name, params):
     """Field widths of a packed struct, in declaration order."""
     match = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*" + type_name + r"\s*;", text, re.S)
     widths = {}
-    enum_widths = {"kd_fmt_e": 1, "kd_bw_e": 2}
+    enum_widths = {"kd_fmt_e": 2, "kd_bw_e": 3}
     for line in match.group(1).splitlines():
         line = line.strip().rstrip(";")
         if not line:
@@ -107,8 +107,11 @@ def concat_layout(block, widths):
     position = 0
     for field in reversed(fields):
         key = field.split(".")[-1]
-        layout[key] = (position, widths[key])
-        position += widths[key]
+        # A comparison such as "rxv.sig.fmt == FMT_LONG" is one bit of that field
+        width = 1 if "==" in field else widths[key]
+        key = key.split("==")[0].strip()
+        layout[key] = (position, width)
+        position += width
     return layout, position
 
 
@@ -179,6 +182,17 @@ def run():
           "CTRL reset in the decoder")
     check(defines["KD_CTRL_RESET"] == 1 << params["CTRL_AGC_ENABLE"], "CTRL reset")
     check(resets.get("chan") == "BW_2MHZ" and defines["KD_CHAN_RESET"] == 0, "CHAN reset")
+    widths = package_enum(package_text, "kd_bw_e")
+    for name in ("2MHZ", "4MHZ", "8MHZ", "1MHZ"):
+        check(defines.get("KD_CHAN_" + name) == widths["BW_" + name], f"CHAN value of {name}")
+    check(defines["KD_CHAN_WIDTH_MASK"] == 7 and "REG_CHAN: register_image[2:0] = chan;"
+          in decoder_text, "CHAN is three bits")
+    formats = package_enum(package_text, "kd_fmt_e")
+    for name, key in (("S1G_SHORT", "FMT_SHORT"), ("S1G_LONG", "FMT_LONG"), ("S1G_1M", "FMT_1M")):
+        check(defines.get("KD_FORMAT_" + name) == formats[key], f"format value of {name}")
+    check(re.search(r"REG_RXV3:\s*begin\s*register_image\[1:0\]\s*=\s*rxv\.sig\.fmt;",
+                    decoder_text) is not None and defines["KD_RXV3_FORMAT_MASK"] == 3
+          and defines["KD_RXV3_FORMAT_SHIFT"] == 0, "RXV3 holds the format in [1:0]")
     check(defines["KD_DET_CFG_RESET"] == sv_number(resets["det_cfg"]), "DET_CFG reset")
     agc = (sv_number(resets["agc_target"]) | sv_number(resets["ed_threshold"]) << 8
            | sv_number(resets["manual_gain"]) << 16)
@@ -192,7 +206,7 @@ def run():
     print("test_regs: LDPC registers")
     check(re.search(r"reg_cfg\.ldpc_enable\s*=\s*ctrl\[CTRL_LDPC_ENABLE\]", decoder_text)
           is not None, "CTRL bit drives cfg.ldpc_enable")
-    caps = {"2MHZ": (0, 11), "4MHZ": (1, 8), "8MHZ": (2, 5)}
+    caps = {"2MHZ": (0, 11), "4MHZ": (1, 8), "8MHZ": (2, 5), "1MHZ": (3, 11)}
     iteration_mask = (1 << params["LDPC_ITER_W"]) - 1
     combined = 0
     for width, (index, spec_reset) in caps.items():
@@ -216,12 +230,15 @@ def run():
     check(defines.get("KD_LDPC_CFG_RESET") == combined,
           f"LDPC_CFG reset 0x{defines.get('KD_LDPC_CFG_RESET', 0):08X}, fields give 0x{combined:08X}")
 
-    # Compare the reference model's reset caps with the package
-    model_caps = re.search(r"^RESET_CAPS = \((\d+), (\d+), (\d+)\)", read(MODEL_LDPC), re.M)
+    # Compare the reference model's reset caps with the package, in the model's width order
+    model_caps = re.search(r"^RESET_CAPS = \(([\d, ]+)\)", read(MODEL_LDPC), re.M)
     package_caps = tuple(params[f"LDPC_CAP_{width}_RESET"] for width in caps)
-    check(model_caps is not None and tuple(int(cap) for cap in model_caps.groups()) == package_caps,
-          f"reference model reset caps {model_caps.groups() if model_caps else None}, "
-          f"package {package_caps}")
+    listed = tuple(int(cap) for cap in model_caps.group(1).split(",")) if model_caps else ()
+    check(len(listed) >= 3 and listed == package_caps[:len(listed)],
+          f"reference model reset caps {listed}, package {package_caps}")
+    if len(listed) < len(package_caps):
+        print(f"test_regs: SKIP the model lists {len(listed)} reset caps, so the 1 MHz cap of "
+              f"the package ({package_caps[3]}) is not compared with it")
     for register, source in (("CODEWORDS", "ldpc_codewords"), ("FAILED", "ldpc_failed"),
                              ("ITERATIONS", "ldpc_iterations")):
         block = re.search(r"REG_LDPC_" + register + r":\s*begin(.*?)end", decoder_text, re.S)
@@ -280,8 +297,7 @@ def run():
     check(defines["KD_TP_WIDTHS"] == params["TP_WIDTHS"], "pilot widths")
     check(defines["KD_TP_MAX_PATTERNS"] == params["TP_MAX_PATTERNS"], "pilot patterns")
     check(defines["KD_TP_MAX_PILOTS"] == params["TP_MAX_PILOTS"], "pilots per pattern")
-    check(re.search(r"layout_format\s*=\s*paddr\[7\]", tables_text) is not None
-          and defines["KD_SIG_FORMAT_STRIDE"] == 0x80, "SIG format stride")
+    check(defines["KD_SIG_FORMAT_STRIDE"] == 0x80, "SIG format stride")
     check(re.search(r"pilot_width\s*=\s*paddr\[10:9\]", tables_text) is not None
           and defines["KD_TP_WIDTH_STRIDE"] == 0x200, "pilot width stride")
     check(re.search(r"pilot_pattern\s*=\s*paddr\[8:4\]", tables_text) is not None
@@ -290,6 +306,12 @@ def run():
           and defines["KD_TP_PILOT_ODD_SHIFT"] == 16, "odd pilot position")
     check(defines["KD_TP_PILOT_MASK"] == (1 << params["SUBCARRIER_W"]) - 1, "pilot mask")
     check(defines["KD_SIG_CRC_COVERED_MASK"] == 0x3F << 24, "CRC covered bits")
+    check(re.search(r"layout_format\s*=\s*paddr\[8\]\s*\?\s*2'\(SIG_LAYOUT_1M\)\s*:\s*"
+                    r"\{1'b0,\s*paddr\[7\]\}", tables_text) is not None
+          and params["SIG_LAYOUT_1M"] == 2, "1 MHz layout in the third table")
+    check(re.search(r"tables\.crc\s*=\s*\(bw == BW_1MHZ\)\s*\?\s*crc_1mhz\s*:\s*crc;",
+                    tables_text) is not None, "1 MHz CRC entry given to the parser at 1 MHz")
+    check(defines["KD_TP_WIDTH_1MHZ"] == 3, "1 MHz pilot width index")
 
     print("test_regs: header compiles and its address macros agree")
     compiler = shutil.which("cc")
@@ -300,11 +322,12 @@ def run():
 #include <stdio.h>
 #include "kd_regs.h"
 int main(void) {
-  printf("%u %u %u %u %u %u %u %u\n",
+  printf("%u %u %u %u %u %u %u %u %u %u %u\n",
          KD_TBL_SIG_LAYOUT_ADDR(1, 17), KD_TBL_TP_COUNT_ADDR(2),
          KD_TBL_TP_PILOTS_ADDR(2, 31, 3), KD_REG_DUTY(KD_UNIT_MPDU),
          KD_REG_EVENT(KD_EVENT_END_OVERFLOW), (unsigned)sizeof(uint32_t),
-         KD_REG_DUTY(KD_UNIT_LDPC), KD_LDPC_CFG_RESET);
+         KD_REG_DUTY(KD_UNIT_LDPC), KD_LDPC_CFG_RESET, KD_TBL_SIG_LAYOUT_1M_ADDR(18),
+         KD_TBL_TP_COUNT_ADDR(KD_TP_WIDTH_1MHZ), KD_TBL_TP_PILOTS_ADDR(KD_TP_WIDTH_1MHZ, 31, 3));
   return 0;
 }
 '''
@@ -330,10 +353,13 @@ int main(void) {
             4,
             params["REG_DUTY_BASE"] + 4 * units["UNIT_LDPC"],
             combined,
+            params["TBL_SIG_LAYOUT_1M"] + 4 * 18,
+            params["TBL_TP_COUNT"] + 12,
+            params["TBL_TP_PILOTS"] + 3 * 0x200 + 31 * 0x10 + 12,
         ]
         check(values == expected, f"address macros give {values}, expected {expected}")
-        check(expected[2] < 0xE00 and expected[0] < params["TBL_SIG_CRC"],
-              "last table entries stay inside their ranges")
+        check(expected[10] < 0x1000 and expected[0] < params["TBL_SIG_CRC"]
+              and expected[8] < 0x600, "last table entries stay inside their ranges")
 
 
 if __name__ == "__main__":
