@@ -317,17 +317,21 @@ The enabled cycles of each unit are then as follows, both ends included.
      - none
 
 A flushed unit stays enabled in the flush cycle and until it reports idle, so
-the S + 2 of the right-hand column is the earliest end. Every unit in this
-receiver answers a flush of a preamble within one cycle, so it is also the
-exact end there. A terminal event during DATA (address filter, overflow,
+the S + 2 of the right-hand column is the earliest end, and the exact end for
+a unit that is idle when it is flushed. sync and fft can still carry the first
+data window's burst at the SIG report, and they then stay enabled until that
+work has left, which these cycles do not fix. A terminal event during DATA (address filter, overflow,
 carrier loss) flushes the back end in the second cycle after the event and
 moves Q accordingly. At 1 MHz the SIG units and ``kd_chest`` run per burst
 (see 1 MHz preamble), so their counts there follow from the bursts and the
 units' idle reports and are not fixed by these cycles.
 
-The duty counters therefore leave one quantity open to a verifier that sees
-only the ports: W, which rests on the measured timing of the PPDU. The
-counters of eq, demap, dint, vit and sig depend on it, the others do not.
+The duty counters therefore leave W open to a verifier that sees only the
+ports, because it rests on the measured timing of the PPDU, and the flush tail
+of a refused PPDU. For a PPDU that enters DATA and ends good, the counters of
+agc, ring, sync, fft, chest, mpdu and ldpc follow exactly from the port
+events, and det carries the two samples by which the computed end can differ
+from the true end.
 
 Verification
 ------------

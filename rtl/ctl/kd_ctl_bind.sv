@@ -37,6 +37,8 @@ bind kd_ctl kd_ctl_check u_kd_ctl_check (
     .ldpc_hold(ldpc_hold),
     .bcc_hold(bcc_hold),
     .flush_units(flush_units),
+    .width_fail(width_fail),
+    .narrow(cfg.bw == BW_1MHZ),
     .codeword_done(ldpc_status.codeword_done),
     .iterations(ldpc_status.iterations)
 );

@@ -37,6 +37,8 @@ module kd_ctl_check
     input logic      agc_freeze,
     input logic      unit_enable  [NUM_UNITS],
     input logic      unit_flush   [NUM_UNITS],
+    input logic      width_fail,
+    input logic      narrow,
 
     // LDPC path
     input logic                   enter_data,
@@ -201,6 +203,15 @@ module kd_ctl_check
 
   a_mpdu_enable :
   assert property (unit_enable[UNIT_MPDU] |-> back_state != BACK_IDLE || flush_busy);
+
+  // A failed width check ends the PPDU at once, and a 1 MHz preamble runs the SIG units only in
+  // the SIG window
+  a_width_fail_listen :
+  assert property (front_state == FRONT_PREAMBLE && width_fail |=> front_state == FRONT_LISTEN);
+
+  a_narrow_sig_window :
+  assert property (narrow && front_state == FRONT_PREAMBLE && unit_enable[UNIT_SIG] |->
+                   sig_window || sig_offset || sig_drain || flush_busy);
 
   a_sig_window_in_preamble :
   assert property (sig_window |-> front_state == FRONT_PREAMBLE);

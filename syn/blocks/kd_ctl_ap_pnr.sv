@@ -130,6 +130,9 @@ module kd_ctl_ap_pnr
     input  logic                           mpdu_event_valid,
     input  logic [TAG_W-1:0]               mpdu_event_tag,
     input  kd_event_e                      mpdu_event_event_code,
+    input  logic                           chest_event_valid,
+    input  logic [TAG_W-1:0]               chest_event_tag,
+    input  kd_event_e                      chest_event_event_code,
     output kd_field_pos_t                  tables_sig_layout[SIG_FORMATS][SIG_FIELDS],
     output kd_crc_cfg_t                    tables_crc,
     output logic [TP_PATTERN_W:0]          tables_tp_count[TP_WIDTHS],
@@ -172,6 +175,7 @@ module kd_ctl_ap_pnr
   kd_ldpc_status_if ldpc_status ();
   kd_event_if sig_event ();
   kd_event_if mpdu_event ();
+  kd_event_if chest_event ();
   kd_table_if tables ();
 
   // Flatten the interfaces onto the block pins
@@ -314,6 +318,10 @@ module kd_ctl_ap_pnr
   assign mpdu_event.tag = mpdu_event_tag;
   assign mpdu_event.event_code = mpdu_event_event_code;
 
+  assign chest_event.valid = chest_event_valid;
+  assign chest_event.tag = chest_event_tag;
+  assign chest_event.event_code = chest_event_event_code;
+
   assign tables_sig_layout = tables.sig_layout;
   assign tables_crc = tables.crc;
   assign tables_tp_count = tables.tp_count;
@@ -358,6 +366,7 @@ module kd_ctl_ap_pnr
       .ldpc_status(ldpc_status),
       .sig_event(sig_event),
       .mpdu_event(mpdu_event),
+      .chest_event(chest_event),
       .tables(tables),
       .cfg(cfg),
       .rx_start(rx_start),
