@@ -100,7 +100,8 @@ the controller enables some units for each window burst only, as ``kd_sync`` rep
 * ``kd_chest`` from the cycle after an LTF1 burst of the front PPDU starts,
 * eq, demap, dint, vit and sig from the cycle after a SIG burst starts, inside the SIG window, and
   ``kd_chest`` with them, because the equalizer reads the channel weights through the estimator's
-  enabled read port.
+  enabled read port,
+* ``kd_chest`` also in the cycle of a good SIG report, which starts its smoothing pass.
 
 Each burst enable holds for at least 32 cycles after its burst starts, which covers the burst's way
 through the FFT, and then until the FFT and the units it enables report idle. sync and fft stay

@@ -175,9 +175,11 @@ module kd_ctl_back
     end
   end
 
-  // The equalizer reads the channel weights during each SIG burst, so the estimator runs then too
+  // The equalizer reads the channel weights during each SIG burst, so the estimator runs then
+  // too, and it takes a good SIG report for its smoothing pass in the report cycle
   assign decode_window = sig_window && (!narrow || sig_burst);
-  assign chest_window = !narrow || (front_state != FRONT_PREAMBLE) || ltf_burst || sig_burst;
+  assign chest_window = !narrow || (front_state != FRONT_PREAMBLE) || ltf_burst || sig_burst ||
+      enter_data;
 
   // Enable units by state
   always_comb begin

@@ -2069,9 +2069,18 @@ module tb_ctl;
               unit_port[UNIT_DINT].enable && unit_port[UNIT_VIT].enable &&
               unit_port[UNIT_SIG].enable && unit_port[UNIT_CHEST].enable,
           "every SIG unit and the estimator on in a SIG burst");
+    next_cycle(60);
+    check(!unit_port[UNIT_CHEST].enable, "estimator off after the last SIG burst");
     sig_count = sig_valids;
     sig_format = FMT_1M;
-    finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 40);
+    fork
+      finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 40);
+      begin
+        @(posedge sig_result.done);
+        #1;
+        check(unit_port[UNIT_CHEST].enable, "estimator enabled in the cycle of a good SIG report");
+      end
+    join
     sig_format = FMT_SHORT;
     next_cycle(1);
     check(dut.front_state == FRONT_DATA && unit_port[UNIT_CHEST].enable &&
