@@ -40,6 +40,22 @@ Failing tests
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
+   * - ``top/rx_en_stop_bcc``
+     - ``CTRL.RX_EN`` is cleared 200 cycles after ``rxv_sig_valid`` of a 2 MHz MCS 0 BCC PPDU of
+       100 bytes (``mcs0_clean``) and again in its decode tail. Both PPDUs end good with their
+       MPDU, but from their computed end on ``cca_busy`` stays high with the receiver stopped,
+       also while the case is played once more with the receiver off, and ``STATUS`` reads 0x30
+       (idle with bit 5 set) 64 cycles after each ``rx_end`` and in the middle of the PPDU played
+       while stopped, against the 0x10 that ``doc/interface.rst`` (Clear channel assessment)
+       requires. ``stopped_cca``, ``stopped_status``, ``cca_bound`` and ``cca_release`` fail. The
+       cause is that of ``top/ldpc_rx_en_meet`` above, whose fix is not yet merged.
+   * - ``top/sta_rx_en_stop_bcc``
+     - The same test in the station build, which fails on the same checks.
+   * - ``sim4/rx_en_stop_bcc``
+     - The same test in the four-state simulator, which fails on the same checks at the same
+       cycles.
+   * - ``sim4/sta_rx_en_stop_bcc``
+     - The same for the station build.
 
 Missed targets and checks not run
 ---------------------------------
@@ -93,8 +109,10 @@ Missed targets and checks not run
        and never on the LDPC files, ``make throughput`` or ``make
        listen-power``.
    * - Top-level checks
-     - The testbench checks RSSI and CFO for being known, not for their values,
-       and reads the duty counters without checking them (``doc/testbench.rst``).
+     - The testbench checks RSSI and CFO against their values only in the ``levels_`` and
+       ``vector_`` cases, and SNR and SFO only in the cases with ``quality`` lines, and elsewhere
+       for being known. It reads the duty counters without checking them
+       (``doc/testbench.rst``).
        The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
        them channel smoothing at the top level, the uplink indication of the ID
        filter, unsupported STBC, MU and NDP PPDUs at the top level, the
@@ -440,13 +458,30 @@ Weaknesses found by reasoning or by probes
        converges at the cap are found with the bit-exact decoder model on uniform
        LLR magnitudes, so a change in the demapper's LLR scale can make them converge
        earlier, and ``make latency`` then fails the file as not measured.
-   * - Testbench self-check list
-     - Run with ``--tests dv/tb/selftest.txt``, the runner reports
-       ``break_mpdu_order``, ``break_mpdu_unexpected`` and ``break_unexpected`` as
-       failing, on commits ``25a2920`` and ``08a1619`` alike. In each the named check
-       fails as it must, but the capture check that follows compares the capture with
-       the capture plan, which the scoreboard wrote from its corrupted pairing, and
-       fails too. The list is not run in CI.
+   * - Gain settling at the top level
+     - ``gain_settle`` sees the loop only through the ADC codes and the gain indices, not its
+       windows, so an STF whose half-period windows straddle the attack level is checked only if
+       the loop lowered its index. An STF that the loop does not attack is printed, not checked,
+       because ``doc/agc.rst`` gives it no settling rule. The station build plays chain 0 of the
+       two-chain ``levels_`` cases.
+   * - Receive-vector tolerances
+     - The RSSI window holds only L/2 samples (8 at 2 MHz), and the power of such a window of the
+       STF varies by several dB with its phase, so the RSSI tolerance is 2.5 dB at high SNR and
+       9.1 dB at 8 dB SNR at 2 MHz (``levels_w2``). The SFO tolerance of a PPDU of few data
+       symbols is hundreds of ppm (283 ppm for 13 symbols at 15 dB SNR), so only the long PPDU of
+       each ``vector_`` case holds the SFO to 8 to 15 ppm. In ``vector_w2`` and ``sta_vector_w2`` the MCS 3 PPDU of
+       4 data symbols reported -128.00 ppm, the end of the field's range, within its tolerance of
+       495.5 ppm. The 150 Hz term of the CFO tolerance is the clean bound of the synchronizer's unit
+       bench, not derived from its arithmetic. The tolerances were not narrowed from the receiver's
+       readings.
+   * - Gain-start tests
+     - The case files hold antenna values in 1/16 LSB at gain index 64, so noise much below 0 dB
+       at the antenna cannot be played, and the ``start_`` tests play 0, 25, 50, 75 and 100 dB of
+       the -35 to 102 dB that ``doc/agc.rst`` (Start) brings into the listen band.
+   * - Receiver stopped by ``CTRL.RX_EN``
+     - ``stopped_cca`` starts to watch ``cca_busy`` 64 cycles after the computed end or after the
+       write, whichever is later, because the specification gives no latency for the stop. A
+       ``cca_busy`` that fell up to 64 cycles late would pass.
    * - Register writes and resets that meet an LDPC PPDU
      - The ``meet`` tests place their writes and resets from the ports, and no port shows
        the decoder's start or a codeword report. ``ldpc_count_clear_meet`` times its clears

@@ -161,6 +161,9 @@ module tb_top;
   int play_lines;
   int strobe_phase;
   int unsigned noise_state = 32'h9e37_79b9;
+  int current_play;
+  int antenna_line = -1;
+  int antenna_play = -1;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -328,6 +331,20 @@ module tb_top;
       .rxv_sfo(echo_rxv_sfo)
   );
 
+  tb_gain #(
+      .CHAINS(CHAINS)
+  ) u_gain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strobe(strobe),
+      .line(antenna_line),
+      .play(antenna_play),
+      .adc_valid(adc_valid),
+      .adc_i(adc_i),
+      .adc_q(adc_q),
+      .gain(gain_index)
+  );
+
   tb_apb u_apb (
       .clk(clk),
       .psel(psel),
@@ -461,12 +478,15 @@ module tb_top;
       if (play_active) begin
         for (int chain = 0; chain < TB_CHAINS; chain++) begin
           automatic int source = (chain < file_chains) ? chain : 0;
-          antenna_re[chain] <= sample_re[source][play_line];
-          antenna_im[chain] <= sample_im[source][play_line];
+          antenna_re[chain] <= at_play_level(sample_re[source][play_line]);
+          antenna_im[chain] <= at_play_level(sample_im[source][play_line]);
         end
+        antenna_line <= play_line;
+        antenna_play <= current_play;
         play_line++;
         if (play_line >= play_lines) play_active = 1'b0;
       end else begin
+        antenna_line <= -1;
         for (int chain = 0; chain < TB_CHAINS; chain++) begin
           antenna_re[chain] <= (pad_noise > 0) ? gaussian(pad_noise) : 0;
           antenna_im[chain] <= (pad_noise > 0) ? gaussian(pad_noise) : 0;
@@ -474,6 +494,23 @@ module tb_top;
       end
     end
   end
+
+  // Scale a sample by the level of the current play, given by +play_levels in dB
+  real play_levels_db[$];
+  real play_factor = 1.0;
+
+  function automatic int at_play_level(int value);
+    if (play_factor == 1.0) return value;
+    return int'($floor(value * play_factor + 0.5));
+  endfunction
+
+  function automatic void set_play_level(int play);
+    real level_db;
+    if (play_levels_db.size() == 0) return;
+    level_db = play_levels_db[play < play_levels_db.size() ? play : play_levels_db.size() - 1];
+    play_factor = $pow(10.0, level_db / 20.0);
+    note($sformatf("play %0d at %.1f dB against the case's samples", play, level_db));
+  endfunction
 
   // Interrupt checks after every rx_end
   always @(posedge clk) begin
@@ -530,6 +567,8 @@ module tb_top;
   task automatic play_case(int play);
     while (strobe_phase != cycles_per_sample - 1) @(posedge clk);
     play_line = 0;
+    current_play = play;
+    set_play_level(play);
     play_lines = sample_re[0].size();
     play_active = 1'b1;
     @(posedge clk);
@@ -916,6 +955,144 @@ module tb_top;
     drain();
   endtask
 
+  // Receiver stopped by CTRL.RX_EN during a PPDU. cca_busy is watched from the later of 64
+  // cycles after the computed end and 64 cycles after the write, which allows the return to
+  // listen and one energy-detect update, until the enable is set again.
+  longint stop_from = -1;
+  longint stop_checked;
+  longint stop_first_high;
+  int stop_intervals;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && stop_from >= 0 && cycle >= stop_from) begin
+      stop_checked++;
+      if (cca_busy !== corrupt("stopped_cca") && stop_first_high < 0) begin
+        stop_first_high = cycle;
+        check(0, "stopped_cca", $sformatf("cca_busy %b at cycle %0d with the receiver stopped, %0d cycles into the watch",
+                                          cca_busy, cycle, cycle - stop_from));
+      end
+    end
+  end
+
+  // Start watching cca_busy once the PPDU that met the cleared enable is past its computed end
+  function automatic void watch_stopped(int index);
+    longint from = u_scoreboard.ppdus[index].end_cycle + LISTEN_LIMIT_CYCLES;
+    if (cycle + LISTEN_LIMIT_CYCLES > from) from = cycle + LISTEN_LIMIT_CYCLES;
+    stop_from = from;
+    stop_checked = 0;
+    stop_first_high = -1;
+    stop_intervals++;
+    note($sformatf("cca_busy must stay low from cycle %0d while the receiver is stopped", from));
+  endfunction
+
+  // End the watch when the enable is set again
+  function automatic void end_watch();
+    check(stop_checked > 0 && stop_first_high < 0, "stopped_cca",
+          $sformatf("watch from cycle %0d: %0d cycles checked, cca_busy first high at %0d", stop_from,
+                    stop_checked, stop_first_high));
+    note($sformatf("cca_busy watched for %0d cycles with the receiver stopped%s", stop_checked,
+                   stop_first_high < 0 ? ", always low" : $sformatf(", high from cycle %0d", stop_first_high)));
+    stop_from = -1;
+  endfunction
+
+  // STATUS of a stopped receiver: idle, no PPDU open, cca_busy low
+  task automatic check_stopped_status(string when);
+    logic [APB_DATA_W-1:0] data;
+    u_apb.read(REG_STATUS, data, "stopped_status");
+    check(data[6:0] === (7'h10 ^ 7'(corrupt("stopped_status"))), "stopped_status",
+          $sformatf("STATUS 0x%08x %s, expected 0x00000010 (idle, cca_busy low)", data, when));
+    note($sformatf("STATUS 0x%08x %s, cca_busy %b", data, when, cca_busy));
+  endtask
+
+  // CTRL.RX_EN cleared in the data field and in the decode tail of a PPDU, and a play of the
+  // case while the receiver is stopped
+  task automatic meet_receive_stop();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1;
+    int index;
+
+    // Clear it in the data field, then the PPDU completes with its rx_end
+    play_case(0);
+    index = meet_ppdu(0, 0);
+    wait_meet_point("data", index);
+    meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the data field");
+    watch_stopped(index);
+    wait_ppdu_end(index);
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    check_stopped_status($sformatf("%0d cycles after the rx_end", LISTEN_LIMIT_CYCLES));
+    wait_play_done();
+
+    // Play the case with the receiver stopped: no detection, and energy detect off on the PPDU
+    play_case(1);
+    index = meet_ppdu(1, 0);
+    expect_undetected(index);
+    while (cycle < (u_scoreboard.ppdus[index].start_cycle + u_scoreboard.ppdus[index].end_cycle) / 2) @(posedge clk);
+    check_stopped_status("in the middle of a PPDU played while stopped");
+    wait_play_done();
+    end_watch();
+    u_apb.write(REG_CTRL, ctrl, "meet_write");
+    note("CTRL.RX_EN set again");
+
+    // Clear it in the decode tail, after the front is back in LISTEN with the PPDU open
+    play_case(2);
+    index = meet_ppdu(2, 0);
+    wait_meet_point("tail", index);
+    meet_write(REG_CTRL, ctrl & ~32'h1, index, "CTRL.RX_EN cleared in the decode tail");
+    watch_stopped(index);
+    wait_ppdu_end(index);
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    check_stopped_status($sformatf("%0d cycles after the rx_end", LISTEN_LIMIT_CYCLES));
+    wait_play_done();
+    drain();
+    end_watch();
+    check(stop_intervals == 2, "stopped_cca", $sformatf("%0d stopped intervals watched, expected 2", stop_intervals));
+  endtask
+
+  // Gain loop started in front of the STF of each play. doc/agc.rst (Start) counts 100 us from
+  // the first sample after the start to the earliest STF that is detected as in listen, so the
+  // start is placed that many samples before the case's first STF. With +agc_start=reset, reset
+  // is released at the first sample line of the play, the tables and the configuration but CTRL
+  // are booted while the case's noise plays, and CTRL.RX_EN is set with CTRL.AGC_EN at the start.
+  // With +agc_start=enable, the gain loop is off before the play, which holds the manual index,
+  // and CTRL.AGC_EN is set at the start.
+  localparam int START_BOUND_US = 100;
+  string agc_start;
+
+  // Wait for the line that puts the first STF the start bound after the first strobe that
+  // follows, and write CTRL there
+  task automatic start_gain_loop(logic [APB_DATA_W-1:0] ctrl, int play);
+    int line = case_ppdus[0].start_line - START_BOUND_US * (2 << channel_width);
+    while (!(play_active && play_line >= line)) @(posedge clk);
+    u_apb.write(REG_CTRL, ctrl, "config_write");
+    note($sformatf("gain loop started by CTRL 0x%08x before sample line %0d of play %0d, %0d lines before the first STF",
+                   ctrl, play_line, play, case_ppdus[0].start_line - play_line));
+  endtask
+
+  task automatic scenario_agc_start();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1 | (32'd1 << CTRL_AGC_ENABLE);
+    logic [APB_DATA_W-1:0] manual = ctrl & ~(32'd1 << CTRL_AGC_ENABLE);
+    for (int play = 0; play < repeat_count; play++) begin
+      if (agc_start == "reset") begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        u_scoreboard.abort_all();
+        rst_n <= 1'b1;
+        play_case(play);
+        foreach (write_addr[i]) u_apb.write(write_addr[i][APB_ADDR_W-1:0], write_data[i], "table_write");
+        foreach (cfg_addr[i]) if (cfg_addr[i] != REG_CTRL) u_apb.write(cfg_addr[i][APB_ADDR_W-1:0], cfg_data[i], "config_write");
+        note($sformatf("reset released at the first sample line of play %0d, booted by line %0d", play, play_line));
+      end else begin
+        u_apb.write(REG_CTRL, manual, "config_write");
+        wait_lines(64);
+        play_case(play);
+      end
+      start_gain_loop(ctrl, play);
+      wait_play_done();
+      wait_lines(post_lines);
+    end
+    drain();
+  endtask
+
   // LDPC_CFG written during LDPC PPDUs: the cap sampled at detection holds for every codeword
   task automatic meet_iteration_cap();
     logic [APB_DATA_W-1:0] low_cap = 32'h0001_0101;
@@ -1148,6 +1325,7 @@ module tb_top;
     case (meet_kind)
       "ldpc_en": meet_ldpc_enable();
       "rx_en": meet_receive_enable();
+      "rx_en_stop": meet_receive_stop();
       "cap": meet_iteration_cap();
       "count_clear": meet_count_clear();
       "reset": meet_reset();
@@ -1179,6 +1357,7 @@ module tb_top;
     finished = 1'b1;
     g_adc[0].u_adc.final_check();
     if (CHAINS > 1) g_adc[1].u_adc.final_check();
+    u_gain.final_check();
     u_scoreboard.final_check();
     u_sink.close_pcap();
     write_plan();
@@ -1448,6 +1627,19 @@ module tb_top;
     if (!$value$plusargs("disable_line=%d", disable_line)) disable_line = -1;
     if (!$value$plusargs("reset_state=%s", reset_state)) reset_state = "";
     read_meet_settings();
+    if (!$value$plusargs("agc_start=%s", agc_start)) agc_start = "enable";
+    begin
+      string text;
+      int first = 0;
+      if ($value$plusargs("play_levels=%s", text)) begin
+        for (int i = 0; i <= text.len(); i++) begin
+          if (i == text.len() || text[i] == ",") begin
+            play_levels_db.push_back(text.substr(first, i - 1).atoreal());
+            first = i + 1;
+          end
+        end
+      end
+    end
     if (echo_mode) note("the behavioural receiver answers in place of the device");
     begin
       int percent;
@@ -1492,6 +1684,7 @@ module tb_top;
       end
     end
     cycles_per_sample = cycles_per_sample_of(channel_width);
+    u_gain.configure();
 
     // Let the first PPDU be missed when its STF starts less than 4 L samples after the enable,
     // which the detector does not promise to find (L = 16 samples at 2 MHz)
@@ -1508,7 +1701,7 @@ module tb_top;
     u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
 
     // Check the scenario name
-    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet"};
+    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "agc_start"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -1525,6 +1718,7 @@ module tb_top;
         "overflow": scenario_overflow();
         "reset": scenario_reset();
         "meet": scenario_meet();
+        "agc_start": scenario_agc_start();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
