@@ -52,6 +52,7 @@ class Item:
     mpdus: list = field(default_factory=list)
     cut_after: int = None
     ldpc_noisy: bool = False
+    spec_end: bool = False
 
 
 @dataclass
@@ -85,8 +86,10 @@ class Case:
     channel_note: str = None
     energy_threshold_db: int = None
     noise_rise: tuple = None
+    exp_note: str = None
     quality_rule: str = "model"
     ldpc_cfg: int = None
+    group_uplink: bool = False
 
 
 @dataclass
@@ -280,6 +283,7 @@ def case_list():
     out.extend(reset_cases())
     out.extend(ldpc_counter_cases())
     out.extend(ldpc_output_cases())
+    out.extend(open_row_cases())
     return out
 
 
@@ -732,7 +736,7 @@ def expected_ppdu(index, item, result, start, end):
     ppdu = item.ppdu
     return cases.ExpectedPpdu(index, start, item.reason, ppdu.fmt, ppdu.width, ppdu.mcs,
                               result.length, ppdu.aggregation, ppdu.sgi, ppdu.id, ppdu.uplink,
-                              result.n_sym, end, list(item.mpdus))
+                              result.n_sym, end, list(item.mpdus), smoothing=ppdu.smoothing)
 
 
 
@@ -1334,6 +1338,153 @@ def byte_reading_layout(ppdu):
     return ldpc.layout(n_sym_init, n_pld, n_cbps, rate, extra)
 
 
+def spec_end_offset(ppdu, result, width):
+    """Samples from the first STF sample to the end that the SIG as sent gives.
+
+    The rules are those of the SIG parser guide (PPDU end): N_LTF from N_STS, N_DBPS of the SIG
+    width for N_STS streams or N_STS / 2 with STBC, an even count with STBC, and none for an NDP.
+    The transmitter always sends one LTF, so the extra LTFs push the data start back.
+    """
+    sent = tx.sig_values(ppdu, result.length)
+    assert not sent["SGI"]
+    plan = phy.PLANS[width]
+    symbol = plan.n_fft + plan.guard
+    n_sts = sent["NSTS"] + 1
+    n_ltf = {1: 1, 2: 2, 3: 4, 4: 4}[n_sts]
+    data_start = result.data_start + (n_ltf - 1) * symbol
+    if sent["NDP"]:
+        return data_start
+    streams = n_sts // 2 if sent["STBC"] else n_sts
+    n_dbps = phy.mcs_params(phy.CODE_WIDTH[sent["BW"]], sent["MCS"])[2] * streams
+    if sent["AGGREGATION"]:
+        n_sym = sent["LENGTH"]
+    else:
+        n_sym = -(-(8 * sent["LENGTH"] + phy.SERVICE_BITS + phy.TAIL_BITS) // n_dbps)
+    if sent["STBC"]:
+        n_sym += n_sym % 2
+    return data_start + n_sym * symbol
+
+
+def open_row_cases():
+    out = []
+    frame40 = own_frame(40, 80, 0x13)
+    frame60 = own_frame(60, 81, 0x23)
+
+    # Unsupported SIGs that sleep to their computed end, with energy detect idle so that
+    # cca_busy shows that end. The LENGTH of the two-stream and 4 MHz SIGs is raised so that
+    # their ends lie after the air end. The model's receiver counts the two-stream PPDU as one
+    # stream, so a long gap follows it.
+    sleepers = [
+        ({"STBC": 1, "NSTS": 1}, "short", 400),
+        ({"NSTS": 1, "LENGTH": 80}, "short", 1200),
+        ({"MU_SU": 1}, "long", 400),
+        ({"BW": 1, "LENGTH": 87}, "short", 400),
+    ]
+    segments = [("noise", 400)]
+    for index, (extra, fmt, gap) in enumerate(sleepers):
+        ppdu = tx.Ppdu(fmt=fmt, mcs=0, id=OWN_ID, psdu=frame40, seed=0x61 + index, extra=extra)
+        segments += [Item(ppdu, reason="unsupported", spec_end=True), ("noise", gap)]
+    segments += [Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=frame60, seed=0x69), mpdus=[plain(frame60)]),
+                 ("noise", 400)]
+    out.append(Case(
+        "unsupported_sig", 160,
+        "SIGs with STBC over two streams, two streams, MU and a 4 MHz bandwidth on a 2 MHz "
+        "channel, each unsupported and asleep to the end its SIG gives, then a good PPDU",
+        segments=segments, snr_db=30.0, energy_threshold_db=127,
+        exp_note="the end of an unsupported PPDU is the one its SIG gives by the rules of the "
+                 "SIG parser, which can lie after its air end"))
+
+    # Reserved values and an NDP, which end with the SIG
+    segments = [("noise", 400)]
+    for index, extra in enumerate(({"MCS": 11}, {"STBC": 1}, {"NDP": 1})):
+        ppdu = tx.Ppdu(mcs=0, id=OWN_ID, psdu=frame40, seed=0x71 + index, extra=extra)
+        segments += [Item(ppdu, reason="unsupported"), ("noise", 400)]
+    segments += [Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=frame60, seed=0x79), mpdus=[plain(frame60)]),
+                 ("noise", 400)]
+    out.append(Case(
+        "reserved_sig", 161,
+        "SIGs with MCS 11, STBC with one stream and the NDP indication, each unsupported with "
+        "nothing to sleep for, then a good PPDU",
+        segments=segments, snr_db=30.0,
+        exp_note="a reserved value or an NDP lists the air end, because its SIG gives no end "
+                 "after the SIG itself"))
+
+    # Both ID pairs with each uplink value, ID_MATCH1 set for uplink
+    segments = [("noise", 400)]
+    for index, (sig_id, uplink, reason) in enumerate(((OWN_ID, False, "good"),
+                                                      (OWN_ID, True, "filtered"),
+                                                      (GROUP_ID, True, "good"),
+                                                      (GROUP_ID, False, "filtered"))):
+        frame = own_frame(60, 82 + index, 0x10 * index)
+        ppdu = tx.Ppdu(mcs=2, id=sig_id, uplink=uplink, psdu=frame, seed=0x41 + index)
+        segments += [Item(ppdu, reason=reason, mpdus=[plain(frame)] if reason == "good" else []),
+                     ("noise", 400)]
+    out.append(Case(
+        "uplink_id", 162,
+        f"ID filter with ID_MATCH0 for ID {OWN_ID} downlink and ID_MATCH1 for ID {GROUP_ID} "
+        "uplink, a PPDU of each ID with each uplink value",
+        ctrl=CTRL_RX_ENABLE | CTRL_ID_FILTER, segments=segments, snr_db=30.0,
+        group_id=GROUP_ID, group_uplink=True))
+
+    # Smoothing allowed on a channel of little delay spread
+    segments = [("noise", 400)]
+    for index, (fmt, mcs, smoothing, traveling, sgi) in enumerate((
+            ("short", 7, True, False, False), ("short", 7, False, False, False),
+            ("long", 5, True, False, False), ("short", 2, True, True, False),
+            ("short", 7, True, False, True))):
+        frame = own_frame(100, 86 + index, 0x20 + index)
+        ppdu = tx.Ppdu(fmt=fmt, mcs=mcs, sgi=sgi, traveling=traveling, smoothing=smoothing,
+                       id=OWN_ID, psdu=frame, seed=0x51 + index)
+        segments += [Item(ppdu, mpdus=[plain(frame)]), ("noise", 400)]
+    out.append(Case(
+        "smoothing_mix", 163,
+        "PPDUs with and without the SIG smoothing bit, S1G_SHORT and S1G_LONG, fixed and "
+        "traveling pilots, with CTRL.SMOOTHING set",
+        ctrl=CTRL_RX_ENABLE | CTRL_SMOOTHING, segments=segments, second_tap_db=-10.0,
+        snr_db=30.0))
+
+    # A second tap at 8 samples, where the (1, 2, 1) / 4 filter would leave an estimate error of
+    # -16 dB on average and -9 dB at the notches, too much for 64-QAM. The receiver must not
+    # smooth while either bit is clear.
+    selective = [Path(35.0, -3.0, 8, 0.7)]
+    segments = [("noise", 400)]
+    for index, smoothing in enumerate((True, False)):
+        frame = own_frame(100, 91 + index, 0x50 + index)
+        ppdu = tx.Ppdu(mcs=7, smoothing=smoothing, id=OWN_ID, psdu=frame, seed=0x59 + index)
+        segments += [Item(ppdu, mpdus=[plain(frame)]), ("noise", 400)]
+    out.append(Case(
+        "smoothing_selective", 164,
+        "MCS 7 with and without the SIG smoothing bit behind a -3 dB tap at 8 samples, "
+        "CTRL.SMOOTHING clear",
+        segments=segments, paths=selective))
+    frame = own_frame(100, 93, 0x52)
+    out.append(Case(
+        "smoothing_selective_bit_clear", 165,
+        "MCS 7 without the SIG smoothing bit behind a -3 dB tap at 8 samples, CTRL.SMOOTHING set",
+        ctrl=CTRL_RX_ENABLE | CTRL_SMOOTHING,
+        segments=[("noise", 400),
+                  Item(tx.Ppdu(mcs=7, id=OWN_ID, psdu=frame, seed=0x5B), mpdus=[plain(frame)]),
+                  ("noise", 400)],
+        paths=selective))
+
+    # Filters off at detection, turned on by the testbench during the first PPDU
+    foreign60 = mac.frame_with_length(FOREIGN_ADDRESS, PEER_ADDRESS, 60, 95, 0x31)
+    segments = [("noise", 400)]
+    for index, (sig_id, frame) in enumerate(((FOREIGN_ID, foreign60),
+                                             (FOREIGN_ID, own_frame(60, 96, 0x32)),
+                                             (OWN_ID, mac.frame_with_length(
+                                                 FOREIGN_ADDRESS, PEER_ADDRESS, 60, 97, 0x33)),
+                                             (OWN_ID, own_frame(60, 98, 0x34)))):
+        ppdu = tx.Ppdu(mcs=7, id=sig_id, psdu=frame, seed=0x31 + index)
+        segments += [Item(ppdu, mpdus=[plain(frame)]), ("noise", 400)]
+    out.append(Case(
+        "config_meet", 166,
+        "MCS 7 PPDUs with a foreign ID and address, a foreign ID, a foreign address and the own "
+        "ones, all received with both filters off",
+        segments=segments, snr_db=30.0))
+    return out
+
+
 def config_writes(case):
     own = mac.mac_bytes(OWN_ADDRESS)
     low = int.from_bytes(own[:4], "little")
@@ -1350,8 +1501,9 @@ def config_writes(case):
         (0x00C, (1 << 10) | OWN_ID, f"ID_MATCH0 ID {OWN_ID}, downlink, enabled"),
     ]
     if case.group_id is not None:
-        writes.append((0x010, (1 << 10) | case.group_id,
-                       f"ID_MATCH1 ID {case.group_id}, downlink, enabled"))
+        direction = "uplink" if case.group_uplink else "downlink"
+        writes.append((0x010, (1 << 10) | int(case.group_uplink) << 9 | case.group_id,
+                       f"ID_MATCH1 ID {case.group_id}, {direction}, enabled"))
     if case.ldpc_cfg is not None:
         caps = [(case.ldpc_cfg >> shift) & 0x1F for shift in (0, 8, 16)]
         writes.append((REG_LDPC_CFG, case.ldpc_cfg,
@@ -1450,10 +1602,14 @@ def build(case, table):
         if item.cut_after is not None:
             prefix = truncated_prefix(item, result)
             mpdus = [cases.ExpectedMpdu(0, False, False, False, True, prefix)]
+        sent = tx.sig_values(ppdu, result.length)
+        end = rx_start + len(result.samples)
+        if item.spec_end:
+            end = rx_start + spec_end_offset(ppdu, result, case.width)
         expected.append(cases.ExpectedPpdu(
-            index, rx_start, item.reason, ppdu.fmt, ppdu.width, ppdu.mcs, result.length,
-            ppdu.aggregation, ppdu.sgi, ppdu.id, ppdu.uplink, result.n_sym,
-            rx_start + len(result.samples), mpdus))
+            index, rx_start, item.reason, ppdu.fmt, phy.CODE_WIDTH[sent["BW"]], sent["MCS"],
+            sent["LENGTH"], bool(sent["AGGREGATION"]), bool(sent["SGI"]), sent["ID"],
+            bool(sent["UPLINK"]), result.n_sym, end, mpdus, smoothing=bool(sent["SMOOTHING"])))
         expected[-1].quality = expected_quality(
             case, item, result, quality.Link(case.snr_db, case.second_tap_db, ppm=case.ppm))
         expected[-1].ldpc = expected_ldpc(case, item, result)
@@ -1587,6 +1743,8 @@ def write_case(case, table, directory):
     if "ap" not in case.builds:
         exp_header.append("the expected results hold for the " + " and ".join(case.builds)
                           + " build")
+    if case.exp_note:
+        exp_header.append(case.exp_note)
     if any(isinstance(s, Item) and phy.mcs_params(s.ppdu.width, s.ppdu.mcs) is None
            for s in case.segments):
         exp_header.append("an invalid width and MCS pair lists the symbol count and air end of "

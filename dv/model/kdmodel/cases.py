@@ -67,13 +67,14 @@ class ExpectedPpdu:
     mpdus: list = field(default_factory=list)
     quality: "ExpectedQuality" = None
     ldpc: "ExpectedLdpc" = None
+    smoothing: bool = False
 
     def record(self):
         lines = [
             f"ppdu {self.index} start {self.start} reason {self.reason} fmt {self.fmt} "
             f"bw {self.width} mcs {self.mcs} length {self.length} agg {int(self.aggregation)} "
             f"sgi {int(self.sgi)} id {self.id} uplink {int(self.uplink)} nsym {self.n_sym} "
-            f"end {self.end}"
+            f"end {self.end}" + (" smooth 1" if self.smoothing else "")
         ]
         for mpdu in self.mpdus:
             lines.append(
@@ -152,7 +153,8 @@ def read_expected(path):
                     int(words[1]), int(pairs["start"]), pairs["reason"], pairs["fmt"],
                     int(pairs["bw"]), int(pairs["mcs"]), int(pairs["length"]),
                     pairs["agg"] == "1", pairs["sgi"] == "1", int(pairs["id"]),
-                    pairs["uplink"] == "1", int(pairs["nsym"]), int(pairs["end"]))
+                    pairs["uplink"] == "1", int(pairs["nsym"]), int(pairs["end"]),
+                    smoothing=pairs.get("smooth") == "1")
             elif words[0] == "mpdu" and current is not None:
                 pairs = dict(zip(words[2:10:2], words[3:10:2]))
                 current.mpdus.append(ExpectedMpdu(
