@@ -45,6 +45,7 @@ package kd_tb_pkg;
     int      id;
     bit      uplink;
     int      n_sym;
+    bit      smoothing;
     int      mpdu_first;
     int      mpdu_count;
     bit      quality_given;
@@ -322,6 +323,14 @@ package kd_tb_pkg;
   endfunction
 
   // Read the expected-result file
+  // Find a piece of text in a line
+  function automatic bit has_text(string line, string text);
+    for (int i = 0; i + text.len() <= line.len(); i++) begin
+      if (line.substr(i, i + text.len() - 1) == text) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int read_expected(string path);
     int fd;
     string line;
@@ -391,6 +400,7 @@ package kd_tb_pkg;
         ppdu.uplink = uplink[0];
         ppdu.n_sym = n_sym;
         ppdu.end_line = end_line;
+        ppdu.smoothing = has_text(body, " smooth 1");
         ppdu.mpdu_first = case_mpdus.size();
         ppdu.mpdu_count = 0;
         ppdu.seq = -1;

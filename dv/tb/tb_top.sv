@@ -29,6 +29,7 @@ module tb_top;
   logic [ADC_W-1:0]  adc_i         [TB_CHAINS];
   logic [ADC_W-1:0]  adc_q         [TB_CHAINS];
   logic [GAIN_W-1:0] gain_index    [TB_CHAINS];
+  logic              lone_strobe = 1'b0;
 
   // Stream, register port and events
   logic                   m_axis_tvalid;
@@ -184,7 +185,7 @@ module tb_top;
       .adc0_i(adc_i[0]),
       .adc0_q(adc_q[0]),
       .gain0_index(dut_gain_index[0]),
-      .adc1_valid(adc_valid[1]),
+      .adc1_valid(adc_valid[1] | lone_strobe),
       .adc1_i(adc_i[1]),
       .adc1_q(adc_q[1]),
       .gain1_index(dut_gain_index[1]),
@@ -630,6 +631,7 @@ module tb_top;
     u_scoreboard.overflow_scenario = 1'b1;
     u_scoreboard.stream_stalled = 1'b1;
     u_sink.hold = 1'b1;
+    if (irq_checks) u_apb.write(REG_IRQ_ENABLE, 32'h3F, "irq");
     note($sformatf("stream held for %0d plays", repeat_count));
     for (int play = 0; play < repeat_count; play++) begin
       play_case(play);
@@ -1314,12 +1316,16 @@ module tb_top;
   task automatic check_interrupts(exp_ppdu ppdu);
     logic [APB_DATA_W-1:0] data;
     logic [IRQ_BITS-1:0] expected;
+    reason_e reason = ppdu.reason;
+
+    // An overflow that the overflow scenario allowed in place of the case's reason
+    if (u_scoreboard.overflow_scenario && ppdu.seen_reason == REASON_OVERFLOW) reason = REASON_OVERFLOW;
     expected = '0;
     expected[IRQ_RX_START] = 1'b1;
-    expected[IRQ_SIG_VALID] = ppdu.reason != REASON_SIG_CRC;
+    expected[IRQ_SIG_VALID] = reason != REASON_SIG_CRC;
     expected[IRQ_RX_END] = 1'b1;
-    expected[IRQ_RX_ERROR] = ppdu.reason != REASON_GOOD;
-    expected[IRQ_OVERFLOW] = ppdu.reason == REASON_OVERFLOW;
+    expected[IRQ_RX_ERROR] = reason != REASON_GOOD;
+    expected[IRQ_OVERFLOW] = reason == REASON_OVERFLOW;
     repeat (2) @(posedge clk);
     check(irq === 1'b1, "irq", $sformatf("PPDU %0d: irq %b after rx_end with every interrupt enabled", ppdu.index, irq));
     u_apb.read(REG_IRQ_STATUS, data, "irq");
@@ -1414,6 +1420,302 @@ module tb_top;
           $sformatf("STATUS 0x%08x not idle after clearing RX_EN", data));
   endtask
 
+  // Test-plan rows: smoothing, front state after an early end, status collisions, chain-1
+  // strobes, configuration written during a PPDU, pilot-table reads and duty counters
+  string front_after_end;
+  logic [APB_DATA_W-1:0] ctrl_set_bits;
+  logic [APB_DATA_W-1:0] ctrl_clear_bits;
+  int lone_strobes;
+
+  // Set and clear CTRL bits of the case's configuration
+  function automatic void apply_ctrl_plusargs();
+    if (!$value$plusargs("ctrl_set=%h", ctrl_set_bits)) ctrl_set_bits = '0;
+    if (!$value$plusargs("ctrl_clear=%h", ctrl_clear_bits)) ctrl_clear_bits = '0;
+    if (!$value$plusargs("front_after_end=%s", front_after_end)) front_after_end = "";
+    if (!$value$plusargs("lone_strobes=%d", lone_strobes)) lone_strobes = 0;
+    if (ctrl_set_bits == 0 && ctrl_clear_bits == 0) return;
+    foreach (cfg_addr[i]) begin
+      if (cfg_addr[i] == REG_CTRL) cfg_data[i] = (cfg_data[i] | ctrl_set_bits) & ~ctrl_clear_bits;
+    end
+    note($sformatf("CTRL bits 0x%02x set and 0x%02x cleared in the case's configuration", ctrl_set_bits,
+                   ctrl_clear_bits));
+  endfunction
+
+  // rxv_smoothing against the SIG smoothing bit of the case
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rxv_sig_valid === 1'b1 && u_scoreboard.open_ppdu >= 0) begin
+      automatic exp_ppdu ppdu = u_scoreboard.ppdus[u_scoreboard.open_ppdu];
+      automatic bit wanted = ppdu.smoothing ^ corrupt("sig_smoothing");
+      check(rxv_smoothing === wanted, "sig_smoothing",
+            $sformatf("PPDU %0d of play %0d: rxv_smoothing %b, SIG bit %b", ppdu.index, ppdu.play,
+                      rxv_smoothing, wanted));
+    end
+  end
+
+  // Front state after the rx_end of each PPDU that +front_after_end names: S asleep to the
+  // computed end, L back in listen
+  always @(posedge clk) begin
+    if (front_after_end != "" && rst_n === 1'b1 && rx_end === 1'b1) begin
+      fork
+        begin
+          @(posedge clk);
+          if (u_scoreboard.last_closed >= 0) check_front_after_end(u_scoreboard.ppdus[u_scoreboard.last_closed]);
+        end
+      join_none
+    end
+  end
+
+  task automatic check_front_after_end(exp_ppdu ppdu);
+    logic [APB_DATA_W-1:0] data;
+    byte wanted;
+    if (ppdu.index >= front_after_end.len()) return;
+    wanted = front_after_end[ppdu.index];
+    if (wanted == "-") return;
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    u_apb.read(REG_STATUS, data, "front_after_end");
+    if (corrupt("front_after_end")) wanted = (wanted == "S") ? "L" : "S";
+    if (wanted == "S") begin
+      check(cycle < ppdu.end_cycle - LISTEN_LIMIT_CYCLES, "front_after_end",
+            $sformatf("PPDU %0d: STATUS read only %0d cycles before the computed end", ppdu.index,
+                      ppdu.end_cycle - cycle));
+      check(data[1:0] === 2'd3 && data[5] === 1'b1 && data[6] === 1'b0, "front_after_end",
+            $sformatf("PPDU %0d of play %0d: STATUS 0x%08x after its rx_end, expected SLEEP with cca_busy",
+                      ppdu.index, ppdu.play, data));
+    end else begin
+      check(data[1:0] === 2'd0 && data[6] === 1'b0, "front_after_end",
+            $sformatf("PPDU %0d of play %0d: STATUS 0x%08x after its rx_end, expected LISTEN", ppdu.index,
+                      ppdu.play, data));
+    end
+    note($sformatf("PPDU %0d of play %0d: STATUS 0x%08x %0d cycles after its rx_end, %0d before its computed end",
+                   ppdu.index, ppdu.play, data, LISTEN_LIMIT_CYCLES + 4, ppdu.end_cycle - cycle));
+  endtask
+
+  // Wait for a chain-0 strobe and two more edges, so that the next strobes of chain 0 are at
+  // least 13 edges away at 2 MHz
+  task automatic wait_quiet_edge();
+    @(posedge clk iff adc_valid[0] === 1'b1);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Drive a chain-1 strobe without chain 0 that the receiver samples a number of edges from now
+  task automatic drive_lone_strobe(int edges);
+    repeat (edges - 1) @(posedge clk);
+    lone_strobe <= 1'b1;
+    @(posedge clk);
+    lone_strobe <= 1'b0;
+  endtask
+
+  // Start a transfer and a lone strobe after the same edge. The transfer takes effect at the
+  // third edge, so offset d puts it d edges after the edge that samples the strobe.
+  task automatic strobe_and_access(int offset, bit write, logic [APB_ADDR_W-1:0] address,
+                                   logic [APB_DATA_W-1:0] value, output logic [APB_DATA_W-1:0] data);
+    logic error;
+    bit timed_out;
+    longint started;
+    wait_quiet_edge();
+    started = cycle;
+    check(!u_apb.busy, "collide_timing", "APB busy at the timed transfer");
+    fork
+      drive_lone_strobe(3 - offset);
+      u_apb.access(write, address, value, data, error, timed_out);
+    join
+    check(!timed_out && error === 1'b0 && cycle - started == ((offset < 0) ? 3 - offset : 3), "collide_timing",
+          $sformatf("transfer to 0x%03x at offset %0d: %0d edges, PSLVERR %b", address, offset,
+                    cycle - started, error));
+  endtask
+
+  // Set the chain error bits with a lone strobe and wait until they show
+  task automatic set_chain_error();
+    logic [APB_DATA_W-1:0] data;
+    wait_quiet_edge();
+    drive_lone_strobe(1);
+    repeat (2) @(posedge clk);
+    u_apb.read(REG_ERR_STATUS, data, "lone_strobe");
+    check(data[0] === 1'b1, "lone_strobe", $sformatf("ERR_STATUS 0x%08x after a lone chain-1 strobe", data));
+  endtask
+
+  // Status bits set by a lone strobe in the same edge as a read or a write-1-to-clear
+  task automatic scenario_collide();
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] status[2] = '{REG_ERR_STATUS, REG_IRQ_STATUS};
+    logic [APB_DATA_W-1:0] mask[2] = '{32'h1, 32'h1 << IRQ_CHAIN_ERROR};
+    string names[2] = '{"ERR_STATUS", "IRQ_STATUS"};
+    bit expected;
+    if (CHAINS < 2) begin
+      check(0, "scenario", "the station build has no chain 1");
+      return;
+    end
+    u_apb.write(REG_IRQ_ENABLE, 32'h1 << IRQ_CHAIN_ERROR, "collide");
+
+    // A bit shows in the cycle after the strobe, so a read in the strobe's edge misses it
+    foreach (status[r]) begin
+      for (int offset = 0; offset <= 1; offset++) begin
+        u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
+        u_apb.write(REG_IRQ_STATUS, 32'h3F, "collide");
+        strobe_and_access(offset, 1'b0, status[r], '0, data);
+        expected = (offset >= 1) ^ corrupt("lone_strobe");
+        check((data & mask[r]) == (expected ? mask[r] : 0), "lone_strobe",
+              $sformatf("%s read %0d edges after the strobe: 0x%08x", names[r], offset, data));
+        u_apb.read(status[r], data, "lone_strobe");
+        check((data & mask[r]) == mask[r] && irq === 1'b1, "lone_strobe",
+              $sformatf("%s 0x%08x and irq %b after a lone strobe", names[r], data, irq));
+        note($sformatf("%s read %0d edges after a lone strobe", names[r], offset));
+      end
+    end
+
+    // Write 1 to the bit in the edges around the strobe that sets it again
+    foreach (status[r]) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        set_chain_error();
+        strobe_and_access(offset, 1'b1, status[r], mask[r], data);
+        repeat (2) @(posedge clk);
+        u_apb.read(status[r], data, "collide_status");
+        expected = (offset <= 0) ^ corrupt("collide_status");
+        check((data & mask[r]) == (expected ? mask[r] : 0), "collide_status",
+              $sformatf("%s 0x%08x after a write of 0x%02x %0d edges after the strobe, expected the bit %s",
+                        names[r], data, mask[r], offset, expected ? "set" : "clear"));
+        note($sformatf("%s 0x%08x after a write %0d edges after the strobe", names[r], data, offset));
+      end
+    end
+
+    // Lone strobes during a PPDU are dropped, and the PPDU is received
+    u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
+    u_apb.write(REG_IRQ_STATUS, 32'h3F, "collide");
+    play_case(0);
+    wait_sig_valid();
+    for (int k = 0; k < 32; k++) begin
+      wait_quiet_edge();
+      drive_lone_strobe(3);
+    end
+    note("32 lone chain-1 strobes driven in the data field");
+    wait_ppdu_end(meet_ppdu(0, 0));
+    repeat (4) @(posedge clk);
+    u_apb.read(REG_ERR_STATUS, data, "lone_strobe");
+    check(data === 32'h1, "lone_strobe", $sformatf("ERR_STATUS 0x%08x after the PPDU", data));
+
+    // The write that meets the strobe clears the bits that hardware does not set
+    u_apb.read(REG_IRQ_STATUS, data, "collide_status");
+    check(data[IRQ_BITS-1:0] === 6'h27, "collide_status", $sformatf("IRQ_STATUS 0x%08x after the PPDU", data));
+    strobe_and_access(0, 1'b1, REG_IRQ_STATUS, 32'h3F, data);
+    repeat (2) @(posedge clk);
+    u_apb.read(REG_IRQ_STATUS, data, "collide_status");
+    check(data === (32'h1 << IRQ_CHAIN_ERROR ^ 32'(corrupt("collide_status"))), "collide_status",
+          $sformatf("IRQ_STATUS 0x%08x after writing 0x3F in the strobe's edge, expected only bit %0d",
+                    data, IRQ_CHAIN_ERROR));
+
+    // Leave ERR_STATUS clear for the event counter check
+    u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
+    u_apb.write(REG_IRQ_STATUS, 32'h3F, "collide");
+    wait_play_done();
+    drain();
+  endtask
+
+  // Expect a PPDU of the case to be filtered with nothing delivered
+  function automatic void expect_filtered(int index);
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    ppdu.reason = REASON_FILTERED;
+    for (int k = 0; k < ppdu.mpdu_count; k++) u_scoreboard.mpdus[ppdu.mpdu_first+k].aborted = 1'b1;
+    note($sformatf("PPDU %0d of play %0d now expected filtered", ppdu.index, ppdu.play));
+  endfunction
+
+  // Gain index of every chain held while a PPDU is in progress
+  task automatic watch_gain(int index, logic [GAIN_W-1:0] held);
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    bit moved = 1'b0;
+    while (cycle < ppdu.end_cycle - LISTEN_LIMIT_CYCLES) begin
+      @(posedge clk);
+      for (int chain = 0; chain < CHAINS; chain++) moved |= gain_index[chain] !== held;
+    end
+    check(!moved ^ corrupt("meet_config"), "meet_config",
+          $sformatf("PPDU %0d: gain index moved from %0d before its computed end", ppdu.index, held));
+  endtask
+
+  // Filters and manual gain written right after the rx_start of PPDU 0, which keeps the
+  // configuration it found at detection. PPDUs 1 and 2 follow the filters, PPDU 3 the gain.
+  task automatic scenario_config();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1 << CTRL_ID_FILTER | 32'h1 << CTRL_RA_FILTER;
+    logic [APB_DATA_W-1:0] agc = reset_values[REG_AGC_CFG] & ~32'h007F_0000 | 32'd58 << 16;
+    logic [GAIN_W-1:0] held;
+    if (case_ppdus.size() != 4) begin
+      check(0, "scenario", "the config scenario needs a case of four PPDUs");
+      return;
+    end
+    play_case(0);
+    wait_rx_start();
+    held = gain_index[0];
+    meet_write(REG_CTRL, ctrl, meet_ppdu(0, 0), "ID and RA filters on after rx_start");
+    meet_write(REG_AGC_CFG, agc, meet_ppdu(0, 0), "manual gain 58 after rx_start");
+    expect_filtered(meet_ppdu(0, 1));
+    expect_filtered(meet_ppdu(0, 2));
+    watch_gain(meet_ppdu(0, 0), held);
+    while (!u_scoreboard.ppdus[meet_ppdu(0, 3)].started && cycle < max_cycles) @(posedge clk);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      check(gain_index[chain] === 7'd58, "meet_config",
+            $sformatf("gain%0d_index %0d at the rx_start of PPDU 3, expected 58", chain, gain_index[chain]));
+    end
+    note($sformatf("gain index %0d during PPDU 0, %0d at PPDU 3", held, gain_index[0]));
+    wait_play_done();
+    drain();
+  endtask
+
+  // Read every pilot word of the case's width, in listen and while the equalizer reads the table
+  task automatic scenario_pilot_read();
+    int addresses[$];
+    int words[$];
+    int base = int'(TBL_TP_PILOTS) + 32'h200 * channel_width;
+    int index = meet_ppdu(0, 0);
+    int reads = 0;
+    int waited = 0;
+    int most = 0;
+    int baseline;
+    int elapsed;
+    logic [APB_DATA_W-1:0] data;
+    foreach (write_addr[i]) begin
+      if (write_addr[i] >= base && write_addr[i] < base + 32'h200) begin
+        addresses.push_back(write_addr[i]);
+        words.push_back(write_data[i]);
+      end
+    end
+    if (addresses.size() == 0) begin
+      check(0, "pilot_read", "no pilot words booted for the case's width");
+      return;
+    end
+
+    // Time a register read, which has no wait state, then every pilot word in listen
+    timed_read(REG_BUILD, data, baseline);
+    foreach (addresses[i]) begin
+      timed_read(addresses[i][APB_ADDR_W-1:0], data, elapsed);
+      check(data === words[i] && elapsed == baseline, "pilot_read",
+            $sformatf("listen: pilot word 0x%03x reads 0x%08x in %0d edges, booted 0x%08x, %0d edges without wait",
+                      addresses[i], data, elapsed, words[i], baseline));
+    end
+
+    // Read them in turn from the rx_start to the rx_end of a traveling-pilot PPDU
+    play_case(0);
+    wait_rx_start();
+    while (!u_scoreboard.ppdus[index].ended && cycle < max_cycles) begin
+      automatic int k = reads % addresses.size();
+      yield_to_probe();
+      timed_read(addresses[k][APB_ADDR_W-1:0], data, elapsed);
+      check(data === (words[k] ^ 32'(corrupt("pilot_read"))), "pilot_read",
+            $sformatf("pilot word 0x%03x reads 0x%08x during the PPDU, booted 0x%08x", addresses[k], data, words[k]));
+      reads++;
+      if (elapsed > baseline) waited++;
+      if (elapsed - baseline > most) most = elapsed - baseline;
+    end
+    check(waited > 0, "pilot_read", $sformatf("none of %0d reads during the PPDU met an equalizer read", reads));
+    note($sformatf("%0d pilot-table reads during the PPDU, %0d with wait states, at most %0d", reads, waited, most));
+    wait_play_done();
+    drain();
+  endtask
+
+  task automatic timed_read(logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
+                            output int elapsed);
+    longint started = cycle;
+    u_apb.read(address, data, "pilot_read");
+    elapsed = int'(cycle - started);
+  endtask
+
   // Main sequence
   initial begin
     string path;
@@ -1491,6 +1793,7 @@ module tb_top;
         if (cfg_addr[i] == REG_CTRL) cfg_data[i] = (disable_line >= 0) ? cfg_data[i] | 32'h1 : cfg_data[i] & ~32'h1;
       end
     end
+    apply_ctrl_plusargs();
     cycles_per_sample = cycles_per_sample_of(channel_width);
 
     // Let the first PPDU be missed when its STF starts less than 4 L samples after the enable,
@@ -1508,7 +1811,8 @@ module tb_top;
     u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
 
     // Check the scenario name
-    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet"};
+    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "collide",
+                                      "config", "pilot_read"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -1525,6 +1829,9 @@ module tb_top;
         "overflow": scenario_overflow();
         "reset": scenario_reset();
         "meet": scenario_meet();
+        "collide": scenario_collide();
+        "config": scenario_config();
+        "pilot_read": scenario_pilot_read();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
