@@ -586,6 +586,42 @@ The self-test decodes each case with the MCS limit of every build it holds for.
        40 dB SNR, each PPDU in 300 samples of its own noise, +20 kHz CFO
      - RX_EN (SMOOTHING clear)
      - good four times, with the SNR of each PPDU
+   * - ``unsupported_sig``
+     - MCS 0, 40 bytes, 30 dB SNR, with SIGs that announce STBC over two streams, two streams
+       (LENGTH 80), MU in S1G_LONG, and 4 MHz on the 2 MHz channel (LENGTH 87), then a good
+       60-byte PPDU. Energy detect at 127 dB.
+     - RX_EN
+     - unsupported four times, each with the end that its SIG gives, then good
+   * - ``reserved_sig``
+     - MCS 0, 40 bytes, 30 dB SNR, with SIGs that announce MCS 11, STBC with one stream and the
+       NDP indication, then a good 60-byte PPDU
+     - RX_EN
+     - unsupported three times with their air ends, then good
+   * - ``uplink_id``
+     - MCS 2, 60 bytes, 30 dB SNR: ID 90 downlink, ID 90 uplink, ID 341 uplink, ID 341
+       downlink. ID_MATCH1 holds ID 341 with the uplink bit set.
+     - RX_EN, ID filter
+     - good, filtered, good, filtered
+   * - ``smoothing_mix``
+     - 100-byte MPDUs behind a -10 dB tap at one sample, 30 dB SNR: MCS 7 with and without
+       the SIG smoothing bit, S1G_LONG MCS 5, MCS 2 with traveling pilots and MCS 7 with short
+       GI, the last three with the bit
+     - RX_EN, SMOOTHING
+     - good five times
+   * - ``smoothing_selective``
+     - MCS 7, 100 bytes, with and without the SIG smoothing bit, behind a -3 dB tap at 8
+       samples, 35 dB SNR
+     - RX_EN (SMOOTHING clear)
+     - good twice
+   * - ``smoothing_selective_bit_clear``
+     - The same channel, one MCS 7 PPDU without the bit
+     - RX_EN, SMOOTHING
+     - good
+   * - ``config_meet``
+     - MCS 7, 60 bytes, 30 dB SNR: a foreign ID and receiver address, a foreign ID, a foreign
+       address, then the own ones
+     - RX_EN
+     - good four times
 
 In the ``.exp`` files, ``start`` and ``end`` count sample lines from 0 and skip
 comment lines. ``end`` is the first line after the PPDU as its SIG defines it.
@@ -595,6 +631,16 @@ A-MPDU. A ``trunc 1`` MPDU lists every byte the air carried before the cut, and
 the receiver is correct if it delivers any prefix of them. For a pair that does
 not exist, ``nsym`` and ``end`` are those of the transmitter, which the receiver
 cannot know.
+
+A ``ppdu`` line ends with ``smooth 1`` when the SIG smoothing bit of the PPDU is set, and the
+SIG fields of the line are those sent, where ``extra`` overrides them. The PPDUs of
+``unsupported_sig`` give as ``end`` the end that the SIG parser guide (``doc/sig.rst``, PPDU end)
+derives from the SIG as sent, which the generator computes on its own: N_LTF from N_STS, the
+N_DBPS of the SIG's width for N_STS streams or N_STS / 2 with STBC, an even symbol count with
+STBC, and no data symbol for an NDP. The model's receiver counts these PPDUs as one stream of
+the configured width, so it ends the two-stream PPDU 13 symbols later than the SIG does, and the
+case leaves it 1,200 samples of noise. The reserved values and the NDP of ``reserved_sig`` give
+their air end, because their SIG gives no end after the SIG itself.
 
 The ``.exp`` file of a case that enables LDPC or sends an LDPC PPDU gives an ``ldpc`` line
 in every PPDU, ``ldpc codewords <min> <max> failed <min> <max> cap <cap>``. It holds the

@@ -92,7 +92,8 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset``, ``registers`` or ``meet``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``collide``, ``config`` or
+       ``pilot_read``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -179,6 +180,13 @@ line. The test then fails on its exit status.
      - off
      - Enables every interrupt after the boot and checks ``irq`` and ``IRQ_STATUS``
        after each ``rx_end``
+   * - ``+ctrl_set=<hex>``, ``+ctrl_clear=<hex>``
+     - 0, 0
+     - Bits set and cleared in the case's ``CTRL`` write
+   * - ``+front_after_end=<letters>``
+     - none
+     - One letter per PPDU of the case for the ``front_after_end`` check: ``S`` asleep to the
+       computed end, ``L`` back in listen, ``-`` not checked
    * - ``+echo``
      - off
      - The behavioural receiver answers in place of the device
@@ -380,6 +388,33 @@ the specification, never from the receiver.
    * - ``meet_rx_en``
      - ``STATUS`` reads idle 64 cycles after the ``rx_end`` of a PPDU that met a cleared
        ``CTRL.RX_EN``
+   * - ``sig_smoothing``
+     - ``rxv_smoothing`` at ``rxv_sig_valid`` equals the SIG smoothing bit of the case (``smooth``
+       in the ``.exp`` file)
+   * - ``front_after_end``
+     - With ``+front_after_end``, ``STATUS`` read 64 cycles after the ``rx_end`` of a PPDU marked
+       ``S`` shows the front state SLEEP with ``cca_busy`` set and no PPDU outstanding, and the read
+       ends at least 64 cycles before the computed end. For ``L`` it shows LISTEN with no PPDU
+       outstanding.
+   * - ``lone_strobe``
+     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5 show in a read one edge after
+       the edge that samples a chain-1 strobe without chain 0 and not in a read at that edge,
+       ``irq`` follows them with only bit 5 enabled, and 32 such strobes in the data field of a
+       PPDU leave it received and ``ERR_STATUS`` at 1
+   * - ``collide_status``
+     - In ``collide``, a write of 1 to that bit that takes effect 2, 1 or 0 edges before the edge
+       that samples the strobe leaves the bit set, and one 1 or 2 edges after it leaves the bit
+       clear. A write of 0x3F to ``IRQ_STATUS`` in the strobe's edge, after a good PPDU, leaves
+       only bit 5.
+   * - ``collide_timing``
+     - Each timed transfer of ``collide`` took its planned number of edges without ``PSLVERR``
+   * - ``meet_config``
+     - In ``config``, the gain index of every chain holds its value at ``rx_start`` until 64 cycles
+       before the computed end of the PPDU that met the writes, and is 58 at the ``rx_start`` of
+       the last PPDU
+   * - ``pilot_read``
+     - In ``pilot_read``, every traveling-pilot word of the case's width reads its booted value,
+       with no wait state in listen and at most one during the PPDU
    * - ``watchdog``
      - The test ends within its cycle budget
    * - ``file``
@@ -475,6 +510,28 @@ Scenarios
 
    The listen probe reads ``STATUS`` at its usual time, because the timed reads hold off
    around it.
+
+``collide``
+   Provokes the status collisions of the register specification with chain-1 strobes that come
+   without a chain-0 strobe, which only the testbench can place to the edge (access-point build
+   only). Each strobe comes 3 to 7 cycles after a chain-0 strobe, and each timed transfer starts
+   after the same edge as the strobe. ``IRQ_ENABLE`` holds bit 5 only. The scenario reads
+   ``ERR_STATUS`` and ``IRQ_STATUS`` in the strobe's edge and one edge later, writes 1 to the bit
+   at offsets of -2 to 2 edges from the strobe after another strobe has set it, plays the case
+   with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the edge of a strobe
+   after that PPDU, and clears both registers before the event counters are read.
+
+``config``
+   Plays a case of four PPDUs (``config_meet``) with both filters off and the manual gain index
+   64. Right after the ``rx_start`` of PPDU 0 it sets ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` and
+   writes a manual gain of 58, each read back at once. PPDU 0, whose ID and receiver address are
+   foreign, must still be received. PPDU 1 (foreign ID) and PPDU 2 (foreign address) are then
+   expected filtered, and PPDU 3 is received at the new gain.
+
+``pilot_read``
+   Reads every booted traveling-pilot word of the case's width in listen, then reads them in turn
+   from the ``rx_start`` to the ``rx_end`` of a traveling-pilot PPDU and counts the reads that had
+   wait states. A read of ``BUILD`` gives the length of a transfer without wait states.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an
@@ -877,9 +934,14 @@ Limits
   against the case's ``quality`` lines where a case gives them.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
-* The duty counters are read only by ``reg_read_back``, which does not check their values,
-  and the collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are not
-  provoked. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* The duty counters are read only by ``reg_read_back``, which does not check their values.
+  The collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are provoked only
+  with the chain error, whose cause the testbench places to the edge, and not with the PPDU
+  events. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* ``smoothing_selective`` shows that the receiver does not smooth while either smoothing bit is
+  clear. A PPDU with both bits set on that channel is not played, because its bytes after
+  smoothing cannot be predicted. On ``smoothing_mix`` smoothing is allowed but changes too little
+  for the ``rxv_snr`` tolerance to tell whether it was applied.
 * No port shows a codeword report, so ``meet=count_clear`` places its clears from reads of a
   reference play. Whether a read in the cycle of a report already shows it is not specified,
   so a clear at offset -1 may be either in the report's cycle or one before, and its outcome

@@ -1648,10 +1648,12 @@ def expected_ldpc(case, item, result):
         return cases.ExpectedLdpc(0, 0, 0, 0, cap)
     n_cw = result.ldpc_params.n_cw
 
-    # The receiver address sits in codeword 0, whose bits leave only after it is decoded.
-    # Neither a cut nor the address filter says how many codewords after that are decoded.
+    # The receiver address sits in codeword 0, and a PPDU that the address filter ends on its
+    # first MPDU decodes that codeword only (doc/ldpc.rst, Codewords of a PPDU that ends early).
+    # A cut leaves the count to the timing of its rx_end, which the case does not know.
     least = {"good": n_cw, "filtered": 1, "carrier_lost": 0}[item.reason]
-    return cases.ExpectedLdpc(least, n_cw, 0, n_cw if item.ldpc_noisy else 0, cap)
+    most = 1 if item.reason == "filtered" and not item.ppdu.aggregation else n_cw
+    return cases.ExpectedLdpc(least, most, 0, n_cw if item.ldpc_noisy else 0, cap)
 
 
 def least_failures(case, table, placed, expected, i_values, q_values):

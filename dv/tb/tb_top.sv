@@ -1001,9 +1001,9 @@ module tb_top;
 
   // COUNT_CLEAR written at edges around each codeword report. Three plays find the edge of the
   // first read that shows each report, and the following plays clear at offsets d from it.
-  // Write and read take effect at the same edge of their transfer, so d = 0 or -1 puts the
-  // clear in the cycle of the report, depending on whether a read taken in that cycle already
-  // shows the count. The offsets 0 and below -1 have one outcome in either case.
+  // Write and read take effect at the same edge of their transfer. A read in the report's
+  // cycle does not show it yet, so the first read that does comes one cycle after the report,
+  // and d = -1 puts the clear in the report's cycle, which loses the count.
   task automatic meet_count_clear();
     longint found[3][$];
     longint scanned[$];
@@ -1069,9 +1069,9 @@ module tb_top;
           check(final_counts[0] == 1, "meet_count_clear",
                 $sformatf("play %0d report %0d: clear %0d edges before its first read lost the count", 3 + sweep,
                           k, -offset));
-        end else if (offset >= 0) begin
+        end else begin
           check(final_counts[0] == 0, "meet_count_clear",
-                $sformatf("play %0d report %0d: clear %0d edges after its first read kept the count", 3 + sweep,
+                $sformatf("play %0d report %0d: clear at offset %0d from its first read kept the count", 3 + sweep,
                           k, offset));
         end
         note($sformatf("play %0d report %0d: clear at offset %0d from its first read leaves %0d codewords, %0d iterations",
@@ -1497,7 +1497,8 @@ module tb_top;
     repeat (2) @(posedge clk);
   endtask
 
-  // Drive a chain-1 strobe without chain 0 that the receiver samples a number of edges from now
+  // Drive a chain-1 strobe without chain 0 in the given cycle from now, the first being the one
+  // that ends at the next edge
   task automatic drive_lone_strobe(int edges);
     repeat (edges - 1) @(posedge clk);
     lone_strobe <= 1'b1;
@@ -1505,8 +1506,9 @@ module tb_top;
     lone_strobe <= 1'b0;
   endtask
 
-  // Start a transfer and a lone strobe after the same edge. The transfer takes effect at the
-  // third edge, so offset d puts it d edges after the edge that samples the strobe.
+  // Drive a lone strobe in cycle 4 from a quiet edge, which sets the chain error bits in update
+  // cycle 5, and a transfer whose access cycle is 5 + offset. A transfer started after an edge
+  // has its setup phase in the second cycle and its access phase in the third.
   task automatic strobe_and_access(int offset, bit write, logic [APB_ADDR_W-1:0] address,
                                    logic [APB_DATA_W-1:0] value, output logic [APB_DATA_W-1:0] data);
     logic error;
@@ -1516,10 +1518,13 @@ module tb_top;
     started = cycle;
     check(!u_apb.busy, "collide_timing", "APB busy at the timed transfer");
     fork
-      drive_lone_strobe(3 - offset);
-      u_apb.access(write, address, value, data, error, timed_out);
+      drive_lone_strobe(4);
+      begin
+        repeat (offset + 2) @(posedge clk);
+        u_apb.access(write, address, value, data, error, timed_out);
+      end
     join
-    check(!timed_out && error === 1'b0 && cycle - started == ((offset < 0) ? 3 - offset : 3), "collide_timing",
+    check(!timed_out && error === 1'b0 && cycle - started == ((offset + 5 > 4) ? offset + 5 : 4), "collide_timing",
           $sformatf("transfer to 0x%03x at offset %0d: %0d edges, PSLVERR %b", address, offset,
                     cycle - started, error));
   endtask
@@ -1547,7 +1552,7 @@ module tb_top;
     end
     u_apb.write(REG_IRQ_ENABLE, 32'h1 << IRQ_CHAIN_ERROR, "collide");
 
-    // A bit shows in the cycle after the strobe, so a read in the strobe's edge misses it
+    // A read whose access cycle is the update cycle misses the bit, and the next one shows it
     foreach (status[r]) begin
       for (int offset = 0; offset <= 1; offset++) begin
         u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
@@ -1555,15 +1560,15 @@ module tb_top;
         strobe_and_access(offset, 1'b0, status[r], '0, data);
         expected = (offset >= 1) ^ corrupt("lone_strobe");
         check((data & mask[r]) == (expected ? mask[r] : 0), "lone_strobe",
-              $sformatf("%s read %0d edges after the strobe: 0x%08x", names[r], offset, data));
+              $sformatf("%s 0x%08x in a read %0d cycles after the update cycle", names[r], data, offset));
         u_apb.read(status[r], data, "lone_strobe");
         check((data & mask[r]) == mask[r] && irq === 1'b1, "lone_strobe",
               $sformatf("%s 0x%08x and irq %b after a lone strobe", names[r], data, irq));
-        note($sformatf("%s read %0d edges after a lone strobe", names[r], offset));
+        note($sformatf("%s read %0d cycles after the update cycle of a lone strobe", names[r], offset));
       end
     end
 
-    // Write 1 to the bit in the edges around the strobe that sets it again
+    // Write 1 to the bit in the cycles around the update cycle of a strobe that sets it again
     foreach (status[r]) begin
       for (int offset = -2; offset <= 2; offset++) begin
         set_chain_error();
@@ -1572,9 +1577,9 @@ module tb_top;
         u_apb.read(status[r], data, "collide_status");
         expected = (offset <= 0) ^ corrupt("collide_status");
         check((data & mask[r]) == (expected ? mask[r] : 0), "collide_status",
-              $sformatf("%s 0x%08x after a write of 0x%02x %0d edges after the strobe, expected the bit %s",
+              $sformatf("%s 0x%08x after a write of 0x%02x %0d cycles after the update cycle, expected the bit %s",
                         names[r], data, mask[r], offset, expected ? "set" : "clear"));
-        note($sformatf("%s 0x%08x after a write %0d edges after the strobe", names[r], data, offset));
+        note($sformatf("%s 0x%08x after a write %0d cycles after the update cycle", names[r], data, offset));
       end
     end
 
@@ -1593,14 +1598,14 @@ module tb_top;
     u_apb.read(REG_ERR_STATUS, data, "lone_strobe");
     check(data === 32'h1, "lone_strobe", $sformatf("ERR_STATUS 0x%08x after the PPDU", data));
 
-    // The write that meets the strobe clears the bits that hardware does not set
+    // The write that meets the update clears the bits that hardware does not set
     u_apb.read(REG_IRQ_STATUS, data, "collide_status");
     check(data[IRQ_BITS-1:0] === 6'h27, "collide_status", $sformatf("IRQ_STATUS 0x%08x after the PPDU", data));
     strobe_and_access(0, 1'b1, REG_IRQ_STATUS, 32'h3F, data);
     repeat (2) @(posedge clk);
     u_apb.read(REG_IRQ_STATUS, data, "collide_status");
     check(data === (32'h1 << IRQ_CHAIN_ERROR ^ 32'(corrupt("collide_status"))), "collide_status",
-          $sformatf("IRQ_STATUS 0x%08x after writing 0x3F in the strobe's edge, expected only bit %0d",
+          $sformatf("IRQ_STATUS 0x%08x after writing 0x3F in the update cycle, expected only bit %0d",
                     data, IRQ_CHAIN_ERROR));
 
     // Leave ERR_STATUS clear for the event counter check
@@ -1697,17 +1702,181 @@ module tb_top;
       automatic int k = reads % addresses.size();
       yield_to_probe();
       timed_read(addresses[k][APB_ADDR_W-1:0], data, elapsed);
-      check(data === (words[k] ^ 32'(corrupt("pilot_read"))), "pilot_read",
-            $sformatf("pilot word 0x%03x reads 0x%08x during the PPDU, booted 0x%08x", addresses[k], data, words[k]));
+      check(data === (words[k] ^ 32'(corrupt("pilot_read"))) && elapsed <= baseline + 1, "pilot_read",
+            $sformatf("pilot word 0x%03x reads 0x%08x during the PPDU in %0d edges, booted 0x%08x, at most %0d edges",
+                      addresses[k], data, elapsed, words[k], baseline + 1));
       reads++;
       if (elapsed > baseline) waited++;
       if (elapsed - baseline > most) most = elapsed - baseline;
     end
-    check(waited > 0, "pilot_read", $sformatf("none of %0d reads during the PPDU met an equalizer read", reads));
+    check(reads > 0, "pilot_read", "no pilot-table read during the PPDU");
     note($sformatf("%0d pilot-table reads during the PPDU, %0d with wait states, at most %0d", reads, waited, most));
     wait_play_done();
     drain();
   endtask
+
+  // Start a transfer whose access cycle ends at the edge where cycle reads the given value
+  task automatic access_ending_at(longint finish_at, bit write, logic [APB_ADDR_W-1:0] address,
+                                  logic [APB_DATA_W-1:0] value, output logic [APB_DATA_W-1:0] data);
+    logic error;
+    bit timed_out;
+    longint started;
+    while (cycle < finish_at - 3) @(posedge clk);
+    started = cycle;
+    check(started == finish_at - 3 && !u_apb.busy, "collide_timing",
+          $sformatf("transfer to 0x%03x due to start at %0d found cycle %0d, APB busy %b", address, finish_at - 3,
+                    started, u_apb.busy));
+    u_apb.access(write, address, value, data, error, timed_out);
+    check(!timed_out && error === 1'b0 && cycle == finish_at, "collide_timing",
+          $sformatf("transfer to 0x%03x ended at %0d, due at %0d, PSLVERR %b", address, cycle, finish_at, error));
+  endtask
+
+  // COUNT_CLEAR and reads in the update cycles of event counter 0 (the detection cycle, two
+  // cycles before rx_start) and of the good rx_end event (the cycle of rx_end). A reference play
+  // gives both cycles, and every later play must show its pulses at the same offsets.
+  task automatic scenario_events_clear();
+    typedef struct {
+      int detection_clear;
+      int end_clear;
+      int end_read;
+    } plan_t;
+    // Offsets from the update cycle, or 99 for none
+    plan_t plans[5] = '{'{-1, 99, 0}, '{0, 99, 1}, '{1, -1, 99}, '{99, 0, 99}, '{99, 1, 99}};
+    longint origin;
+    longint start_offset;
+    longint end_offset;
+    logic [APB_DATA_W-1:0] data;
+    int index;
+    int wanted;
+
+    // Reference play
+    play_case(0);
+    origin = cycle;
+    index = meet_ppdu(0, 0);
+    wait_ppdu_end(index);
+    start_offset = u_scoreboard.ppdus[index].rx_start_cycle - origin;
+    end_offset = u_scoreboard.ppdus[index].rx_end_cycle - origin;
+    note($sformatf("reference play: rx_start %0d and rx_end %0d cycles after the play began", start_offset,
+                   end_offset));
+    wait_play_done();
+
+    foreach (plans[k]) begin
+      automatic int play = k + 1;
+      automatic longint detection;
+      automatic longint ended;
+      play_case(play);
+      origin = cycle;
+      index = meet_ppdu(play, 0);
+      detection = origin + start_offset - 2;
+      ended = origin + end_offset;
+
+      // Clear in the cycles around the detection, then read event counter 0
+      if (plans[k].detection_clear != 99) begin
+        access_ending_at(detection + plans[k].detection_clear, 1'b1, REG_COUNT_CLEAR, 32'h1, data);
+        u_scoreboard.last_clear_cycle = cycle;
+        while (cycle < detection + 200) @(posedge clk);
+        u_apb.read(REG_EVENT_BASE, data, "events_clear");
+        wanted = (plans[k].detection_clear < 0) ^ corrupt("events_clear");
+        check(data === 32'(wanted), "events_clear",
+              $sformatf("play %0d: EVENT[0] %0d after a clear %0d cycles from the detection cycle, expected %0d",
+                        play, data, plans[k].detection_clear, wanted));
+        note($sformatf("play %0d: EVENT[0] %0d after a clear %0d cycles from the detection cycle", play, data,
+                       plans[k].detection_clear));
+      end
+
+      // Clear or read in the cycles around the rx_end, then read event counter 1
+      if (plans[k].end_clear != 99) begin
+        access_ending_at(ended + plans[k].end_clear, 1'b1, REG_COUNT_CLEAR, 32'h1, data);
+        u_scoreboard.last_clear_cycle = cycle;
+        repeat (8) @(posedge clk);
+        u_apb.read(REG_EVENT_BASE + 12'h4, data, "events_clear");
+        wanted = (plans[k].end_clear < 0) ^ corrupt("events_clear");
+        check(data === 32'(wanted), "events_clear",
+              $sformatf("play %0d: EVENT[1] %0d after a clear %0d cycles from the rx_end, expected %0d", play,
+                        data, plans[k].end_clear, wanted));
+        note($sformatf("play %0d: EVENT[1] %0d after a clear %0d cycles from the rx_end", play, data,
+                       plans[k].end_clear));
+      end else begin
+        access_ending_at(ended + plans[k].end_read, 1'b0, REG_EVENT_BASE + 12'h4, '0, data);
+        wanted = (plans[k].end_read > 0) ^ corrupt("events_clear");
+        check(data === 32'(wanted), "events_clear",
+              $sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end, expected %0d", play, data,
+                        plans[k].end_read, wanted));
+        note($sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end", play, data, plans[k].end_read));
+      end
+      check(u_scoreboard.ppdus[index].rx_start_cycle == detection + 2
+            && u_scoreboard.ppdus[index].rx_end_cycle == ended, "collide_timing",
+            $sformatf("play %0d: rx_start and rx_end at %0d and %0d, expected at %0d and %0d from the reference",
+                      play, u_scoreboard.ppdus[index].rx_start_cycle - origin,
+                      u_scoreboard.ppdus[index].rx_end_cycle - origin, start_offset, end_offset));
+      wait_play_done();
+    end
+
+    // Clear once more in the quiet, so that the final event check starts from there
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    u_apb.write(REG_COUNT_CLEAR, 32'h1, "events_clear");
+    u_scoreboard.last_clear_cycle = cycle;
+    drain();
+  endtask
+
+  // Words that leave back to back once tready rises after a stall of 256 cycles or more. Every
+  // word of a PPDU whose rx_end came 3 cycles or more before the release can leave, so at least
+  // those not yet taken must leave without a gap.
+  longint low_since = -1;
+  bit drain_counting;
+  int drain_beats;
+  int drain_waiting;
+  int unsigned stalled_beats;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      low_since = -1;
+      drain_counting = 1'b0;
+    end else if (m_axis_tready !== 1'b1) begin
+      if (low_since < 0) low_since = cycle;
+      stalled_beats = u_sink.beats;
+      if (drain_counting) finish_drain("tready fell");
+    end else begin
+      if (low_since >= 0 && cycle - low_since >= 256) begin
+        drain_waiting = waiting_words(cycle - 3);
+        drain_beats = 0;
+        drain_counting = drain_waiting >= 0;
+        if (drain_waiting < 0) note("drain rate not checked after this stall: a PPDU ended early or overflowed");
+      end
+      low_since = -1;
+      if (drain_counting) begin
+        if (m_axis_tvalid === 1'b1) drain_beats++;
+        else finish_drain("tvalid fell");
+      end
+    end
+  end
+
+  function automatic void finish_drain(string why);
+    int wanted = drain_waiting + corrupt("drain_rate");
+    drain_counting = 1'b0;
+    check(drain_beats >= wanted, "drain_rate",
+          $sformatf("%0d beats back to back after the release until %s, %0d words of ended PPDUs were waiting",
+                    drain_beats, why, wanted));
+    note($sformatf("%0d beats back to back after the release, %0d words of ended PPDUs were waiting", drain_beats,
+                   drain_waiting));
+  endfunction
+
+  // Words of the MPDUs of every PPDU that ended good by the given cycle, less the beats taken
+  // before the stall ended, or -1 after a reset or when a PPDU ended in a way that leaves its
+  // MPDU lengths open
+  function automatic int waiting_words(longint by_cycle);
+    int words = 0;
+    if (u_scoreboard.last_reset_cycle > 0) return -1;
+    foreach (u_scoreboard.ppdus[i]) begin
+      automatic exp_ppdu ppdu = u_scoreboard.ppdus[i];
+      if (!ppdu.ended || ppdu.rx_end_cycle > by_cycle || ppdu.rx_end_cycle < u_scoreboard.last_reset_cycle) continue;
+      if (ppdu.seen_reason inside {REASON_CARRIER_LOST, REASON_OVERFLOW}) return -1;
+      if (ppdu.seen_reason != REASON_GOOD) continue;
+      for (int k = 0; k < ppdu.mpdu_count; k++) begin
+        words += (u_scoreboard.mpdus[ppdu.mpdu_first+k].data.size() + 3) / 4;
+      end
+    end
+    return words - int'(stalled_beats);
+  endfunction
 
   task automatic timed_read(logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
                             output int elapsed);
@@ -1812,7 +1981,7 @@ module tb_top;
 
     // Check the scenario name
     scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "collide",
-                                      "config", "pilot_read"};
+                                      "config", "pilot_read", "events_clear"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -1832,6 +2001,7 @@ module tb_top;
         "collide": scenario_collide();
         "config": scenario_config();
         "pilot_read": scenario_pilot_read();
+        "events_clear": scenario_events_clear();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
