@@ -1878,6 +1878,128 @@ module tb_top;
     return words - int'(stalled_beats);
   endfunction
 
+  // Duty counters against the enables that the controller guide gives per front and back state:
+  // agc and ring in every state while the receiver is on, det in LISTEN only, sync, fft and chest
+  // together, eq, demap, dint and vit together in the SIG window, and in RUN and DRAIN eq and
+  // demap with dint and vit for BCC or ldpc for LDPC. Units that share every state must read
+  // alike.
+  localparam int UNIT_AGC = 0, UNIT_RING = 1, UNIT_DET = 2, UNIT_SYNC = 3, UNIT_FFT = 4, UNIT_CHEST = 5,
+                 UNIT_EQ = 6, UNIT_DEMAP = 7, UNIT_DINT = 8, UNIT_VIT = 9, UNIT_MPDU = 11, UNIT_LDPC = 12;
+
+  // Clear the counters and give the edge that ends the access cycle
+  task automatic clear_counters(output longint cleared);
+    u_apb.write(REG_COUNT_CLEAR, 32'h1, "duty");
+    cleared = cycle;
+    u_scoreboard.last_clear_cycle = cycle;
+  endtask
+
+  // Read every duty counter and give the edge that ends each access cycle
+  task automatic read_duty(output logic [APB_DATA_W-1:0] values[NUM_UNITS], output longint read_at[NUM_UNITS]);
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      u_apb.read(APB_ADDR_W'(REG_DUTY_BASE + 4 * unit), values[unit], "duty");
+      read_at[unit] = cycle;
+    end
+  endtask
+
+  // The counter of a unit that is on in every cycle between the clear and its read
+  function automatic void check_always_on(string where, int unit, logic [APB_DATA_W-1:0] value, longint cleared,
+                                          longint read_at);
+    longint wanted = read_at - cleared - 1 + corrupt("duty");
+    check(value == wanted, "duty", $sformatf("%s: DUTY[%0d] %0d, expected %0d", where, unit, value, wanted));
+  endfunction
+
+  function automatic void check_equal(string where, logic [APB_DATA_W-1:0] values[NUM_UNITS], int first, int second);
+    check(values[first] == values[second], "duty",
+          $sformatf("%s: DUTY[%0d] %0d and DUTY[%0d] %0d differ", where, first, values[first], second, values[second]));
+  endfunction
+
+  task automatic scenario_duty();
+    logic [APB_DATA_W-1:0] values[NUM_UNITS];
+    logic [APB_DATA_W-1:0] data;
+    longint read_at[NUM_UNITS];
+    longint cleared;
+    string where;
+
+    // Listen alone: agc, ring and det on, every other unit off
+    clear_counters(cleared);
+    repeat (1000) @(posedge clk);
+    read_duty(values, read_at);
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      if (unit <= UNIT_DET) check_always_on("listen", unit, values[unit], cleared, read_at[unit]);
+      else check(values[unit] == 0, "duty", $sformatf("listen: DUTY[%0d] %0d, expected 0", unit, values[unit]));
+    end
+    note($sformatf("listen: DUTY[0] %0d over %0d cycles, DUTY[3] to DUTY[12] zero", values[0],
+                   read_at[0] - cleared - 1));
+
+    // One clear before each PPDU of the play and the reads once the receiver is idle again
+    play_case(0);
+    foreach (case_ppdus[i]) begin
+      automatic int index = meet_ppdu(0, i);
+      automatic exp_ppdu ppdu = u_scoreboard.ppdus[index];
+      automatic longint detection;
+      automatic longint away;
+      automatic longint total;
+      automatic int slack = 2 * cycles_per_sample;
+      where = $sformatf("PPDU %0d (%s)", i, reason_name(ppdu.reason));
+      clear_counters(cleared);
+      wait_ppdu_end(index);
+      check(ppdu.started && ppdu.rx_start_cycle - 2 > cleared, "duty",
+            $sformatf("%s: clear at %0d not before its detection", where, cleared));
+      data = '0;
+      while (data[4] !== 1'b1 && cycle < max_cycles) begin
+        yield_to_probe();
+        u_apb.read(REG_STATUS, data, "duty");
+      end
+      read_duty(values, read_at);
+      detection = ppdu.rx_start_cycle - 2;
+
+      // agc and ring count every cycle, det every cycle in LISTEN
+      check_always_on(where, UNIT_AGC, values[UNIT_AGC], cleared, read_at[UNIT_AGC]);
+      check_always_on(where, UNIT_RING, values[UNIT_RING], cleared, read_at[UNIT_RING]);
+      away = (read_at[UNIT_DET] - cleared - 1) - values[UNIT_DET];
+      if (ppdu.reason inside {REASON_GOOD, REASON_UNSUPPORTED, REASON_FILTERED}) begin
+        check(detection + away >= ppdu.end_cycle - slack
+              && detection + away <= ppdu.end_cycle + slack + LISTEN_LIMIT_CYCLES + 4, "duty",
+              $sformatf("%s: det off for %0d cycles from the detection, back in LISTEN %0d cycles from the true end",
+                        where, away, detection + away - ppdu.end_cycle));
+      end
+
+      // Units that share every state
+      check_equal(where, values, UNIT_SYNC, UNIT_FFT);
+      check_equal(where, values, UNIT_SYNC, UNIT_CHEST);
+      check_equal(where, values, UNIT_EQ, UNIT_DEMAP);
+      check_equal(where, values, UNIT_DINT, UNIT_VIT);
+      check(values[UNIT_SYNC] >= away && values[UNIT_SYNC] <= read_at[UNIT_SYNC] - cleared - 1, "duty",
+            $sformatf("%s: DUTY[3] %0d, expected at least the %0d cycles out of LISTEN", where, values[UNIT_SYNC], away));
+      check(values[UNIT_EQ] > 0 && values[UNIT_DINT] > 0, "duty",
+            $sformatf("%s: DUTY[6] %0d and DUTY[8] %0d, the SIG window counts in both", where, values[UNIT_EQ],
+                      values[UNIT_DINT]));
+
+      // The back end runs only for a PPDU that enters DATA, with ldpc in place of dint and vit
+      if (ppdu.reason == REASON_UNSUPPORTED) begin
+        check(values[UNIT_MPDU] == 0 && values[UNIT_LDPC] == 0 && values[UNIT_EQ] == values[UNIT_DINT], "duty",
+              $sformatf("%s: DUTY[11] %0d, DUTY[12] %0d, DUTY[6] %0d and DUTY[8] %0d for a PPDU that never entered DATA",
+                        where, values[UNIT_MPDU], values[UNIT_LDPC], values[UNIT_EQ], values[UNIT_DINT]));
+      end else if (ppdu.reason != REASON_GOOD) begin
+        note($sformatf("%s: back-end counters not checked for this outcome", where));
+      end else if (ppdu.ldpc_given && ppdu.ldpc_codewords_max > 0) begin
+        check(values[UNIT_MPDU] > 0 && values[UNIT_LDPC] > 0 && values[UNIT_DINT] < values[UNIT_EQ], "duty",
+              $sformatf("%s: DUTY[11] %0d, DUTY[12] %0d, DUTY[8] %0d below DUTY[6] %0d for an LDPC PPDU", where,
+                        values[UNIT_MPDU], values[UNIT_LDPC], values[UNIT_DINT], values[UNIT_EQ]));
+      end else begin
+        check(values[UNIT_MPDU] > 0 && values[UNIT_LDPC] == 0 && values[UNIT_DINT] == values[UNIT_EQ], "duty",
+              $sformatf("%s: DUTY[11] %0d, DUTY[12] %0d, DUTY[8] %0d and DUTY[6] %0d for a BCC PPDU", where,
+                        values[UNIT_MPDU], values[UNIT_LDPC], values[UNIT_DINT], values[UNIT_EQ]));
+      end
+      total = read_at[0] - cleared - 1;
+      note($sformatf("%s: over %0d cycles DUTY %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, out of LISTEN %0d cycles",
+                     where, total, values[0], values[1], values[2], values[3], values[4], values[5], values[6],
+                     values[7], values[8], values[9], values[10], values[11], values[12], away));
+    end
+    wait_play_done();
+    drain();
+  endtask
+
   task automatic timed_read(logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
                             output int elapsed);
     longint started = cycle;
@@ -1981,7 +2103,7 @@ module tb_top;
 
     // Check the scenario name
     scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "collide",
-                                      "config", "pilot_read", "events_clear"};
+                                      "config", "pilot_read", "events_clear", "duty"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -2002,6 +2124,7 @@ module tb_top;
         "config": scenario_config();
         "pilot_read": scenario_pilot_read();
         "events_clear": scenario_events_clear();
+        "duty": scenario_duty();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
