@@ -1653,7 +1653,37 @@ def expected_ldpc(case, item, result):
     # A cut leaves the count to the timing of its rx_end, which the case does not know.
     least = {"good": n_cw, "filtered": 1, "carrier_lost": 0}[item.reason]
     most = 1 if item.reason == "filtered" and not item.ppdu.aggregation else n_cw
+    if item.cut_after is not None:
+        least = cut_codewords(item, result)
     return cases.ExpectedLdpc(least, most, 0, n_cw if item.ldpc_noisy else 0, cap)
+
+
+# Cycles before rx_end within which a codeword's last data symbol must end to be counted
+CUT_COUNT_CYCLES = 770
+CYCLES_PER_SAMPLE = {2: 16, 4: 8, 8: 4}
+
+
+def cut_codewords(item, result):
+    """Codewords that a PPDU cut by carrier loss surely counts.
+
+    The receiver ends it no earlier than the last sample of the second symbol after the cut, so
+    every codeword whose coded bits end in a symbol at least 770 cycles before that is counted
+    (doc/ldpc.rst, Codewords of a PPDU that ends early). The rule gives no earliest count for the
+    rest without the rx_end, which only the testbench sees.
+    """
+    params = result.ldpc_params
+    n_cbps = phy.mcs_params(item.ppdu.width, item.ppdu.mcs)[1]
+    plan = phy.PLANS[item.ppdu.width]
+    symbol_cycles = (plan.n_fft + plan.guard) * CYCLES_PER_SAMPLE[item.ppdu.width]
+    earliest_end = (item.cut_after + 2) * symbol_cycles
+    offset = 0
+    counted = 0
+    for i in range(params.n_cw):
+        offset += params.sent_bits(i) + params.repeat(i)
+        last_symbol = (offset - 1) // n_cbps
+        if (last_symbol + 1) * symbol_cycles + CUT_COUNT_CYCLES <= earliest_end:
+            counted += 1
+    return counted
 
 
 def least_failures(case, table, placed, expected, i_values, q_values):
