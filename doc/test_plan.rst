@@ -83,8 +83,13 @@ Reception
      - ``tp_wrap``
    * - Narrowband interferer on a pilot tone
      - ``pilot_interferer``
-   * - Channel smoothing
-     - Not yet
+   * - Channel smoothing allowed by ``CTRL.SMOOTHING`` and the SIG bit, with MCS 7 and S1G_LONG
+       PPDUs received on a channel of little delay spread, and ``rxv_smoothing`` equal to the SIG
+       bit with the register set and clear
+     - ``smoothing_on``, ``sta_smoothing_on``, ``smoothing_off``
+   * - No smoothing while either bit is clear, shown by MCS 7 PPDUs received behind a -3 dB tap
+       at 8 samples, where a smoothed estimate would be 16 dB from the channel on average
+     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``
    * - Cases played with the gain loop on (``+gain_loop``)
      - ``agc_mcs0_clean``, ``agc_mcs0_impaired``, ``agc_back_to_back``, ``agc_noise_after``,
        ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
@@ -128,8 +133,9 @@ Filters and early ends
      - ``beacon``
    * - Second ID pair (group ID)
      - ``group_id``
-   * - Uplink indication in the ID filter
-     - Not yet
+   * - Uplink indication in the ID filter: a PPDU of each enabled pair's ID received with the
+       pair's uplink bit and filtered with the other
+     - ``uplink_id``, ``sta_uplink_id``
    * - SIG-A CRC failure, and the D-STF behind it does not restart detection
      - ``long_dstf_sigfail``
    * - SIG CRC failure followed by a PPDU with the same MPDU and a bad FCS, each MPDU paired
@@ -141,8 +147,13 @@ Filters and early ends
      - ``sta_mcs8_unsupported``
    * - Width and MCS pair that does not exist, back in listen at once
      - ``mcs9_2mhz_invalid``
-   * - Unsupported STBC, MU, NDP, other width, reserved value
-     - Not yet
+   * - Unsupported STBC over two streams, two streams, MU and a 4 MHz SIG on the 2 MHz channel,
+       each asleep (front state SLEEP) with ``cca_busy`` held to the end its SIG gives, which lies
+       after the air end, with energy detect idle, then back in listen for a good PPDU
+     - ``unsupported_sig``, ``sta_unsupported_sig``
+   * - Reserved MCS 11, STBC with one stream, and the NDP indication, each unsupported and back
+       in LISTEN 64 cycles after its ``rx_end``
+     - ``reserved_sig``, ``sta_reserved_sig``
    * - Signal stops mid-data, reason carrier lost, truncated MPDU, ``cca_busy`` held
        to the computed end
      - ``carrier_lost``, ``sta_carrier_lost``, the ``noise_rise_carrier_lost`` tests
@@ -240,25 +251,36 @@ Reset, registers and interrupt
        write-1-to-clear
      - ``irq_back_to_back``, ``irq_sigfail``, ``sta_irq_filtered``
    * - ``IRQ_STATUS`` bits for carrier lost and overflow
-     - Not yet
+     - ``irq_carrier_lost``, ``sta_irq_carrier_lost``, ``irq_overflow``, ``sta_irq_overflow``
    * - Event counters, ``ERR_STATUS`` staying 0
      - Every test except ``overflow``
    * - Collisions of ``COUNT_CLEAR`` with an LDPC codeword report
      - ``ldpc_count_clear_meet`` (LDPC table below)
-   * - Collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates, and of
-       ``COUNT_CLEAR`` with the event and duty counters
-     - Not yet
-   * - Values of the duty counters
-     - Not yet. ``reg_read_back`` reads them without checking them.
+   * - Collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates: a write of 1 and a
+       read in the update cycle of the chain error and in the cycles around it
+     - ``status_collide``
+   * - Collisions of ``COUNT_CLEAR`` and of reads with event counter 0 (detection) and event
+       counter 1 (``rx_end`` good), and the duty counters of always-enabled units read a given
+       number of cycles after a clear
+     - ``events_clear``, ``sta_events_clear``, ``duty_values``, ``sta_duty_values``,
+       ``duty_unsupported``
+   * - Values of the duty counters against the enables of each front and back state, in listen
+       and for BCC, LDPC and unsupported PPDUs
+     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported``
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
-   * - Other configuration written during a PPDU, ``CTRL.RX_EN`` cleared during a BCC PPDU
+   * - ``CTRL.ID_FILTER``, ``CTRL.RA_FILTER`` and the manual gain written during a BCC PPDU,
+       which keeps the values of its detection, and the next PPDUs that follow them
+     - ``config_meet``, ``sta_config_meet``
+   * - ``CTRL.RX_EN`` cleared during a BCC PPDU
      - Not yet
-   * - Chain-1 strobe without a chain-0 strobe
-     - Not yet
-   * - APB read of the pilot table while the equalizer reads it
-     - Not yet
+   * - Chain-1 strobe without a chain-0 strobe: sample dropped, ``ERR_STATUS`` bit 0, ``IRQ_STATUS``
+       bit 5 and ``irq``
+     - ``status_collide`` (access point)
+   * - APB read of the pilot table while the equalizer reads it, with the booted data and at most
+       one wait state
+     - ``pilot_read_meet``, ``sta_pilot_read_meet``
 
 LDPC
 ----

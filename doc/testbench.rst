@@ -92,8 +92,8 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``collide``, ``config`` or
-       ``pilot_read``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``collide``, ``config``,
+       ``pilot_read``, ``events_clear`` or ``duty``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -383,8 +383,8 @@ the specification, never from the receiver.
    * - ``meet_count_clear``
      - After each clear the LDPC counters hold at most the one report after it, with
        iterations from 1 to 16 and failures at most the codewords. A clear two or more edges
-       before the first read that shows a report leaves that report counted, and a clear at
-       that read's edge or later leaves it lost.
+       before the first read that shows a report leaves that report counted, and a clear one
+       edge before that read or later, which meets the report or follows it, leaves it lost.
    * - ``meet_rx_en``
      - ``STATUS`` reads idle 64 cycles after the ``rx_end`` of a PPDU that met a cleared
        ``CTRL.RX_EN``
@@ -408,6 +408,28 @@ the specification, never from the receiver.
        only bit 5.
    * - ``collide_timing``
      - Each timed transfer of ``collide`` took its planned number of edges without ``PSLVERR``
+   * - ``events_clear``
+     - In ``events_clear``, ``EVENT[0]`` reads 1 after a ``COUNT_CLEAR`` whose access cycle is the
+       cycle before the detection cycle (two cycles before ``rx_start``) and 0 after one in that
+       cycle or the next. ``EVENT[1]`` reads 1 after a clear in the cycle before the ``rx_end`` of a
+       good PPDU and 0 after one in the ``rx_end`` cycle or the next. A read of ``EVENT[1]`` in the
+       ``rx_end`` cycle returns 0 and one in the next cycle 1.
+   * - ``duty``
+     - In ``duty``, the duty counters against the enables of ``doc/ctl.rst`` (Receive state
+       machines). agc and ring count every cycle between the clear and the read (r - c - 1 for a
+       clear in access cycle c and a read in access cycle r), and det every cycle in LISTEN, so in
+       listen alone det counts as agc and the other ten count nothing. Over one PPDU, the cycles
+       that det missed, counted from the detection cycle, end between 2 samples before the true
+       end and 2 samples and 68 cycles after it for a good, unsupported or filtered PPDU. sync, fft
+       and chest read alike and at least those cycles, eq and demap alike, and dint and vit
+       alike. A BCC PPDU gives mpdu cycles, no ldpc cycles and dint as eq, an LDPC PPDU mpdu and
+       ldpc cycles and dint below eq, and an unsupported PPDU no mpdu or ldpc cycles and dint as
+       eq.
+   * - ``drain_rate``
+     - After ``tready`` rises from a low run of 256 cycles or more, beats leave in consecutive
+       cycles at least until every word of the PPDUs whose ``rx_end`` came 3 cycles or more
+       before the rise has left. Skipped, with a note, after a reset or when a PPDU ended for
+       carrier loss or overflow, whose MPDU lengths are open.
    * - ``meet_config``
      - In ``config``, the gain index of every chain holds its value at ``rx_start`` until 64 cycles
        before the computed end of the PPDU that met the writes, and is 58 at the ``rx_start`` of
@@ -532,6 +554,19 @@ Scenarios
    Reads every booted traveling-pilot word of the case's width in listen, then reads them in turn
    from the ``rx_start`` to the ``rx_end`` of a traveling-pilot PPDU and counts the reads that had
    wait states. A read of ``BUILD`` gives the length of a transfer without wait states.
+
+``events_clear``
+   Plays a case of one PPDU six times. The first play gives the cycles of ``rx_start`` and
+   ``rx_end`` from the start of the play, and each later play must repeat them (``collide_timing``).
+   The later plays write ``COUNT_CLEAR`` with access cycles of -1, 0 and 1 from the detection cycle
+   and from the ``rx_end`` cycle, and read ``EVENT[1]`` in the ``rx_end`` cycle and the one after.
+   A last clear in listen starts the final event check afresh.
+
+``duty``
+   Clears the counters in listen and reads all thirteen duty counters 1,000 cycles later, then
+   plays the case once and, for each PPDU, clears them in listen before its detection and reads
+   them once ``STATUS`` shows the receiver idle after its ``rx_end``. Each read and clear is
+   timed by the edge that ends its access cycle.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an
@@ -934,7 +969,10 @@ Limits
   against the case's ``quality`` lines where a case gives them.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
-* The duty counters are read only by ``reg_read_back``, which does not check their values.
+* The ``duty`` scenario checks the duty counters of sync to mpdu only as equal groups and
+  bounds, because the SIG window and the back end's drain show at no port. Its listen window
+  rests on the computed end lying within 2 samples of the true end, which the interface
+  specification states for PPDUs whose data decoded, and is applied to unsupported PPDUs too.
   The collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are provoked only
   with the chain error, whose cause the testbench places to the edge, and not with the PPDU
   events. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
@@ -943,9 +981,14 @@ Limits
   smoothing cannot be predicted. On ``smoothing_mix`` smoothing is allowed but changes too little
   for the ``rxv_snr`` tolerance to tell whether it was applied.
 * No port shows a codeword report, so ``meet=count_clear`` places its clears from reads of a
-  reference play. Whether a read in the cycle of a report already shows it is not specified,
-  so a clear at offset -1 may be either in the report's cycle or one before, and its outcome
-  is printed, not checked.
+  reference play. A read in the cycle of a report does not show it, so the first read that does
+  has its access cycle one after the report, and a clear at offset -1 meets the report and must
+  lose it.
+* The ``ldpc`` line of a PPDU cut by carrier loss gives as its fewest codewords those whose last
+  data symbol ends 770 cycles or more before the earliest ``rx_end`` that the cut allows. The
+  rule of ``doc/ldpc.rst`` that no codeword with bits in a symbol after the ``rx_end`` counts is
+  not checked, and neither is the bound of a PPDU that overflows before its computed end, which
+  stays the whole range from 0 to the codewords of the PPDU.
 * ``meet=reset`` places the reset near the decoder's start on the first codeword from the
   first beat of a reference play. The start itself shows at no port.
 * The APB master writes with every ``pstrb`` bit set. Partial writes are tested in
