@@ -610,7 +610,8 @@ The self-test decodes each case with the MCS limit of every build it holds for.
      - good five times
    * - ``smoothing_selective``
      - MCS 7, 100 bytes, with and without the SIG smoothing bit, behind a -3 dB tap at 8
-       samples, 35 dB SNR
+       samples, 35 dB SNR, energy detect at 127 dB because the echo outlasts the PPDU by 8
+       samples
      - RX_EN (SMOOTHING clear)
      - good twice
    * - ``smoothing_selective_bit_clear``

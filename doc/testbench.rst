@@ -415,16 +415,17 @@ the specification, never from the receiver.
        good PPDU and 0 after one in the ``rx_end`` cycle or the next. A read of ``EVENT[1]`` in the
        ``rx_end`` cycle returns 0 and one in the next cycle 1.
    * - ``duty``
-     - In ``duty``, the duty counters against the enables of ``doc/ctl.rst`` (Receive state
-       machines). agc and ring count every cycle between the clear and the read (r - c - 1 for a
-       clear in access cycle c and a read in access cycle r), and det every cycle in LISTEN, so in
-       listen alone det counts as agc and the other ten count nothing. Over one PPDU, the cycles
-       that det missed, counted from the detection cycle, end between 2 samples before the true
-       end and 2 samples and 68 cycles after it for a good, unsupported or filtered PPDU. sync, fft
-       and chest read alike and at least those cycles, eq and demap alike, and dint and vit
-       alike. A BCC PPDU gives mpdu cycles, no ldpc cycles and dint as eq, an LDPC PPDU mpdu and
-       ldpc cycles and dint below eq, and an unsupported PPDU no mpdu or ldpc cycles and dint as
-       eq.
+     - In ``duty``, each duty counter against the enabled cycles that ``doc/ctl.rst`` (Duty
+       counters) gives for one PPDU, with a read at access cycle r after a clear at access cycle c
+       counting cycles c + 1 to r - 1. In listen alone agc, ring and det count every cycle and the
+       others none. For each PPDU, with D two cycles before ``rx_start``, S two cycles before
+       ``rxv_sig_valid`` (or before ``rx_end`` for a PPDU refused at its SIG) and Q two cycles after
+       ``rx_end``: agc and ring count every cycle, and det every cycle but D + 1 to E, where E must
+       lie within 2 samples of the true end. sync, fft and chest count D to Q (D to S + 2 when
+       refused), mpdu S + 1 to Q, and ldpc S + 1 to Q for LDPC and nothing for BCC. eq and demap
+       read alike, and so do dint and vit. Because the SIG window's first cycle shows at no port,
+       dint equals eq for BCC and is Q - S below it for LDPC, and sig is Q - S - 2 below eq, or one
+       above it when refused. A refused PPDU counts no mpdu or ldpc cycle.
    * - ``drain_rate``
      - After ``tready`` rises from a low run of 256 cycles or more, beats leave in consecutive
        cycles at least until every word of the PPDUs whose ``rx_end`` came 3 cycles or more
@@ -566,7 +567,7 @@ Scenarios
    Clears the counters in listen and reads all thirteen duty counters 1,000 cycles later, then
    plays the case once and, for each PPDU, clears them in listen before its detection and reads
    them once ``STATUS`` shows the receiver idle after its ``rx_end``. Each read and clear is
-   timed by the edge that ends its access cycle.
+   timed by the edge that ends its access cycle. The case's PPDUs must end good or unsupported.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an
@@ -969,10 +970,10 @@ Limits
   against the case's ``quality`` lines where a case gives them.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
-* The ``duty`` scenario checks the duty counters of sync to mpdu only as equal groups and
-  bounds, because the SIG window and the back end's drain show at no port. Its listen window
-  rests on the computed end lying within 2 samples of the true end, which the interface
-  specification states for PPDUs whose data decoded, and is applied to unsupported PPDUs too.
+* The ``duty`` scenario checks eq, demap, dint, vit and sig only against one another, because
+  the first cycle of the SIG window shows at no port. Its window for det rests on the computed
+  end lying within 2 samples of the true end, which the interface specification states for
+  PPDUs whose data decoded, and is applied to unsupported PPDUs too.
   The collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are provoked only
   with the chain error, whose cause the testbench places to the edge, and not with the PPDU
   events. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.

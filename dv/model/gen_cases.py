@@ -1445,7 +1445,8 @@ def open_row_cases():
 
     # A second tap at 8 samples, where the (1, 2, 1) / 4 filter would leave an estimate error of
     # -16 dB on average and -9 dB at the notches, too much for 64-QAM. The receiver must not
-    # smooth while either bit is clear.
+    # smooth while either bit is clear. The echo keeps energy detect busy for 8 samples after
+    # the PPDU, so energy detect is set idle.
     selective = [Path(35.0, -3.0, 8, 0.7)]
     segments = [("noise", 400)]
     for index, smoothing in enumerate((True, False)):
@@ -1456,7 +1457,7 @@ def open_row_cases():
         "smoothing_selective", 164,
         "MCS 7 with and without the SIG smoothing bit behind a -3 dB tap at 8 samples, "
         "CTRL.SMOOTHING clear",
-        segments=segments, paths=selective))
+        segments=segments, paths=selective, energy_threshold_db=127))
     frame = own_frame(100, 93, 0x52)
     out.append(Case(
         "smoothing_selective_bit_clear", 165,
@@ -1465,7 +1466,7 @@ def open_row_cases():
         segments=[("noise", 400),
                   Item(tx.Ppdu(mcs=7, id=OWN_ID, psdu=frame, seed=0x5B), mpdus=[plain(frame)]),
                   ("noise", 400)],
-        paths=selective))
+        paths=selective, energy_threshold_db=127))
 
     # Filters off at detection, turned on by the testbench during the first PPDU
     foreign60 = mac.frame_with_length(FOREIGN_ADDRESS, PEER_ADDRESS, 60, 95, 0x31)

@@ -1878,13 +1878,22 @@ module tb_top;
     return words - int'(stalled_beats);
   endfunction
 
-  // Duty counters against the enables that the controller guide gives per front and back state:
-  // agc and ring in every state while the receiver is on, det in LISTEN only, sync, fft and chest
-  // together, eq, demap, dint and vit together in the SIG window, and in RUN and DRAIN eq and
-  // demap with dint and vit for BCC or ldpc for LDPC. Units that share every state must read
-  // alike.
+  // Duty counters against the enabled cycles that the controller guide gives for one PPDU
+  // (doc/ctl.rst, Duty counters), from its detection D (rx_start - 2), SIG report S
+  // (rxv_sig_valid - 2, or rx_end - 2 for a PPDU refused at its SIG), last DRAIN cycle Q
+  // (rx_end + 2) and E, the cycle after the strobe of the sample at the computed end. The first
+  // cycle W of the SIG window shows at no port, so eq, demap, dint, vit and sig are checked
+  // against one another. A read with access cycle r after a clear with access cycle c counts
+  // the enabled cycles from c + 1 to r - 1.
   localparam int UNIT_AGC = 0, UNIT_RING = 1, UNIT_DET = 2, UNIT_SYNC = 3, UNIT_FFT = 4, UNIT_CHEST = 5,
-                 UNIT_EQ = 6, UNIT_DEMAP = 7, UNIT_DINT = 8, UNIT_VIT = 9, UNIT_MPDU = 11, UNIT_LDPC = 12;
+                 UNIT_EQ = 6, UNIT_DEMAP = 7, UNIT_DINT = 8, UNIT_VIT = 9, UNIT_SIG = 10, UNIT_MPDU = 11,
+                 UNIT_LDPC = 12;
+  longint sig_valid_at[int];
+
+  // Keep the cycle of each PPDU's rxv_sig_valid
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rxv_sig_valid === 1'b1 && u_scoreboard.open_ppdu >= 0) sig_valid_at[u_scoreboard.open_ppdu] = cycle;
+  end
 
   // Clear the counters and give the edge that ends the access cycle
   task automatic clear_counters(output longint cleared);
@@ -1901,16 +1910,9 @@ module tb_top;
     end
   endtask
 
-  // The counter of a unit that is on in every cycle between the clear and its read
-  function automatic void check_always_on(string where, int unit, logic [APB_DATA_W-1:0] value, longint cleared,
-                                          longint read_at);
-    longint wanted = read_at - cleared - 1 + corrupt("duty");
+  function automatic void check_duty(string where, int unit, logic [APB_DATA_W-1:0] value, longint wanted);
+    wanted += corrupt("duty");
     check(value == wanted, "duty", $sformatf("%s: DUTY[%0d] %0d, expected %0d", where, unit, value, wanted));
-  endfunction
-
-  function automatic void check_equal(string where, logic [APB_DATA_W-1:0] values[NUM_UNITS], int first, int second);
-    check(values[first] == values[second], "duty",
-          $sformatf("%s: DUTY[%0d] %0d and DUTY[%0d] %0d differ", where, first, values[first], second, values[second]));
   endfunction
 
   task automatic scenario_duty();
@@ -1925,11 +1927,9 @@ module tb_top;
     repeat (1000) @(posedge clk);
     read_duty(values, read_at);
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      if (unit <= UNIT_DET) check_always_on("listen", unit, values[unit], cleared, read_at[unit]);
-      else check(values[unit] == 0, "duty", $sformatf("listen: DUTY[%0d] %0d, expected 0", unit, values[unit]));
+      check_duty("listen", unit, values[unit], (unit <= UNIT_DET) ? read_at[unit] - cleared - 1 : 0);
     end
-    note($sformatf("listen: DUTY[0] %0d over %0d cycles, DUTY[3] to DUTY[12] zero", values[0],
-                   read_at[0] - cleared - 1));
+    note($sformatf("listen: DUTY[0] %0d over %0d cycles", values[0], read_at[0] - cleared - 1));
 
     // One clear before each PPDU of the play and the reads once the receiver is idle again
     play_case(0);
@@ -1937,64 +1937,61 @@ module tb_top;
       automatic int index = meet_ppdu(0, i);
       automatic exp_ppdu ppdu = u_scoreboard.ppdus[index];
       automatic longint detection;
+      automatic longint report;
+      automatic longint drained;
       automatic longint away;
-      automatic longint total;
       automatic int slack = 2 * cycles_per_sample;
-      where = $sformatf("PPDU %0d (%s)", i, reason_name(ppdu.reason));
+      automatic bit entered = ppdu.reason != REASON_UNSUPPORTED;
+      automatic bit ldpc = ppdu.ldpc_given && ppdu.ldpc_codewords_max > 0;
+      where = $sformatf("PPDU %0d (%s%s)", i, ldpc ? "LDPC " : "", reason_name(ppdu.reason));
       clear_counters(cleared);
       wait_ppdu_end(index);
-      check(ppdu.started && ppdu.rx_start_cycle - 2 > cleared, "duty",
-            $sformatf("%s: clear at %0d not before its detection", where, cleared));
       data = '0;
       while (data[4] !== 1'b1 && cycle < max_cycles) begin
         yield_to_probe();
         u_apb.read(REG_STATUS, data, "duty");
       end
       read_duty(values, read_at);
+      if (!(ppdu.reason inside {REASON_GOOD, REASON_UNSUPPORTED}) || !sig_valid_at.exists(index)
+          || ppdu.rx_start_cycle - 2 <= cleared) begin
+        check(0, "duty", $sformatf("%s: outcome, SIG report or clear before the detection not as the scenario needs",
+                                   where));
+        continue;
+      end
       detection = ppdu.rx_start_cycle - 2;
+      report = entered ? sig_valid_at[index] - 2 : ppdu.rx_end_cycle - 2;
+      drained = ppdu.rx_end_cycle + 2;
 
-      // agc and ring count every cycle, det every cycle in LISTEN
-      check_always_on(where, UNIT_AGC, values[UNIT_AGC], cleared, read_at[UNIT_AGC]);
-      check_always_on(where, UNIT_RING, values[UNIT_RING], cleared, read_at[UNIT_RING]);
+      // agc and ring count every cycle, det every cycle but D + 1 to E
+      check_duty(where, UNIT_AGC, values[UNIT_AGC], read_at[UNIT_AGC] - cleared - 1);
+      check_duty(where, UNIT_RING, values[UNIT_RING], read_at[UNIT_RING] - cleared - 1);
       away = (read_at[UNIT_DET] - cleared - 1) - values[UNIT_DET];
-      if (ppdu.reason inside {REASON_GOOD, REASON_UNSUPPORTED, REASON_FILTERED}) begin
-        check(detection + away >= ppdu.end_cycle - slack
-              && detection + away <= ppdu.end_cycle + slack + LISTEN_LIMIT_CYCLES + 4, "duty",
-              $sformatf("%s: det off for %0d cycles from the detection, back in LISTEN %0d cycles from the true end",
-                        where, away, detection + away - ppdu.end_cycle));
+      check(detection + away >= ppdu.end_cycle - slack && detection + away <= ppdu.end_cycle + slack + 4, "duty",
+            $sformatf("%s: det off for %0d cycles after the detection, up to %0d cycles from the true end, expected within %0d",
+                      where, away, detection + away - ppdu.end_cycle, slack));
+
+      // sync, fft and chest from D to Q, or to S + 2 for a PPDU refused at its SIG
+      for (int unit = UNIT_SYNC; unit <= UNIT_CHEST; unit++) begin
+        check_duty(where, unit, values[unit], (entered ? drained : report + 2) - detection + 1);
       end
 
-      // Units that share every state
-      check_equal(where, values, UNIT_SYNC, UNIT_FFT);
-      check_equal(where, values, UNIT_SYNC, UNIT_CHEST);
-      check_equal(where, values, UNIT_EQ, UNIT_DEMAP);
-      check_equal(where, values, UNIT_DINT, UNIT_VIT);
-      check(values[UNIT_SYNC] >= away && values[UNIT_SYNC] <= read_at[UNIT_SYNC] - cleared - 1, "duty",
-            $sformatf("%s: DUTY[3] %0d, expected at least the %0d cycles out of LISTEN", where, values[UNIT_SYNC], away));
-      check(values[UNIT_EQ] > 0 && values[UNIT_DINT] > 0, "duty",
-            $sformatf("%s: DUTY[6] %0d and DUTY[8] %0d, the SIG window counts in both", where, values[UNIT_EQ],
-                      values[UNIT_DINT]));
-
-      // The back end runs only for a PPDU that enters DATA, with ldpc in place of dint and vit
-      if (ppdu.reason == REASON_UNSUPPORTED) begin
-        check(values[UNIT_MPDU] == 0 && values[UNIT_LDPC] == 0 && values[UNIT_EQ] == values[UNIT_DINT], "duty",
-              $sformatf("%s: DUTY[11] %0d, DUTY[12] %0d, DUTY[6] %0d and DUTY[8] %0d for a PPDU that never entered DATA",
-                        where, values[UNIT_MPDU], values[UNIT_LDPC], values[UNIT_EQ], values[UNIT_DINT]));
-      end else if (ppdu.reason != REASON_GOOD) begin
-        note($sformatf("%s: back-end counters not checked for this outcome", where));
-      end else if (ppdu.ldpc_given && ppdu.ldpc_codewords_max > 0) begin
-        check(values[UNIT_MPDU] > 0 && values[UNIT_LDPC] > 0 && values[UNIT_DINT] < values[UNIT_EQ], "duty",
-              $sformatf("%s: DUTY[11] %0d, DUTY[12] %0d, DUTY[8] %0d below DUTY[6] %0d for an LDPC PPDU", where,
-                        values[UNIT_MPDU], values[UNIT_LDPC], values[UNIT_DINT], values[UNIT_EQ]));
+      // eq and demap from W, dint and vit alike, sig two cycles more than the SIG window
+      check_duty(where, UNIT_DEMAP, values[UNIT_DEMAP], values[UNIT_EQ]);
+      check_duty(where, UNIT_VIT, values[UNIT_VIT], values[UNIT_DINT]);
+      if (!entered) begin
+        check_duty(where, UNIT_DINT, values[UNIT_DINT], values[UNIT_EQ]);
+        check_duty(where, UNIT_SIG, values[UNIT_SIG], values[UNIT_EQ] + 1);
+        check_duty(where, UNIT_MPDU, values[UNIT_MPDU], 0);
+        check_duty(where, UNIT_LDPC, values[UNIT_LDPC], 0);
       end else begin
-        check(values[UNIT_MPDU] > 0 && values[UNIT_LDPC] == 0 && values[UNIT_DINT] == values[UNIT_EQ], "duty",
-              $sformatf("%s: DUTY[11] %0d, DUTY[12] %0d, DUTY[8] %0d and DUTY[6] %0d for a BCC PPDU", where,
-                        values[UNIT_MPDU], values[UNIT_LDPC], values[UNIT_DINT], values[UNIT_EQ]));
+        check_duty(where, UNIT_DINT, values[UNIT_DINT], ldpc ? values[UNIT_EQ] - (drained - report) : values[UNIT_EQ]);
+        check_duty(where, UNIT_SIG, values[UNIT_SIG], values[UNIT_EQ] - (drained - report) + 2);
+        check_duty(where, UNIT_MPDU, values[UNIT_MPDU], drained - report);
+        check_duty(where, UNIT_LDPC, values[UNIT_LDPC], ldpc ? drained - report : 0);
       end
-      total = read_at[0] - cleared - 1;
-      note($sformatf("%s: over %0d cycles DUTY %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, out of LISTEN %0d cycles",
-                     where, total, values[0], values[1], values[2], values[3], values[4], values[5], values[6],
-                     values[7], values[8], values[9], values[10], values[11], values[12], away));
+      note($sformatf("%s: over %0d cycles DUTY %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, det off %0d",
+                     where, read_at[0] - cleared - 1, values[0], values[1], values[2], values[3], values[4], values[5],
+                     values[6], values[7], values[8], values[9], values[10], values[11], values[12], away));
     end
     wait_play_done();
     drain();
