@@ -1723,7 +1723,7 @@ module tb_top;
     longint started;
     while (cycle < finish_at - 3) @(posedge clk);
     started = cycle;
-    check(started == finish_at - 3 && !u_apb.busy, "collide_timing",
+    check(started == finish_at - 3 - corrupt("collide_timing") && !u_apb.busy, "collide_timing",
           $sformatf("transfer to 0x%03x due to start at %0d found cycle %0d, APB busy %b", address, finish_at - 3,
                     started, u_apb.busy));
     u_apb.access(write, address, value, data, error, timed_out);
