@@ -1735,13 +1735,10 @@ module tb_top;
   // cycles before rx_start) and of the good rx_end event (the cycle of rx_end). A reference play
   // gives both cycles, and every later play must show its pulses at the same offsets.
   task automatic scenario_events_clear();
-    typedef struct {
-      int detection_clear;
-      int end_clear;
-      int end_read;
-    } plan_t;
-    // Offsets from the update cycle, or 99 for none
-    plan_t plans[5] = '{'{-1, 99, 0}, '{0, 99, 1}, '{1, -1, 99}, '{99, 0, 99}, '{99, 1, 99}};
+    // Offsets from the update cycle of each play's transfers, or 99 for none
+    int detection_clears[5] = '{-1, 0, 1, 99, 99};
+    int end_clears[5] = '{99, 99, -1, 0, 1};
+    int end_reads[5] = '{0, 1, 99, 99, 99};
     longint origin;
     longint start_offset;
     longint end_offset;
@@ -1760,7 +1757,7 @@ module tb_top;
                    end_offset));
     wait_play_done();
 
-    foreach (plans[k]) begin
+    foreach (detection_clears[k]) begin
       automatic int play = k + 1;
       automatic longint detection;
       automatic longint ended;
@@ -1771,38 +1768,38 @@ module tb_top;
       ended = origin + end_offset;
 
       // Clear in the cycles around the detection, then read event counter 0
-      if (plans[k].detection_clear != 99) begin
-        access_ending_at(detection + plans[k].detection_clear, 1'b1, REG_COUNT_CLEAR, 32'h1, data);
+      if (detection_clears[k] != 99) begin
+        access_ending_at(detection + detection_clears[k], 1'b1, REG_COUNT_CLEAR, 32'h1, data);
         u_scoreboard.last_clear_cycle = cycle;
         while (cycle < detection + 200) @(posedge clk);
         u_apb.read(REG_EVENT_BASE, data, "events_clear");
-        wanted = (plans[k].detection_clear < 0) ^ corrupt("events_clear");
+        wanted = (detection_clears[k] < 0) ^ corrupt("events_clear");
         check(data === 32'(wanted), "events_clear",
               $sformatf("play %0d: EVENT[0] %0d after a clear %0d cycles from the detection cycle, expected %0d",
-                        play, data, plans[k].detection_clear, wanted));
+                        play, data, detection_clears[k], wanted));
         note($sformatf("play %0d: EVENT[0] %0d after a clear %0d cycles from the detection cycle", play, data,
-                       plans[k].detection_clear));
+                       detection_clears[k]));
       end
 
       // Clear or read in the cycles around the rx_end, then read event counter 1
-      if (plans[k].end_clear != 99) begin
-        access_ending_at(ended + plans[k].end_clear, 1'b1, REG_COUNT_CLEAR, 32'h1, data);
+      if (end_clears[k] != 99) begin
+        access_ending_at(ended + end_clears[k], 1'b1, REG_COUNT_CLEAR, 32'h1, data);
         u_scoreboard.last_clear_cycle = cycle;
         repeat (8) @(posedge clk);
         u_apb.read(REG_EVENT_BASE + 12'h4, data, "events_clear");
-        wanted = (plans[k].end_clear < 0) ^ corrupt("events_clear");
+        wanted = (end_clears[k] < 0) ^ corrupt("events_clear");
         check(data === 32'(wanted), "events_clear",
               $sformatf("play %0d: EVENT[1] %0d after a clear %0d cycles from the rx_end, expected %0d", play,
-                        data, plans[k].end_clear, wanted));
+                        data, end_clears[k], wanted));
         note($sformatf("play %0d: EVENT[1] %0d after a clear %0d cycles from the rx_end", play, data,
-                       plans[k].end_clear));
+                       end_clears[k]));
       end else begin
-        access_ending_at(ended + plans[k].end_read, 1'b0, REG_EVENT_BASE + 12'h4, '0, data);
-        wanted = (plans[k].end_read > 0) ^ corrupt("events_clear");
+        access_ending_at(ended + end_reads[k], 1'b0, REG_EVENT_BASE + 12'h4, '0, data);
+        wanted = (end_reads[k] > 0) ^ corrupt("events_clear");
         check(data === 32'(wanted), "events_clear",
               $sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end, expected %0d", play, data,
-                        plans[k].end_read, wanted));
-        note($sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end", play, data, plans[k].end_read));
+                        end_reads[k], wanted));
+        note($sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end", play, data, end_reads[k]));
       end
       check(u_scoreboard.ppdus[index].rx_start_cycle == detection + 2
             && u_scoreboard.ppdus[index].rx_end_cycle == ended, "collide_timing",
