@@ -619,8 +619,9 @@ The self-test decodes each case with the MCS limit of every build it holds for.
      - RX_EN, SMOOTHING
      - good
    * - ``config_meet``
-     - MCS 7, 60 bytes, 30 dB SNR: a foreign ID and receiver address, a foreign ID, a foreign
-       address, then the own ones
+     - MCS 7, 30 dB SNR: a 14-byte ACK with a foreign ID and receiver address, whose address
+       is decoded after its computed end, then 60-byte MPDUs with a foreign ID, a foreign
+       address, and the own ones
      - RX_EN
      - good four times
 

@@ -1468,10 +1468,10 @@ def open_row_cases():
                   ("noise", 400)],
         paths=selective, energy_threshold_db=127))
 
-    # Filters off at detection, turned on by the testbench during the first PPDU
-    foreign60 = mac.frame_with_length(FOREIGN_ADDRESS, PEER_ADDRESS, 60, 95, 0x31)
+    # Filters off at detection, turned on by the testbench during the first PPDU, a one-symbol
+    # ACK whose address is decoded only after its computed end
     segments = [("noise", 400)]
-    for index, (sig_id, frame) in enumerate(((FOREIGN_ID, foreign60),
+    for index, (sig_id, frame) in enumerate(((FOREIGN_ID, mac.ack_frame(FOREIGN_ADDRESS)),
                                              (FOREIGN_ID, own_frame(60, 96, 0x32)),
                                              (OWN_ID, mac.frame_with_length(
                                                  FOREIGN_ADDRESS, PEER_ADDRESS, 60, 97, 0x33)),
@@ -1480,8 +1480,8 @@ def open_row_cases():
         segments += [Item(ppdu, mpdus=[plain(frame)]), ("noise", 400)]
     out.append(Case(
         "config_meet", 166,
-        "MCS 7 PPDUs with a foreign ID and address, a foreign ID, a foreign address and the own "
-        "ones, all received with both filters off",
+        "MCS 7 PPDUs: an ACK with a foreign ID and address, then 60-byte MPDUs with a foreign ID, "
+        "a foreign address and the own ones, all received with both filters off",
         segments=segments, snr_db=30.0))
     return out
 
