@@ -88,15 +88,26 @@ Missed targets and checks not run
        and never on the LDPC files, ``make throughput`` or ``make
        listen-power``.
    * - Top-level checks
-     - The testbench checks RSSI and CFO for being known, not for their values,
-       and reads the duty counters without checking them (``doc/testbench.rst``).
-       The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
-       them channel smoothing at the top level, the uplink indication of the ID
-       filter, unsupported STBC, MU and NDP PPDUs at the top level, the
-       ``IRQ_STATUS`` bits for carrier loss and overflow, collisions of the status registers and of the event and duty
-       counters with hardware updates, configuration other than ``LDPC_CFG``
-       and ``CTRL.LDPC_EN`` written during a PPDU and a pilot-table read while
-       the equalizer reads it.
+     - The testbench checks RSSI and CFO for being known, not for their values
+       (``doc/testbench.rst``). ``CTRL.RX_EN`` cleared during a BCC PPDU has no test
+       yet (``doc/test_plan.rst``).
+   * - Checks of the test plan's former open rows
+     - Smoothing is shown at the top level only by delivery: no PPDU with both smoothing bits
+       set is played on a channel where smoothing changes the bytes, and the ``rxv_snr``
+       tolerance cannot tell a smoothed estimate from an unsmoothed one. The collisions of
+       ``IRQ_STATUS`` are provoked only with bit 5, whose cause the testbench places to the edge,
+       not with the bits that the PPDU events set. ``duty`` checks eq, demap, dint, vit and sig
+       only against one another, because the first cycle of the SIG window shows at no port.
+       A pilot-table read that met an equalizer read shows only when it waited, so a run without
+       a wait state does not prove that the two met. The LDPC codeword counts of a PPDU that
+       overflows before its computed end, and the rule that a cut PPDU counts no codeword with
+       bits after its ``rx_end``, are checked only as the bounds of the ``ldpc`` line. An NDP SIG
+       gives no data symbol, so its computed end comes before its SIG is decoded, and the
+       interface specification's return to LISTEN within 64 cycles of it cannot hold.
+       ``reserved_sig`` checks only that the receiver is back in LISTEN 64 cycles after the
+       ``rx_end``. The model's receiver counts the SIGs of ``unsupported_sig`` as one stream of the
+       configured width, so the case generator computes their ends by the rule of
+       ``doc/sig.rst`` on its own.
    * - Coverage of the gain loop
      - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
        RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
