@@ -37,6 +37,20 @@ Failing tests
        that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
        ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
        PPDU, which no test plays. Release 1.1 does not carry a fix.
+   * - ``top/config_meet``, ``top/sta_config_meet``
+     - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
+       and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
+       set right after its ``rx_start``. The register specification (Configuration written during
+       a PPDU) keeps the address filter sampled at detection until the back state is IDLE, so
+       the ACK must be delivered. The RTL ends it filtered 152 cycles after its last sample,
+       because its address is decoded after the computed end and the filter then takes the new
+       register value. The PPDUs after it follow the new filters and manual gain as specified.
+   * - ``top/pilot_read_meet``, ``top/sta_pilot_read_meet``
+     - APB reads of the 2 MHz traveling-pilot table from ``rx_start`` to ``rx_end`` of a
+       traveling-pilot PPDU. The register specification (Concurrent requests, Other meetings)
+       lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
+       within the testbench's 256 cycles, and the controller's checker then stopped the run
+       (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
@@ -120,6 +134,26 @@ Missed targets and checks not run
        counters with hardware updates, configuration other than ``LDPC_CFG``
        and ``CTRL.LDPC_EN`` written during a PPDU and a pilot-table read while
        the equalizer reads it.
+     - The testbench checks RSSI and CFO for being known, not for their values
+       (``doc/testbench.rst``). ``CTRL.RX_EN`` cleared during a BCC PPDU has no test
+       yet (``doc/test_plan.rst``).
+   * - Checks of the test plan's former open rows
+     - Smoothing is shown at the top level only by delivery: no PPDU with both smoothing bits
+       set is played on a channel where smoothing changes the bytes, and the ``rxv_snr``
+       tolerance cannot tell a smoothed estimate from an unsmoothed one. The collisions of
+       ``IRQ_STATUS`` are provoked only with bit 5, whose cause the testbench places to the edge,
+       not with the bits that the PPDU events set. ``duty`` checks eq, demap, dint, vit and sig
+       only against one another, because the first cycle of the SIG window shows at no port.
+       A pilot-table read that met an equalizer read shows only when it waited, so a run without
+       a wait state does not prove that the two met. The LDPC codeword counts of a PPDU that
+       overflows before its computed end, and the rule that a cut PPDU counts no codeword with
+       bits after its ``rx_end``, are checked only as the bounds of the ``ldpc`` line. An NDP SIG
+       gives no data symbol, so its computed end comes before its SIG is decoded, and the
+       interface specification's return to LISTEN within 64 cycles of it cannot hold.
+       ``reserved_sig`` checks only that the receiver is back in LISTEN 64 cycles after the
+       ``rx_end``. The model's receiver counts the SIGs of ``unsupported_sig`` as one stream of the
+       configured width, so the case generator computes their ends by the rule of
+       ``doc/sig.rst`` on its own.
    * - Coverage of the gain loop
      - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
        RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
