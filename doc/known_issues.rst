@@ -194,6 +194,19 @@ Weaknesses found by reasoning or by probes
        unchecked. The model and the RTL read the same file, so they agree
        with each other. ``doc/model.rst`` lists what was checked and against
        what.
+   * - S1G_1M format
+     - The standard's text was not read, so ``doc/format_1m.rst`` takes the 1 MHz
+       figures from public restatements and public receivers. These rest on the
+       project's reading alone: the STF tone values (six tones at -12, -8, -4, 4, 8
+       and 12, periodic at 8 samples; a detector that also handles an STF that is
+       anti-periodic at 8 samples is not exercised by any case), the pilots of the SIG
+       symbols, D_TM = 8 for LDPC at 1 MHz and its use at MCS 10, and MCS 9 at 1 MHz
+       with one stream being valid. The 1 MHz traveling-pilot patterns
+       (``0x60C`` and ``0xE00`` up) are stand-ins built by a rule. The interleaver
+       (8 columns) and the data pilot rule were checked only against a public
+       receiver, whose pilot tracking falls back to none. The 3 dB STF boost at
+       MCS 10 was not read in the clause. The model and the RTL read the same tables,
+       so they agree with each other whatever the standard says.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
        data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads

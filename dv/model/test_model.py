@@ -40,8 +40,11 @@ def test_sig_crc_known_answer():
     example = [int(c) for c in "11011001110110100111101111"]
     assert independent_crc(example, covered=26) == 0b0101, "division misses the example"
     short = tables.load()
-    short.crc_bits = len(example)
+    short.crc["short"].bits = len(example)
     assert short.crc_result(example) >> 4 == 0b0101, "table CRC misses the example"
+
+    # The S1G_1M entry covers exactly these 26 bits
+    assert tables.load().crc_result(example, "1m") >> 4 == 0b0101, "1 MHz CRC misses it"
 
 
 def test_sig_crc_round_trip():
@@ -60,7 +63,7 @@ def test_sig_crc_round_trip():
                 if TABLES.field_position(fmt, name)[1]:
                     assert fields[name] == value, name
             offset, width = TABLES.field_position(fmt, "CRC")
-            reference = independent_crc(bits)
+            reference = independent_crc(bits, covered=TABLES.crc[fmt].bits)
             assert [int(b) for b in bits[offset:offset + width]] == [
                 (reference >> (width - 1 - i)) & 1 for i in range(width)], "CRC differs from division"
             broken = list(bits)

@@ -15,7 +15,7 @@ RATES = ((1, 2), (2, 3), (3, 4), (5, 6))
 BLOCK_COLUMNS = 24
 
 # LDPC tone mapping distance of each width (S1G 2, 4, 8 MHz as VHT 20, 40, 80 MHz)
-D_TM = {2: 4, 4: 6, 8: 9}
+D_TM = {2: 4, 4: 6, 8: 9, 1: 8}
 
 
 def read_matrices(path=MATRIX_FILE):

@@ -8,6 +8,11 @@ WIDTHS = (2, 4, 8)
 WIDTH_CODE = {2: 0, 4: 1, 8: 2}
 CODE_WIDTH = {0: 2, 1: 4, 2: 8}
 
+# CHAN register value and per-width table index of every width, 1 MHz included
+CHAN_CODE = {2: 0, 4: 1, 8: 2, 1: 4}
+CHAN_WIDTH = {0: 2, 1: 4, 2: 8, 4: 1}
+TABLE_INDEX = {2: 0, 4: 1, 8: 2, 1: 3}
+
 # (bits per tone, rate numerator, rate denominator) for MCS 0 to 9
 MCS_TABLE = (
     (1, 1, 2),
@@ -20,7 +25,11 @@ MCS_TABLE = (
     (6, 5, 6),
     (8, 3, 4),
     (8, 5, 6),
+    (1, 1, 2),
 )
+
+# MCS 10 sends each 12-bit block of coded bits twice, the copy XORed with this mask
+REPETITION_MASK = np.array([1, 0, 0, 0, 0, 1, 0, 1, 0, 1, 1, 1], dtype=np.uint8)
 
 SERVICE_BITS = 8
 TAIL_BITS = 6
@@ -74,6 +83,23 @@ def _ltf_8mhz():
     return {k: seq[k + 122] for k in range(-122, 123) if abs(k) > 1}
 
 
+# 1 MHz long training sequence, tones -13 to 13 without DC
+LTF_1MHZ = (1, -1, 1, -1, -1, 1, -1, 1, 1, -1, 1, 1, 1,
+            -1, -1, -1, 1, -1, -1, -1, 1, -1, 1, 1, 1, -1)
+
+# 1 MHz short training tones; the project's reading, periodic at 8 samples
+STF_1MHZ = {-12: 1, -8: -1, -4: 1, 4: -1, 8: -1, 12: 1}
+
+
+def _ltf_1mhz():
+    tones = [k for k in range(-13, 14) if k != 0]
+    return dict(zip(tones, (float(v) for v in LTF_1MHZ)))
+
+
+def _stf_1mhz():
+    return {k: v * _S for k, v in STF_1MHZ.items()}
+
+
 def _stf(width):
     offsets = {2: (0,), 4: (-32, 32), 8: (-96, -32, 32, 96)}[width]
     tones = {}
@@ -96,6 +122,8 @@ class TonePlan:
     ltf: dict
     stf: dict
     sig_offsets: tuple
+    polarity_offset: int = 2
+    stf_symbols: int = 2
 
     @property
     def n_used(self):
@@ -118,6 +146,10 @@ class TonePlan:
 
 
 def _plan(width):
+    if width == 1:
+        return TonePlan(1, 32, 13, (-7, 7), (1, -1), 8,
+                        tuple(k for k in range(-13, 14) if k != 0),
+                        _ltf_1mhz(), _stf_1mhz(), (0,), polarity_offset=6, stf_symbols=4)
     if width == 2:
         return TonePlan(2, 64, 28, (-21, -7, 7, 21), (1, 1, 1, -1), 13,
                         tuple(k for k in range(-28, 29) if k != 0),
@@ -132,7 +164,7 @@ def _plan(width):
                     _ltf_8mhz(), _stf(8), (-96, -32, 32, 96))
 
 
-PLANS = {w: _plan(w) for w in WIDTHS}
+PLANS = {w: _plan(w) for w in WIDTHS + (1,)}
 
 # SIG symbol of one 2 MHz subchannel
 SIG_PILOTS = (-21, -7, 7, 21)
@@ -140,12 +172,20 @@ SIG_PILOT_VALUES = (1, 1, 1, -1)
 SIG_DATA_TONES = tuple(k for k in range(-26, 27) if k != 0 and k not in SIG_PILOTS)
 
 
+def repetition(width, mcs):
+    """Copies of every coded bit on air: 2 for MCS 10, else 1."""
+    return 2 if width == 1 and mcs == 10 else 1
+
+
 def mcs_params(width, mcs):
-    """Return (bits per tone, n_cbps, n_dbps, (num, den)) or None for an invalid pair."""
-    if not 0 <= mcs <= 9:
+    """Return (bits per tone, n_cbps, n_dbps, (num, den)) or None for an invalid pair.
+
+    For MCS 10, n_cbps counts the coded bits of a symbol before the repetition.
+    """
+    if not 0 <= mcs <= (10 if width == 1 else 9):
         return None
     bits, num, den = MCS_TABLE[mcs]
-    n_cbps = PLANS[width].n_data * bits
+    n_cbps = PLANS[width].n_data * bits // repetition(width, mcs)
     if (n_cbps * num) % den:
         return None
     return bits, n_cbps, n_cbps * num // den, (num, den)
@@ -171,6 +211,25 @@ def interleave_map(n_cbps, bits, n_columns):
     return j
 
 
+def repeat_block(block):
+    """MCS 10 repetition of one symbol's 12 coded bits: the block, then the masked copy."""
+    block = np.asarray(block, dtype=np.uint8)
+    return np.concatenate((block, block ^ REPETITION_MASK))
+
+
+def combine_repetition(llrs):
+    """Add the masked copy of every 24-LLR symbol to its first half."""
+    pairs = np.asarray(llrs, dtype=float).reshape(-1, 2, 12)
+    sign = 1.0 - 2.0 * REPETITION_MASK
+    return (pairs[:, 0] + pairs[:, 1] * sign).reshape(-1)
+
+
+def sig_1mhz_pilots(index):
+    """Pilot values of 1 MHz SIG symbol index, tones -7 and 7."""
+    return np.array([POLARITY[index % 127] * (1 if (index + l) % 2 == 0 else -1)
+                     for l in range(2)], dtype=float)
+
+
 def sig_interleave_map():
     k = np.arange(48)
     return 3 * (k % 16) + k // 16
@@ -179,7 +238,7 @@ def sig_interleave_map():
 def pilot_values(plan, n, traveling):
     """Pilot values of data symbol n in ascending pilot order."""
     count = len(plan.pilots)
-    polarity = POLARITY[(n + 2) % 127]
+    polarity = POLARITY[(n + plan.polarity_offset) % 127]
     gain = 1.5 if traveling else 1.0
     return np.array([gain * polarity * plan.psi[(n + l) % count] for l in range(count)])
 

@@ -9,8 +9,11 @@ from .tables import load as load_tables
 
 UNSETTLED_BITS = 48
 
-# Highest MCS of each build
+# Highest MCS of each build; MCS 10 at 1 MHz is in both
 BUILD_MAX_MCS = {"ap": 9, "sta": 7}
+
+# Slope loop gain of the two-pilot tracker at 1 MHz
+SLOPE_LOOP_GAIN = 0.125
 
 
 @dataclass
@@ -38,7 +41,7 @@ class RxConfig:
     def from_writes(cls, writes, **overrides):
         regs = dict(writes)
         ctrl = regs.get(0x004, 0)
-        chan = regs.get(0x008, 0) & 3
+        chan = regs.get(0x008, 0) & 7
         pairs = []
         for address in (0x00C, 0x010):
             value = regs.get(address, 0)
@@ -47,7 +50,7 @@ class RxConfig:
         low = regs.get(0x014, 0)
         high = regs.get(0x018, 0)
         address = low.to_bytes(4, "little") + (high & 0xFFFF).to_bytes(2, "little")
-        return cls(width=phy.CODE_WIDTH.get(chan, 2), rx_enable=bool(ctrl & 1),
+        return cls(width=phy.CHAN_WIDTH.get(chan, 2), rx_enable=bool(ctrl & 1),
                    id_filter=bool(ctrl & 2), ra_filter=bool(ctrl & 4),
                    smoothing=bool(ctrl & 8), id_match=tuple(pairs), mac_address=address,
                    ldpc_enable=bool(ctrl & 32), **overrides)
@@ -126,7 +129,7 @@ class Receiver:
     def _metrics(self, x):
         plan = self.plan
         lag = plan.n_fft // 4
-        span = 2 * (plan.n_fft + plan.guard) - lag
+        span = plan.stf_symbols * (plan.n_fft + plan.guard) - lag
         product = np.sum(x[lag:] * np.conj(x[:-lag]), axis=1)
         power = np.sum(np.abs(x[lag:]) ** 2, axis=1)
         cumulative = np.concatenate(([0], np.cumsum(product)))
@@ -207,17 +210,20 @@ class Receiver:
         backoff = int(round(self.config.preamble_backoff * guard))
         indices = np.arange(len(x))
 
-        # Estimate the fine CFO over the two STF symbols
+        # Estimate the fine CFO over the STF symbols, each paired with the next
         y = x * np.exp(-2j * np.pi * coarse * indices / self.fs)[:, None]
         margin = n // 8
-        first = y[t0 + margin:t0 + symbol - margin]
-        second = y[t0 + symbol + margin:t0 + 2 * symbol - margin]
+        stf_length = plan.stf_symbols * symbol
+        first = y[t0 + margin:t0 + stf_length - symbol - margin]
+        second = y[t0 + symbol + margin:t0 + stf_length - margin]
         fine = np.angle(np.sum(second * np.conj(first))) / (2 * np.pi * symbol) * self.fs
         cfo = coarse + fine
         y = x * np.exp(-2j * np.pi * cfo * indices / self.fs)[:, None]
         quiet = x[max(quiet_from, t0 - 4 * symbol, 0):t0 - symbol // 2]
         floor_power = np.mean(np.abs(quiet) ** 2) if len(quiet) else 0.0
         result = RxPpdu(t0, "carrier_lost", cfo_hz=cfo)
+        if plan.width == 1:
+            return self._decode_1mhz(x, y, result, t0, backoff, floor_power)
 
         # Estimate the channel from LTF1 with its double guard
         ltf_useful = t0 + 2 * symbol + 2 * guard
@@ -312,6 +318,101 @@ class Receiver:
 
         return self._decode_data(y, x, result, channel, data_start, sto, backoff, floor_power)
 
+    def _decode_1mhz(self, x, y, result, t0, backoff, floor_power):
+        """S1G_1M: LTF1A to LTF1D, six SIG symbols at MCS 10, then data."""
+        plan = self.plan
+        n = plan.n_fft
+        guard = plan.guard
+        symbol = n + guard
+        used = np.array(plan.used)
+        ltf_values = np.array([plan.ltf[k] for k in plan.used])[:, None]
+        ltf_start = t0 + plan.stf_symbols * symbol
+        result.fmt = "1m"
+
+        # Take the timing from LTF1A and LTF1B, which sit behind the double guard
+        spectra = []
+        for offset in (2 * guard, 2 * guard + n):
+            spectrum = self._spectrum(y, ltf_start + offset - backoff, plan.n_used)
+            if spectrum is None:
+                return result, len(x)
+            spectra.append(spectrum[used % n])
+        estimate = 0.5 * (spectra[0] + spectra[1]) / ltf_values
+        adjacent = np.nonzero(np.diff(used) == 1)[0]
+        slope = np.angle(np.sum(estimate[adjacent + 1] * np.conj(estimate[adjacent])))
+        sto = int(np.round(slope * n / (2 * np.pi) + backoff))
+        result.sto = sto
+
+        # Place LTF1C and LTF1D with that timing and rotate the A/B pair to match
+        rotation = np.exp(-2j * np.pi * used * sto / n)[:, None]
+        spectra = [s * rotation for s in spectra]
+        for offset in (2 * guard + 2 * n + guard, 2 * guard + 3 * n + 2 * guard):
+            spectrum = self._spectrum(y, ltf_start + offset - backoff - sto, plan.n_used)
+            if spectrum is None:
+                return result, len(x)
+            spectra.append(spectrum[used % n])
+        stack = np.array(spectra)
+        mean = stack.mean(axis=0)
+        channel = mean / ltf_values
+        spread = np.sum(np.abs(stack - mean) ** 2, axis=0) / (len(spectra) - 1)
+        energy = np.sum(spread, axis=0)
+        energy = np.where(energy > 0, energy, 1.0)
+        self.chain_weight = energy.min() / energy
+        ltf_noise = float(np.mean(spread * self.chain_weight[None, :]))
+
+        # Decode the six SIG symbols: BPSK at MCS 10, pilots for the common phase
+        sig_start = ltf_start + 2 * guard + 2 * n + 2 * symbol
+        data_tones = [k for k in plan.used if k not in plan.pilots]
+        order = phy.interleave_map(24, 1, plan.n_columns)
+        llrs = []
+        for index in range(6):
+            start = sig_start + index * symbol + guard - backoff - sto
+            spectrum = self._spectrum(y, start, plan.n_used)
+            if spectrum is None:
+                return result, len(x)
+            values, weights = self._combine(spectrum, data_tones, channel)
+            if self.config.sig_pilot_phase:
+                pilots, pilot_weights = self._combine(spectrum, list(plan.pilots), channel)
+                reference = phy.sig_1mhz_pilots(index)
+                values = values * np.exp(-1j * np.angle(np.sum(pilots * pilot_weights * reference)))
+            llrs.append((-values.real * weights)[order])
+        combined = phy.combine_repetition(np.concatenate(llrs))
+        sig_bits = coding.viterbi(combined, terminated=True)
+        fields, crc_ok = self.tables.unpack_sig("1m", sig_bits)
+        sig_end = sig_start + 6 * symbol
+        result.fields = fields
+        result.reason = "sig_crc"
+        if not crc_ok:
+            return result, sig_end
+
+        # Work out the PPDU end; the width is the configured one, with no BW field
+        width = 1
+        n_sym = None
+        if fields["CODING"]:
+            params = ldpc.codeword_params(width, fields["MCS"], fields["AGGREGATION"],
+                                          fields["LENGTH"], fields["LDPC_EXTRA"])
+            result.ldpc_params = params
+            if params is not None:
+                n_sym = params.n_sym
+            elif fields["AGGREGATION"] and phy.mcs_params(width, fields["MCS"]) is not None:
+                n_sym = fields["LENGTH"]
+        else:
+            n_sym = phy.n_sym_for(width, fields["MCS"], fields["AGGREGATION"], fields["LENGTH"])
+        result.reason = "unsupported"
+        if not n_sym:
+            return result, sig_end
+        short_guard = n // 8 if fields["SGI"] else guard
+        result.n_sym = n_sym
+        result.end = sig_end + guard + n + (n_sym - 1) * (n + short_guard)
+        coding_ok = fields["CODING"] == 0 or (self.config.ldpc_enable
+                                              and result.ldpc_params is not None)
+        supported = (fields["STBC"] == 0 and fields["NSTS"] == 0 and coding_ok
+                     and fields["NDP"] == 0
+                     and (fields["MCS"] <= self.config.max_mcs or fields["MCS"] == 10))
+        if not supported:
+            return result, result.end
+        return self._decode_data(y, x, result, channel, sig_end, sto, backoff, floor_power,
+                                 ltf_noise)
+
     def _sig_equalize(self, spectrum, channel, index):
         numerator = 0
         denominator = 0
@@ -330,13 +431,15 @@ class Receiver:
             values = values * np.exp(-1j * np.angle(pilot_sum))
         return values, denominator
 
-    def _decode_data(self, y, x, result, channel, data_start, sto, backoff, floor_power):
+    def _decode_data(self, y, x, result, channel, data_start, sto, backoff, floor_power,
+                     ltf_noise=None):
         plan = self.plan
         n = plan.n_fft
         guard = plan.guard
         fields = result.fields
-        width_code = phy.WIDTH_CODE[plan.width]
+        width_code = phy.TABLE_INDEX[plan.width]
         bits_per_tone, n_cbps, n_dbps, rate = phy.mcs_params(plan.width, fields["MCS"])
+        copies = phy.repetition(plan.width, fields["MCS"])
         traveling = bool(fields["TRAVELING"])
         short_guard = n // 8 if fields["SGI"] else guard
         data_backoff = int(round(self.config.data_backoff * guard))
@@ -345,7 +448,8 @@ class Receiver:
         used = np.array(plan.used)
         channel = channel * np.exp(2j * np.pi * used * (backoff - data_backoff) / n)[:, None]
         points, labels = phy.constellation(bits_per_tone)
-        order = phy.interleave_map(n_cbps, bits_per_tone, plan.n_columns)
+        order = phy.interleave_map(n_cbps * copies, bits_per_tone, plan.n_columns)
+        two_pilots = len(plan.pilots) == 2
         margin = 10 ** (self.config.carrier_margin_db / 10)
 
         # Track the pilot phase with q_{n+1} = q_n + r_{n+1}
@@ -372,6 +476,13 @@ class Receiver:
             phases = np.angle(observed / reference * np.exp(-1j * (q[0] + q[1] * pilots)))
             design = np.stack((np.ones(len(pilots)), pilots), axis=1) * np.sqrt(weights)[:, None]
             fit = np.linalg.lstsq(design, phases * np.sqrt(weights), rcond=None)[0]
+            if two_pilots:
+                # Two pilots fit an affine phase exactly, so take the common phase in full
+                # and move the slope by a loop filter across symbols
+                common = np.sum(phases * weights) / np.sum(weights)
+                centroid = np.sum(pilots * weights) / np.sum(weights)
+                fit = np.array([common - fit[1] * SLOPE_LOOP_GAIN * centroid,
+                                fit[1] * SLOPE_LOOP_GAIN])
             q = q + fit * (self.config.phase_gain, self.config.slope_gain)
             result.common_phase.append(float(q[0]))
             rows = [self.tone_row[k] for k in pilots]
@@ -385,8 +496,15 @@ class Receiver:
         # Scale the LLRs by the noise seen on the pilots
         if not equalized:
             return result, position
-        dof = len(plan.pilots) / (len(plan.pilots) - 2)
-        sigma2 = max(np.mean(np.abs(np.concatenate(residual)) ** 2) * dof, 1e-12)
+        if two_pilots:
+            # The reduced fit leaves about one real degree of freedom of four; start from
+            # the LTF1 noise so that a short PPDU still has an estimate
+            pilot_noise = np.mean(np.abs(np.concatenate(residual)) ** 2) * 2.0
+            count = 2 * len(residual)
+            sigma2 = max((pilot_noise * count + ltf_noise * 8) / (count + 8), 1e-12)
+        else:
+            dof = len(plan.pilots) / (len(plan.pilots) - 2)
+            sigma2 = max(np.mean(np.abs(np.concatenate(residual)) ** 2) * dof, 1e-12)
         result.sigma2 = sigma2
 
         # Report the SNR of the data tones. The fit takes two of the 2 N_p real degrees of freedom
@@ -396,13 +514,15 @@ class Receiver:
         pilot_power = phy.pilot_values(plan, 0, traveling)[0] ** 2
         residual_power = np.mean(np.abs(np.concatenate(residual)) ** 2) * count / (count - 1)
         data_noise = residual_power * 1.5 / (1 + 0.5 * pilot_power)
+        if two_pilots:
+            data_noise = sigma2 * 1.5 / (1 + 0.5 * pilot_power)
         mean_weight = np.mean(np.concatenate([w for _, w in equalized]))
         result.snr_db = float(10 * np.log10(max(mean_weight / data_noise, 1e-12)))
         params = result.ldpc_params if fields["CODING"] else None
         if params is not None:
             # LDPC: no interleaver; point k of a symbol sits on data tone t(k)
-            order = np.arange(n_cbps)
-            tone_order = ldpc.tone_map(n_cbps // bits_per_tone, ldpc.D_TM[plan.width])
+            order = np.arange(n_cbps * copies)
+            tone_order = ldpc.tone_map(plan.n_data, ldpc.D_TM[plan.width])
             equalized = [(values[tone_order], weights[tone_order])
                          for values, weights in equalized]
         llrs = []
@@ -413,7 +533,10 @@ class Receiver:
                 one = labels[:, b] == 1
                 tone_llrs[:, b] = distance[:, one].min(axis=1) - distance[:, ~one].min(axis=1)
             tone_llrs *= (weights / sigma2)[:, None]
-            llrs.append(tone_llrs.reshape(-1)[order])
+            symbol_llrs = tone_llrs.reshape(-1)[order]
+            if copies > 1:
+                symbol_llrs = phy.combine_repetition(symbol_llrs)
+            llrs.append(symbol_llrs)
         decoded = len(equalized)
         if params is not None:
             result.ldpc_llrs = np.concatenate(llrs)

@@ -4,14 +4,16 @@ import os
 from dataclasses import dataclass, field
 
 FIELDS = ("MU_SU", "STBC", "UPLINK", "BW", "NSTS", "ID", "SGI", "CODING", "LDPC_EXTRA", "MCS",
-          "SMOOTHING", "AGGREGATION", "LENGTH", "RESPONSE", "TRAVELING", "NDP", "CRC", "TAIL")
-FORMATS = ("short", "long")
+          "SMOOTHING", "AGGREGATION", "LENGTH", "RESPONSE", "TRAVELING", "NDP", "CRC", "TAIL",
+          "RESERVED")
+FORMATS = ("short", "long", "1m")
 
-SIG_LAYOUT_BASE = 0x400
-SIG_CRC = 0x500
+SIG_LAYOUT = {"short": 0x400, "long": 0x480, "1m": 0x580}
+SIG_CRC = {"short": 0x500, "long": 0x500, "1m": 0x504}
+SIG_BITS = {"short": 48, "long": 48, "1m": 36}
 TP_COUNT_BASE = 0x600
 TP_PILOTS_BASE = 0x800
-TP_PILOTS_PER_WIDTH = {0: 4, 1: 6, 2: 8}
+TP_PILOTS_PER_WIDTH = {0: 4, 1: 6, 2: 8, 3: 2}
 
 DEFAULT_PATH = os.path.normpath(
     os.path.join(os.path.dirname(__file__), "..", "..", "tables", "kd_tables.txt"))
@@ -38,38 +40,44 @@ def _signed9(value):
 
 
 @dataclass
+class CrcConfig:
+    polynomial: int = 0
+    init: int = 0
+    xor: int = 0
+    bits: int = 0
+
+
+@dataclass
 class Tables:
     layout: dict = field(default_factory=dict)
-    crc_polynomial: int = 0
-    crc_init: int = 0
-    crc_xor: int = 0
-    crc_bits: int = 0
+    crc: dict = field(default_factory=dict)
     tp_patterns: dict = field(default_factory=dict)
 
     def field_position(self, fmt, name):
         """(offset, width) of a field; width 0 if the format has no such field."""
         return self.layout[fmt][name]
 
-    def crc_result(self, bits):
-        register = self.crc_init
-        for bit in bits[: self.crc_bits]:
+    def crc_result(self, bits, fmt="short"):
+        config = self.crc[fmt]
+        register = config.init
+        for bit in bits[: config.bits]:
             feedback = int(bit) ^ (register >> 7)
             register = (register << 1) & 0xFF
             if feedback:
-                register ^= self.crc_polynomial
-        return register ^ self.crc_xor
+                register ^= config.polynomial
+        return register ^ config.xor
 
     def crc_field_bits(self, fmt, bits):
         width = self.layout[fmt]["CRC"][1]
-        result = self.crc_result(bits)
+        result = self.crc_result(bits, fmt)
         return [(result >> (7 - i)) & 1 for i in range(width)]
 
     def pack_sig(self, fmt, values, reserved=1):
-        """Build the 48 SIG bits from a field dictionary, CRC and tail included."""
-        bits = [reserved] * 48
+        """Build the SIG bits from a field dictionary, CRC and tail included."""
+        bits = [reserved] * SIG_BITS[fmt]
         for name in FIELDS:
             offset, width = self.layout[fmt][name]
-            if width == 0 or name in ("CRC", "TAIL"):
+            if width == 0 or name in ("CRC", "TAIL", "RESERVED"):
                 continue
             value = values.get(name, 0)
             for i in range(width):
@@ -83,11 +91,11 @@ class Tables:
         return bits
 
     def unpack_sig(self, fmt, bits):
-        """Return (fields, crc_ok) for 48 decoded SIG bits."""
+        """Return (fields, crc_ok) for decoded SIG bits."""
         values = {}
         for name in FIELDS:
             offset, width = self.layout[fmt][name]
-            if width == 0 or name in ("CRC", "TAIL"):
+            if width == 0 or name in ("CRC", "TAIL", "RESERVED"):
                 continue
             values[name] = sum(int(bits[offset + i]) << i for i in range(width))
         offset, width = self.layout[fmt]["CRC"]
@@ -103,17 +111,15 @@ class Tables:
 def load(path=DEFAULT_PATH):
     tables = Tables()
     memory = dict(read_writes(path))
-    for fmt_index, fmt in enumerate(FORMATS):
+    for fmt in FORMATS:
         entries = {}
         for field_index, name in enumerate(FIELDS):
-            data = memory.get(SIG_LAYOUT_BASE + fmt_index * 0x80 + field_index * 4, 0)
+            data = memory.get(SIG_LAYOUT[fmt] + field_index * 4, 0)
             entries[name] = (data & 0x3F, (data >> 8) & 0xF)
         tables.layout[fmt] = entries
-    crc = memory.get(SIG_CRC, 0)
-    tables.crc_polynomial = crc & 0xFF
-    tables.crc_init = (crc >> 8) & 0xFF
-    tables.crc_xor = (crc >> 16) & 0xFF
-    tables.crc_bits = (crc >> 24) & 0x3F
+        crc = memory.get(SIG_CRC[fmt], 0)
+        tables.crc[fmt] = CrcConfig(crc & 0xFF, (crc >> 8) & 0xFF, (crc >> 16) & 0xFF,
+                                    (crc >> 24) & 0x3F)
     for width_code, n_pilots in TP_PILOTS_PER_WIDTH.items():
         count = memory.get(TP_COUNT_BASE + width_code * 4, 0) & 0x3F
         patterns = []

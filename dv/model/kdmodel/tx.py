@@ -107,10 +107,35 @@ def ofdm_symbol(plan, tones, n_tone, guard):
     return np.concatenate((body[plan.n_fft - guard:], body)) if guard else body
 
 
-def stf_samples(plan, n_symbols):
-    body = ofdm_symbol(plan, plan.stf, len(plan.stf), 0)
+def stf_samples(plan, n_symbols, gain=1.0):
+    body = ofdm_symbol(plan, plan.stf, len(plan.stf), 0) * gain
     total = n_symbols * (plan.n_fft + plan.guard)
-    return np.tile(body, 3)[:total]
+    return np.tile(body, -(-total // len(body)))[:total]
+
+
+def ltf1_samples(plan):
+    """LTF1: a double guard and two symbols, and at 1 MHz two more with their own guards."""
+    body = ofdm_symbol(plan, ltf_tones(plan), plan.n_used, 0)
+    parts = [body[-2 * plan.guard:], body, body]
+    if plan.width == 1:
+        parts += [body[-plan.guard:], body, body[-plan.guard:], body]
+    return np.concatenate(parts)
+
+
+def sig_symbols_1mhz(plan, bits):
+    """Six BPSK symbols of the 36-bit SIG at MCS 10."""
+    coded = coding.conv_encode(np.array(bits, dtype=np.uint8))
+    order = phy.interleave_map(24, 1, plan.n_columns)
+    data_tones = [k for k in plan.used if k not in plan.pilots]
+    out = []
+    for index in range(len(coded) // 12):
+        block = phy.repeat_block(coded[12 * index:12 * index + 12])
+        interleaved = np.zeros(24, dtype=np.uint8)
+        interleaved[order] = block
+        tones = dict(zip(data_tones, 2.0 * interleaved - 1.0))
+        tones.update(zip(plan.pilots, phy.sig_1mhz_pilots(index)))
+        out.append(ofdm_symbol(plan, tones, plan.n_used, plan.guard))
+    return out
 
 
 def ltf_tones(plan):
@@ -143,7 +168,7 @@ def sig_values(ppdu, length, ldpc_extra=False):
         "MU_SU": 0,
         "STBC": 0,
         "UPLINK": int(ppdu.uplink),
-        "BW": phy.WIDTH_CODE[ppdu.width],
+        "BW": phy.WIDTH_CODE.get(ppdu.width, 0),
         "NSTS": 0,
         "ID": ppdu.id,
         "SGI": int(ppdu.sgi),
@@ -195,13 +220,15 @@ def ldpc_tone_order(plan, n_sd):
 def data_symbols(ppdu, plan, n_sym, tables, params=None):
     mcs = carrier_mcs(ppdu.width, ppdu.mcs)
     bits_per_tone, n_cbps, n_dbps, rate = phy.mcs_params(ppdu.width, mcs)
+    copies = phy.repetition(ppdu.width, mcs)
+    n_air = n_cbps * copies
     if params is not None:
         coded = ldpc.encode(params, ldpc_data_bits(ppdu, params))
-        order = np.arange(n_cbps)
-        tone_order = ldpc_tone_order(plan, n_cbps // bits_per_tone)
+        order = np.arange(n_air)
+        tone_order = ldpc_tone_order(plan, plan.n_data)
     else:
         coded = coding.puncture(coding.conv_encode(data_bits(ppdu, n_sym, n_dbps)), rate)
-        order = phy.interleave_map(n_cbps, bits_per_tone, plan.n_columns)
+        order = phy.interleave_map(n_air, bits_per_tone, plan.n_columns)
         tone_order = None
     points, labels = phy.constellation(bits_per_tone)
     weights = 1 << np.arange(bits_per_tone - 1, -1, -1)
@@ -210,7 +237,9 @@ def data_symbols(ppdu, plan, n_sym, tables, params=None):
     symbols = []
     for n in range(n_sym):
         block = coded[n * n_cbps:(n + 1) * n_cbps]
-        interleaved = np.zeros(n_cbps, dtype=np.uint8)
+        if copies > 1:
+            block = phy.repeat_block(block)
+        interleaved = np.zeros(n_air, dtype=np.uint8)
         interleaved[order] = block
         values = lookup[interleaved.reshape(-1, bits_per_tone) @ weights]
         if tone_order is not None:
@@ -218,7 +247,7 @@ def data_symbols(ppdu, plan, n_sym, tables, params=None):
             mapped[tone_order] = values
             values = mapped
         if ppdu.traveling:
-            pilots = tables.pilots(phy.WIDTH_CODE[ppdu.width], n)
+            pilots = tables.pilots(phy.TABLE_INDEX[ppdu.width], n)
         else:
             pilots = plan.pilots
         data_tones = [k for k in plan.used if k not in pilots]
@@ -259,18 +288,21 @@ def transmit(ppdu, tables=None):
     if length >= 512:
         raise ValueError("LENGTH does not fit in 9 bits")
 
-    fmt = ppdu.fmt
+    fmt = "1m" if ppdu.width == 1 else ppdu.fmt
     bits = tables.pack_sig(fmt, sig_values(ppdu, length, ldpc_extra))
     if ppdu.corrupt_crc:
         offset = tables.field_position(fmt, "CRC")[0]
         bits[offset] ^= 1
     rotations = (1j, 1j) if fmt == "short" else (1j, 1.0)
 
-    # Build the preamble field by field
-    parts = [stf_samples(plan, 2)]
-    ltf_body = ofdm_symbol(plan, ltf_tones(plan), plan.n_used, 0)
-    parts.append(np.concatenate((ltf_body[-2 * plan.guard:], ltf_body, ltf_body)))
-    parts.extend(sig_symbols(plan, bits, rotations))
+    # Build the preamble field by field; the STF of an MCS 10 PPDU is 3 dB up
+    boost = np.sqrt(2.0) if ppdu.width == 1 and ppdu.mcs == 10 else 1.0
+    parts = [stf_samples(plan, plan.stf_symbols, boost)]
+    parts.append(ltf1_samples(plan))
+    if fmt == "1m":
+        parts.extend(sig_symbols_1mhz(plan, bits))
+    else:
+        parts.extend(sig_symbols(plan, bits, rotations))
     if fmt == "long":
         parts.append(stf_samples(plan, 1))
         dltf = ofdm_symbol(plan, ltf_tones(plan), plan.n_used, plan.guard)
