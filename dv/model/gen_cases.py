@@ -7,6 +7,7 @@ import sys
 from dataclasses import dataclass, field
 
 import numpy as np
+from scipy.signal import resample_poly
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -52,6 +53,9 @@ class Item:
     mpdus: list = field(default_factory=list)
     cut_after: int = None
     ldpc_noisy: bool = False
+    lead: int = 0
+    rate: tuple = None
+    expect: dict = None
 
 
 @dataclass
@@ -280,6 +284,7 @@ def case_list():
     out.extend(reset_cases())
     out.extend(ldpc_counter_cases())
     out.extend(ldpc_output_cases())
+    out.extend(cases_1mhz())
     return out
 
 
@@ -1324,6 +1329,252 @@ def ldpc_output_cases():
     return out
 
 
+# 1 MHz cases
+LDPC_CFG_RESET_1MHZ = LDPC_CFG_RESET | 11 << 24
+W1_LDPC_CFG = LDPC_CFG_RESET | 16 << 24
+W1_LDPC_CTRL = CTRL_RX_ENABLE | CTRL_LDPC_ENABLE
+W1_MCS = (0, 1, 2, 3, 4, 5, 6, 7, 10)
+
+
+def shaped_samples(item, samples):
+    """Samples of an item, its STF drawn out earlier and resampled to the receiver's rate."""
+    if item.lead:
+        # The STF repeats every 8 samples at 1 MHz, so its earlier samples are its later ones
+        samples = np.concatenate((samples[160 - item.lead:160], samples))
+    if item.rate is not None:
+        up, down = item.rate
+        samples = resample_poly(samples, up, down)
+    return samples
+
+
+def override_expected(record, item):
+    if not item.expect:
+        return
+    for name in ("fmt", "width", "n_sym", "mcs", "length", "aggregation", "sgi"):
+        if name in item.expect:
+            setattr(record, name, item.expect[name])
+    if "end" in item.expect:
+        record.end = record.start + item.expect["end"]
+
+
+def w1_ppdu(mcs, psdu, seed, **options):
+    return tx.Ppdu(fmt="1m", width=1, mcs=mcs, psdu=psdu, seed=seed & 0x7F or 0x5D, **options)
+
+
+def w1_item(mcs, frame, seed, **options):
+    return Item(w1_ppdu(mcs, frame, seed, **options), mpdus=[plain(frame)])
+
+
+def w1_ampdu_item(mcs, frames, seed, ldpc=False, **options):
+    if ldpc:
+        psdu = ldpc_ampdu(frames, 1, mcs)
+    else:
+        psdu, _ = aggregated(frames, mcs, 1)
+    return checked_mpdus(Item(w1_ppdu(mcs, psdu, seed, aggregation=True, ldpc=ldpc, **options),
+                              mpdus=[cases.ExpectedMpdu(i, True, False, coding.fcs_ok(f), False, f)
+                                     for i, f in enumerate(frames)]))
+
+
+def wrong_width_item(ppdu, receiver_width, rate):
+    """A PPDU of the other width, which the width check ends unsupported before its SIG."""
+    plan = phy.PLANS[receiver_width]
+    symbol = plan.n_fft + plan.guard
+    return Item(ppdu, reason="unsupported", rate=rate,
+                expect={"fmt": "1m" if receiver_width == 1 else "short", "width": receiver_width,
+                        "n_sym": 0, "end": 320 + symbol})
+
+
+def cases_1mhz():
+    out = []
+
+    # Every MCS of each build, BCC then LDPC, normal and short GI in turn
+    items = []
+    for index, mcs in enumerate(W1_MCS):
+        for sgi in (False, True):
+            frame = own_frame(40, 600 + 2 * index + sgi, 0x40 + index)
+            items.append(w1_item(mcs, frame, 0x11 + 2 * index + sgi, sgi=sgi))
+    out.append(Case(
+        "w1_sweep", 601,
+        "1 MHz S1G_1M, 40-byte MPDUs at MCS 0 to 7 and 10, each with normal and then short GI",
+        width=1, segments=with_gaps(items, gap=80, lead=300, tail=300), cfo_hz=10e3,
+        snr_db=35.0))
+
+    items = []
+    for index, mcs in enumerate((8, 9)):
+        for sgi in (False, True):
+            frame = own_frame(60, 620 + 2 * index + sgi, 0x50 + index)
+            items.append(w1_item(mcs, frame, 0x21 + 2 * index + sgi, sgi=sgi))
+    out.append(Case(
+        "w1_sweep_mcs8_9", 602,
+        "1 MHz S1G_1M, 60-byte MPDUs at MCS 8 and 9 with normal and short GI (access point)",
+        width=1, builds=("ap",), segments=with_gaps(items, gap=80, lead=300, tail=300),
+        cfo_hz=-8e3, snr_db=38.0))
+
+    items = []
+    for index, mcs in enumerate(W1_MCS):
+        frame = own_frame(60, 640 + index, 0x60 + index)
+        items.append(w1_item(mcs, frame, 0x31 + index, sgi=bool(index % 2), ldpc=True))
+    out.append(Case(
+        "w1_ldpc_sweep", 603,
+        "1 MHz LDPC, 60-byte MPDUs at MCS 0 to 7 and 10, short GI on every second PPDU",
+        ctrl=W1_LDPC_CTRL, ldpc_cfg=W1_LDPC_CFG, width=1,
+        segments=with_gaps(items, gap=80, lead=300, tail=300), cfo_hz=6e3, snr_db=35.0))
+
+    items = [w1_item(mcs, own_frame(80, 660 + i, 0x70 + i), 0x41 + i, sgi=bool(i), ldpc=True)
+             for i, mcs in enumerate((8, 9))]
+    out.append(Case(
+        "w1_ldpc_mcs8_9", 604,
+        "1 MHz LDPC, 80-byte MPDUs at MCS 8 and 9, the second with short GI (access point)",
+        ctrl=W1_LDPC_CTRL, ldpc_cfg=W1_LDPC_CFG, width=1, builds=("ap",),
+        segments=with_gaps(items, gap=80, lead=300, tail=300), cfo_hz=-5e3, snr_db=38.0))
+
+    # A-MPDUs with traveling pilots and the smoothing bit
+    items = [
+        w1_ampdu_item(2, [own_frame(n, 680 + i, 0x80 + i) for i, n in enumerate((40, 60, 50))],
+                      0x51, traveling=True, smoothing=True),
+        w1_ampdu_item(10, [own_frame(32, 690), own_frame(36, 691)], 0x52, traveling=True,
+                      sgi=True),
+        w1_ampdu_item(4, [own_frame(70, 692), own_frame(90, 693)], 0x53, ldpc=True,
+                      traveling=True, smoothing=True),
+        w1_item(5, own_frame(120, 694), 0x54, traveling=True, sgi=True),
+    ]
+    out.append(Case(
+        "w1_ampdu_tp", 605,
+        "1 MHz A-MPDUs with traveling pilots: three MPDUs at MCS 2 with the smoothing bit, two "
+        "at MCS 10 with short GI, two at MCS 4 with LDPC and the smoothing bit, then a 120-byte "
+        "MPDU at MCS 5 with short GI",
+        ctrl=W1_LDPC_CTRL, ldpc_cfg=W1_LDPC_CFG, width=1,
+        segments=with_gaps(items, gap=80, lead=300, tail=300), cfo_hz=12e3, ppm=10.0,
+        snr_db=32.0))
+
+    # The longest PPDU: 511 bytes at MCS 10 over 684 symbols, past 13 patterns and 127 polarities
+    for name, seed, ldpc in (("w1_long_mcs10", 606, False), ("w1_long_mcs10_ldpc", 607, True)):
+        frame = own_frame(511, 700 + ldpc, 0x90 + ldpc)
+        item = w1_item(10, frame, 0x61 + ldpc, traveling=True, ldpc=ldpc)
+        assert tx.transmit(item.ppdu).n_sym >= 684
+        out.append(Case(
+            name, seed,
+            f"1 MHz MCS 10 {'LDPC' if ldpc else 'BCC'}, one 511-byte MPDU over 684 data symbols "
+            "with traveling pilots, +20 kHz CFO and 25 ppm SFO",
+            ctrl=W1_LDPC_CTRL if ldpc else CTRL_RX_ENABLE,
+            ldpc_cfg=W1_LDPC_CFG if ldpc else None, width=1,
+            segments=with_gaps([item], lead=300, tail=300), cfo_hz=20e3, ppm=25.0, snr_db=25.0))
+
+    # Coarse timing early by up to 1.5 T_cp: the STF starts 4, 8 and 12 samples before its time
+    items = []
+    for i, (mcs, lead) in enumerate(((0, 4), (10, 8), (5, 12), (3, 12))):
+        items.append(w1_item(mcs, own_frame(60, 710 + i, 0xA0 + i), 0x71 + i))
+        items[-1].lead = lead
+    out.append(Case(
+        "w1_early_timing", 608,
+        "1 MHz PPDUs at MCS 0, 10, 5 and 3 whose STF is drawn out 4, 8, 12 and 12 samples "
+        "earlier, with a second tap at -10 dB",
+        width=1, segments=with_gaps(items, gap=120, lead=300, tail=300), second_tap_db=-10.0,
+        cfo_hz=-15e3, snr_db=30.0))
+
+    # A PPDU of the other width ends unsupported at once, and the next PPDU is received
+    wide = tx.Ppdu(mcs=0, id=OWN_ID, psdu=own_frame(100, 720), seed=0x23)
+    out.append(Case(
+        "w1_rx_w2_ppdu", 609,
+        "A 2 MHz S1G_SHORT MCS 0 PPDU seen through the 1 MHz channel (resampled to 1 Msps), "
+        "then a 1 MHz MCS 0 PPDU",
+        width=1, segments=with_gaps([wrong_width_item(wide, 1, (1, 2)),
+                                     w1_item(0, own_frame(60, 721), 0x24)], gap=200),
+        cfo_hz=5e3, snr_db=35.0))
+    narrow = w1_ppdu(0, own_frame(60, 722), 0x25)
+    out.append(Case(
+        "w2_rx_w1_ppdu", 610,
+        "A 1 MHz S1G_1M MCS 0 PPDU in a 2 MHz channel (resampled to 2 Msps), then a 2 MHz MCS 0 "
+        "PPDU",
+        width=2, segments=with_gaps([wrong_width_item(narrow, 2, (2, 1)),
+                                     Item(tx.Ppdu(mcs=0, id=OWN_ID, psdu=own_frame(100, 723),
+                                                  seed=0x26), mpdus=[plain(own_frame(100, 723))])],
+                                    gap=400), cfo_hz=5e3, snr_db=35.0))
+
+    # The early address check on A-MPDUs, with the RA filter on
+    foreign = [mac.frame_with_length(FOREIGN_ADDRESS, PEER_ADDRESS, n, 730 + i, 0xB0 + i)
+               for i, n in enumerate((80, 60, 70))]
+    own = [own_frame(n, 740 + i, 0xC0 + i) for i, n in enumerate((80, 60, 70))]
+    broken = bytearray(own[0])
+    broken[5] ^= 0x04
+    broken = bytes(broken)
+    items = [
+        Item(w1_ampdu_item(3, foreign[:1], 0x81).ppdu, reason="filtered"),
+        Item(w1_ampdu_item(3, foreign, 0x82).ppdu, reason="filtered"),
+        w1_ampdu_item(3, own[:1], 0x83),
+        w1_ampdu_item(3, own, 0x84),
+        w1_ampdu_item(3, [broken] + own[1:], 0x85),
+    ]
+    assert mac.first_delimiter_eof(items[0].ppdu.psdu) and not mac.first_delimiter_eof(
+        items[1].ppdu.psdu)
+    out.append(Case(
+        "w1_ampdu_ra", 611,
+        "1 MHz A-MPDUs at MCS 3 with the RA filter on: a foreign one of one MPDU (EOF set) and of "
+        "three, an own one of one and of three, and an own one of three whose first MPDU has a "
+        "bit of Address 1 flipped",
+        ctrl=CTRL_RX_ENABLE | CTRL_RA_FILTER, width=1,
+        segments=with_gaps(items, gap=100, lead=300, tail=300), cfo_hz=3e3, snr_db=33.0))
+
+    # SIG failures, unsupported fields and the RA filter on unaggregated PPDUs
+    good = own_frame(50, 750)
+    items = [
+        Item(w1_ppdu(0, own_frame(50, 751), 0x91, corrupt_crc=True), reason="sig_crc"),
+        Item(w1_ppdu(0, own_frame(50, 752), 0x92, extra={"NSTS": 1}), reason="unsupported"),
+        Item(w1_ppdu(10, own_frame(30, 753), 0x93, extra={"STBC": 1}), reason="unsupported"),
+        Item(w1_ppdu(2, own_frame(50, 754), 0x94, extra={"NDP": 1}), reason="unsupported"),
+        w1_item(0, good, 0x95),
+    ]
+    out.append(Case(
+        "w1_sig_errors", 612,
+        "1 MHz: a SIG whose CRC fails, then SIGs announcing two streams, STBC and NDP, then a "
+        "good PPDU",
+        width=1, segments=with_gaps(items, gap=100, lead=300, tail=300), cfo_hz=-4e3,
+        snr_db=32.0))
+    items = [Item(w1_ppdu(0, mac.frame_with_length(FOREIGN_ADDRESS, PEER_ADDRESS, 60, 760), 0xA1),
+                  reason="filtered"),
+             w1_item(10, own_frame(40, 761), 0xA2)]
+    out.append(Case(
+        "w1_ra_filter", 613,
+        "1 MHz with the RA filter on: a 60-byte MPDU to a foreign address, then one to the own "
+        "address at MCS 10",
+        ctrl=CTRL_RX_ENABLE | CTRL_RA_FILTER, width=1,
+        segments=with_gaps(items, gap=100, lead=300, tail=300), snr_db=32.0))
+    out.append(Case(
+        "w1_sta_mcs8_unsupported", 614,
+        "1 MHz MCS 8 and 9, outside the station build, then MCS 10",
+        width=1, builds=("sta",),
+        segments=with_gaps([Item(w1_ppdu(8, own_frame(60, 770), 0xB1), reason="unsupported"),
+                            Item(w1_ppdu(9, own_frame(60, 771), 0xB2), reason="unsupported"),
+                            w1_item(10, own_frame(40, 772), 0xB3)], gap=100), snr_db=32.0))
+
+    # PPDUs that stop in mid-data
+    items = [Item(w1_ppdu(10, own_frame(200, 780), 0xC1), reason="carrier_lost", cut_after=120),
+             w1_item(0, own_frame(40, 781), 0xC2)]
+    out.append(Case(
+        "w1_carrier_lost", 615,
+        "1 MHz MCS 10, a 200-byte MPDU cut after 120 of its 270 data symbols, then a good PPDU",
+        width=1, segments=with_gaps(items, gap=600, lead=300, tail=300), snr_db=25.0))
+    items = [Item(w1_ppdu(4, own_frame(300, 782), 0xC3, ldpc=True), reason="carrier_lost",
+                  cut_after=24),
+             w1_item(7, own_frame(100, 783), 0xC4, ldpc=True)]
+    out.append(Case(
+        "w1_stop_mid_data", 616,
+        "1 MHz LDPC MCS 4, a 300-byte MPDU that stops after 24 of its data symbols, then a good "
+        "LDPC PPDU at MCS 7",
+        ctrl=W1_LDPC_CTRL, ldpc_cfg=W1_LDPC_CFG, width=1,
+        segments=with_gaps(items, gap=600, lead=300, tail=300), snr_db=28.0))
+
+    # Single PPDUs for the reset, stall, overflow and width-change scenarios
+    out.append(Case(
+        "w1_mcs0_clean", 617, "One 100-byte MPDU at 1 MHz MCS 0, no impairment", width=1,
+        segments=[("noise", 300), w1_item(0, own_frame(100, 790), 0x5D), ("noise", 300)]))
+    out.append(Case(
+        "w1_mcs7_511", 618, "One 511-byte MPDU at 1 MHz MCS 7, SNR 35 dB", width=1,
+        segments=[("noise", 200), w1_item(7, own_frame(511, 791, 0xD0), 0x5E), ("noise", 200)],
+        snr_db=35.0))
+    return out
+
+
 def byte_reading_layout(ppdu):
     """Layout of an unaggregated PPDU under N_pld = 8 LENGTH + N_service, for comparison."""
     _, n_cbps, n_dbps, rate = phy.mcs_params(ppdu.width, ppdu.mcs)
@@ -1346,7 +1597,7 @@ def config_writes(case):
     if case.ctrl & CTRL_LDPC_ENABLE:
         notes.append("LDPC")
     writes = [
-        (0x008, phy.WIDTH_CODE[case.width], f"CHAN {case.width} MHz"),
+        (0x008, phy.CHAN_CODE[case.width], f"CHAN {case.width} MHz"),
         (0x00C, (1 << 10) | OWN_ID, f"ID_MATCH0 ID {OWN_ID}, downlink, enabled"),
     ]
     if case.group_id is not None:
@@ -1354,8 +1605,10 @@ def config_writes(case):
                        f"ID_MATCH1 ID {case.group_id}, downlink, enabled"))
     if case.ldpc_cfg is not None:
         caps = [(case.ldpc_cfg >> shift) & 0x1F for shift in (0, 8, 16)]
-        writes.append((REG_LDPC_CFG, case.ldpc_cfg,
-                       "LDPC_CFG iteration caps {} (2 MHz), {} (4 MHz), {} (8 MHz)".format(*caps)))
+        note = "LDPC_CFG iteration caps {} (2 MHz), {} (4 MHz), {} (8 MHz)".format(*caps)
+        if case.ldpc_cfg >> 24 & 0x1F:
+            note += f", {case.ldpc_cfg >> 24 & 0x1F} (1 MHz)"
+        writes.append((REG_LDPC_CFG, case.ldpc_cfg, note))
     if case.energy_threshold_db is not None:
         writes.append((0x020, AGC_CFG_RESET & ~0x7F00 | case.energy_threshold_db << 8,
                        f"AGC_CFG energy-detect threshold {case.energy_threshold_db} dB"))
@@ -1404,6 +1657,7 @@ def build(case, table):
         samples = result.samples
         if segment.cut_after is not None:
             samples = samples[: result.symbol_starts[segment.cut_after]]
+        samples = shaped_samples(segment, samples)
         placed.append((segment, result, position))
         pieces.append(samples)
         position += len(samples)
@@ -1453,7 +1707,8 @@ def build(case, table):
         expected.append(cases.ExpectedPpdu(
             index, rx_start, item.reason, ppdu.fmt, ppdu.width, ppdu.mcs, result.length,
             ppdu.aggregation, ppdu.sgi, ppdu.id, ppdu.uplink, result.n_sym,
-            rx_start + len(result.samples), mpdus))
+            rx_start + item.lead + len(result.samples), mpdus))
+        override_expected(expected[-1], item)
         expected[-1].quality = expected_quality(
             case, item, result, quality.Link(case.snr_db, case.second_tap_db, ppm=case.ppm))
         expected[-1].ldpc = expected_ldpc(case, item, result)
@@ -1469,8 +1724,8 @@ def counts_ldpc(case):
 
 
 def iteration_cap(case, width):
-    cfg = LDPC_CFG_RESET if case.ldpc_cfg is None else case.ldpc_cfg
-    return max(1, cfg >> {2: 0, 4: 8, 8: 16}[width] & 0x1F)
+    cfg = LDPC_CFG_RESET_1MHZ if case.ldpc_cfg is None else case.ldpc_cfg
+    return max(1, cfg >> {2: 0, 4: 8, 8: 16, 1: 24}[width] & 0x1F)
 
 
 def id_filtered(case, ppdu):

@@ -71,7 +71,8 @@ def draw_ppdu(rng, build, width, sequence, ldpc_share=0.0):
         reason, expected = "unsupported", []
     elif foreign_id:
         reason, expected = "filtered", []
-    elif address == "foreign" and not aggregation:
+    elif address == "foreign":
+        # Every MPDU of an A-MPDU has the same address, so the early check drops it too
         reason, expected = "filtered", []
     else:
         reason = "good"

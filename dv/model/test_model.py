@@ -292,7 +292,9 @@ def check_case(name, directory, build="ap", receiver_class=rx.Receiver):
     expected = cases.read_expected(base + ".exp")
     assert len(received) == len(expected), f"{name}: {len(received)} PPDUs, {len(expected)} expected"
     for want, got in zip(expected, received):
-        assert abs(int(got.start) - want.start) <= 4, f"{name}: start {got.start} for {want.start}"
+        # A PPDU of another width has no start that the configured width defines
+        slack = 80 if want.reason == "unsupported" and want.n_sym == 0 else 4
+        assert abs(int(got.start) - want.start) <= slack, f"{name}: start {got.start} for {want.start}"
         assert got.reason == want.reason, f"{name}: reason {got.reason} for {want.reason}"
         assert got.fmt == want.fmt, f"{name}: format {got.fmt}"
         assert len(got.mpdus) == len(want.mpdus), f"{name}: {len(got.mpdus)} MPDUs"
@@ -618,6 +620,110 @@ def test_ldpc_fixed_ppdu_split():
     assert [len(word.info_bits) for word in words] == [303, 303, 304]
 
 
+# 1 MHz self-checks
+def loopback_1mhz(ppdu, snr_db=None, seed=0, impaired=False, **config):
+    rng = np.random.default_rng(seed)
+    result = tx.transmit(ppdu, TABLES)
+    signal = np.concatenate((np.zeros(200, complex), result.samples, np.zeros(200, complex)))
+    if impaired:
+        signal = channel.two_tap(signal)
+        signal = channel.sample_offset(signal, 25.0)
+        signal = channel.frequency_offset(signal, 40e3, 1e6)
+    if snr_db is not None:
+        signal = channel.awgn(rng, signal, snr_db)
+    else:
+        signal = signal + channel.noise(rng, len(signal), 1e-6)
+    settings = {"width": 1, "max_mcs": 9, "ldpc_enable": True, **config}
+    return result, rx.Receiver(rx.RxConfig(**settings), TABLES).receive(signal)
+
+
+def test_1mhz_loopback():
+    # Send every 1 MHz MCS with both codes clean, then again with the impaired channel
+    count = 0
+    for impaired in (False, True):
+        for mcs in range(11):
+            for use_ldpc in (False, True):
+                frame = mac.frame_with_length(gen_cases.OWN_ADDRESS, gen_cases.PEER_ADDRESS, 90,
+                                              mcs)
+                ppdu = tx.Ppdu(fmt="1m", width=1, mcs=mcs, psdu=frame, ldpc=use_ldpc,
+                               sgi=impaired, traveling=impaired, seed=0x30 + mcs)
+                snr = 12 + 3.5 * min(mcs, 9) if impaired else None
+                result, found = loopback_1mhz(ppdu, snr, seed=mcs, impaired=impaired)
+                where = f"1 MHz MCS {mcs} {'LDPC' if use_ldpc else 'BCC'}"
+                assert len(found) == 1 and found[0].reason == "good", \
+                    f"{where}: {[p.reason for p in found]}"
+                assert found[0].fmt == "1m" and found[0].n_sym == result.n_sym, where
+                assert found[0].mpdus[0].data == frame and found[0].mpdus[0].fcs_ok, where
+                count += 1
+    print(f"  {count} 1 MHz PPDUs decoded")
+
+
+def test_1mhz_longest_ppdu():
+    # The 511-byte PSDU at MCS 10 takes 684 symbols and 27,920 samples with both codes
+    frame = mac.frame_with_length(gen_cases.OWN_ADDRESS, gen_cases.PEER_ADDRESS, 511, 5)
+    for use_ldpc in (False, True):
+        ppdu = tx.Ppdu(fmt="1m", width=1, mcs=10, psdu=frame, ldpc=use_ldpc, traveling=True)
+        result, found = loopback_1mhz(ppdu, 20.0, seed=11, impaired=True)
+        assert result.n_sym >= 684 and result.length == 511, result.n_sym
+        if not use_ldpc:
+            assert result.n_sym == 684 and len(result.samples) == 27920
+        assert len(found) == 1 and found[0].reason == "good", [p.reason for p in found]
+        assert found[0].mpdus[0].data == frame and found[0].mpdus[0].fcs_ok
+        print(f"  511 bytes at MCS 10 {'LDPC' if use_ldpc else 'BCC'}: {result.n_sym} symbols")
+
+
+def test_1mhz_sig_layout():
+    # Pack the 36-bit SIG and read every field back; the reserved bits go out as ones
+    values = {"NSTS": 0, "SGI": 1, "CODING": 1, "LDPC_EXTRA": 1, "STBC": 0, "MCS": 10,
+              "AGGREGATION": 1, "LENGTH": 0x155, "RESPONSE": 2, "SMOOTHING": 1, "TRAVELING": 1,
+              "NDP": 0}
+    bits = TABLES.pack_sig("1m", values)
+    assert len(bits) == 36 and bits[6] == 1 and bits[30:] == [0] * 6
+    fields, ok = TABLES.unpack_sig("1m", bits)
+    assert ok and all(fields[name] == value for name, value in values.items())
+    assert TABLES.tp_patterns[phy.TABLE_INDEX[1]] == [(-13 + m, 1 + m) for m in range(13)]
+
+
+class NoWidthCheckReceiver(rx.Receiver):
+    """Deliberately wrong: has no width check."""
+
+    def __init__(self, config=None, tables=None):
+        super().__init__(config, tables)
+        self.config.width_check = False
+
+
+def test_1mhz_cases_need_their_feature():
+    # Without the width check the other width's PPDU is parsed into its SIG
+    found = receive_case("w1_rx_w2_ppdu", gen_cases.CASES_DIR, receiver_class=NoWidthCheckReceiver)
+    assert found[0].reason != "unsupported" and found[0].width_score < rx.WIDTH_CHECK_THRESHOLD
+    print(f"  w1_rx_w2_ppdu without the width check ends {found[0].reason}, "
+          f"score {found[0].width_score:.2f}")
+
+    # Without the early address check the foreign A-MPDUs deliver their MPDUs
+    found = receive_case("w1_ampdu_ra", gen_cases.CASES_DIR, receiver_class=NoAmpduAddressReceiver)
+    assert any(m.fcs_ok for m in found[1].mpdus), "w1_ampdu_ra needs no early address check"
+    print("  w1_ampdu_ra delivers foreign MPDUs without the early address check")
+
+    # The early-timing case holds PPDUs whose A/B slope wraps at half a turn
+    found = receive_case("w1_early_timing", gen_cases.CASES_DIR)
+    assert min(p.sto for p in found) <= -11, [p.sto for p in found]
+    print(f"  w1_early_timing timing offsets {[p.sto for p in found]}")
+
+
+class NoAmpduAddressReceiver(rx.Receiver):
+    """Deliberately wrong: applies the RA filter to unaggregated PPDUs only."""
+
+    def _decode_data(self, *args, **kwargs):
+        saved = self.config.ra_filter
+        fields = args[2].fields
+        if fields.get("AGGREGATION"):
+            self.config.ra_filter = False
+        try:
+            return super()._decode_data(*args, **kwargs)
+        finally:
+            self.config.ra_filter = saved
+
+
 TESTS = [test_sig_crc_known_answer, test_sig_crc_round_trip, test_delimiter_crc_and_fcs,
          test_ldpc_encoder, test_ldpc_codeword_params, test_ldpc_loopback,
          test_viterbi_decisions, test_cases_decode, test_random_ldpc_cases,
@@ -628,7 +734,9 @@ TESTS = [test_sig_crc_known_answer, test_sig_crc_round_trip, test_delimiter_crc_
          test_ldpc_fixed_matrices, test_ldpc_fixed_noiseless_stops_after_one,
          test_ldpc_fixed_cap, test_ldpc_fixed_parity_at_cap,
          test_ldpc_fixed_matches_scalar_decoder,
-         test_ldpc_fixed_column_order_free, test_ldpc_fixed_assembly, test_ldpc_fixed_ppdu_split]
+         test_ldpc_fixed_column_order_free, test_ldpc_fixed_assembly, test_ldpc_fixed_ppdu_split,
+         test_1mhz_loopback, test_1mhz_longest_ppdu, test_1mhz_sig_layout,
+         test_1mhz_cases_need_their_feature]
 
 
 def main():

@@ -37,6 +37,8 @@ package kd_tb_pkg;
     int      end_line;
     reason_e reason;
     bit      fmt_long;
+    int      fmt_code;
+    bit      width_fail;
     int      bw_mhz;
     int      mcs;
     int      length;
@@ -182,6 +184,7 @@ package kd_tb_pkg;
 
   function automatic int bw_code(int bw_mhz);
     case (bw_mhz)
+      1: return 0;
       2: return 0;
       4: return 1;
       8: return 2;
@@ -189,12 +192,18 @@ package kd_tb_pkg;
     endcase
   endfunction
 
+  // Index of a width in the per-width tables and caps
+  function automatic int table_index(int bw_mhz);
+    return (bw_mhz == 1) ? 3 : bw_code(bw_mhz);
+  endfunction
+
   // Data bits per symbol of one spatial stream with BCC
   function automatic int data_bits_per_symbol(int bw_mhz, int mcs);
-    int tones = (bw_mhz == 8) ? 234 : (bw_mhz == 4) ? 108 : 52;
+    int tones = (bw_mhz == 8) ? 234 : (bw_mhz == 4) ? 108 : (bw_mhz == 1) ? 24 : 52;
     int bits[10] = '{1, 2, 2, 4, 4, 6, 6, 6, 8, 8};
     int rate_top[10] = '{1, 1, 3, 1, 3, 2, 3, 5, 3, 5};
     int rate_bottom[10] = '{2, 2, 4, 2, 4, 3, 4, 6, 4, 6};
+    if (bw_mhz == 1 && mcs == 10) return 6;
     if (mcs < 0 || mcs > 9) return 0;
     return tones * bits[mcs] * rate_top[mcs] / rate_bottom[mcs];
   endfunction
@@ -372,7 +381,7 @@ package kd_tb_pkg;
         );
         if (count != 13 || reason_code(
                 reason_text
-            ) < 0 || !(fmt_text inside {"short", "long"})) begin
+            ) < 0 || !(fmt_text inside {"short", "long", "1m"})) begin
           check(0, "file", $sformatf("%s:%0d unparsed ppdu line '%s'", path, line_number, body));
           ppdu = null;
           continue;
@@ -382,6 +391,8 @@ package kd_tb_pkg;
         ppdu.start_line = start_line;
         ppdu.reason = reason_e'(reason_code(reason_text));
         ppdu.fmt_long = (fmt_text == "long");
+        ppdu.fmt_code = (fmt_text == "1m") ? 2 : int'(ppdu.fmt_long);
+        ppdu.width_fail = ppdu.reason == REASON_UNSUPPORTED && n_sym == 0;
         ppdu.bw_mhz = bw;
         ppdu.mcs = mcs;
         ppdu.length = length;

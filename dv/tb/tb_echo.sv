@@ -119,7 +119,7 @@ module tb_echo
         if (cycle == plans[open_plan].sig_cycle && ppdu.reason != REASON_SIG_CRC) begin
           rxv_sig_valid <= 1'b1;
           irq_status[IRQ_SIG_VALID] <= 1'b1;
-          rxv_format <= {1'b0, ppdu.fmt_long};
+          rxv_format <= 2'(ppdu.fmt_code);
           rxv_bw <= 2'(bw_code(ppdu.bw_mhz));
           rxv_mcs <= MCS_W'(ppdu.mcs);
           rxv_length <= LENGTH_W'(ppdu.length);
@@ -240,13 +240,13 @@ module tb_echo
     if (!write) return 1'b0;
     if (address inside {REG_BUILD, REG_STATUS, REG_RXV0, REG_RXV1, REG_RXV2, REG_SAMPLE_COUNT})
       return 1'b1;
-    return address == REG_CHAN && data[1:0] > WIDEST_CHANNEL;
+    return address == REG_CHAN && data[2:0] > WIDEST_CHANNEL && data[2:0] != 3'd4;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] writable_bits(int address);
     case (address)
       REG_ID_MATCH0, REG_ID_MATCH1: return 32'h0000_07FF;
-      REG_CHAN: return 32'h0000_0003;
+      REG_CHAN: return 32'h0000_0007;
       REG_COUNT_CLEAR: return 32'h0;
       default: return '1;
     endcase

@@ -184,7 +184,7 @@ module tb_scoreboard
       ppdus[found].started_on_full = buffer_full;
       ppdus[found].seq = $isunknown(rxv_seq) ? -1 : int'(rxv_seq);
       fall_ppdu = found;
-      if (ppdus[found].reason != REASON_SIG_CRC) hold_ppdu = found;
+      if (ppdus[found].reason != REASON_SIG_CRC && !ppdus[found].width_fail) hold_ppdu = found;
       note($sformatf(
            "rx_start for PPDU %0d of play %0d, %0d cycles after its first sample",
            ppdus[found].index,
@@ -269,8 +269,8 @@ module tb_scoreboard
     check(ppdu.seq >= 0 && rxv_seq === TAG_W'(ppdu.seq), "seq", $sformatf(
           "%s: rxv_seq %0d at rxv_sig_valid, %0d at rx_start", where, rxv_seq, ppdu.seq));
     sig_snapshot = sig_word();
-    check(rxv_format === {1'b0, ppdu.fmt_long ^ corrupt("sig_format")}, "sig_format", $sformatf(
-          "%s: rxv_format %b, expected %b", where, rxv_format, ppdu.fmt_long));
+    check(rxv_format === (2'(ppdu.fmt_code) ^ 2'(corrupt("sig_format"))), "sig_format", $sformatf(
+          "%s: rxv_format %b, expected %0d", where, rxv_format, ppdu.fmt_code));
     check(rxv_bw === 2'(bw_code(ppdu.bw_mhz) + corrupt("sig_bw")), "sig_bw", $sformatf(
           "%s: rxv_bw %0d, expected %0d (%0d MHz)", where, rxv_bw, bw_code(ppdu.bw_mhz), ppdu.bw_mhz
           ));
@@ -345,7 +345,10 @@ module tb_scoreboard
       check(!ppdu.quality_seen, "quality", $sformatf(
             "%s: rxv_quality_valid for a PPDU that never reached its data", where));
     end
-    if (ppdu.reason != REASON_SIG_CRC) begin
+    if (ppdu.width_fail) begin
+      check(!ppdu.sig_seen, "sig_valid", $sformatf(
+            "%s: rxv_sig_valid for a PPDU of another width", where));
+    end else if (ppdu.reason != REASON_SIG_CRC) begin
       check(ppdu.sig_seen ^ corrupt("sig_valid"), "sig_valid", $sformatf(
             "%s: no rxv_sig_valid by rx_end", where));
     end
@@ -372,6 +375,7 @@ module tb_scoreboard
   function automatic bit latency_free(exp_ppdu ppdu);
     int reset_cap;
     case (ppdu.bw_mhz)
+      1: reset_cap = int'(LDPC_CAP_1MHZ_RESET);
       2: reset_cap = int'(LDPC_CAP_2MHZ_RESET);
       4: reset_cap = int'(LDPC_CAP_4MHZ_RESET);
       default: reset_cap = int'(LDPC_CAP_8MHZ_RESET);

@@ -419,7 +419,7 @@ module tb_top;
   function automatic void sample_pilots(exp_ppdu ppdu, bit traveling);
     int patterns = 0;
     foreach (write_addr[i]) begin
-      if (write_addr[i] == int'(TBL_TP_COUNT) + 4 * bw_code(ppdu.bw_mhz)) patterns = write_data[i] & 32'h3F;
+      if (write_addr[i] == int'(TBL_TP_COUNT) + 4 * table_index(ppdu.bw_mhz)) patterns = write_data[i] & 32'h3F;
     end
     u_cover.sample_pilots(traveling && patterns > 0 && ppdu.n_sym > patterns, ppdu.n_sym > 127);
   endfunction
@@ -1476,7 +1476,7 @@ module tb_top;
     void'(read_samples({case_stem, ".smp"}));
     void'(read_expected({case_stem, ".exp"}));
     channel_width = 0;
-    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 3;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 7;
 
     // Run the gain loop in place of the manual gain when asked
     if ($test$plusargs("gain_loop")) begin
@@ -1496,7 +1496,8 @@ module tb_top;
     // Let the first PPDU be missed when its STF starts less than 4 L samples after the enable,
     // which the detector does not promise to find (L = 16 samples at 2 MHz)
     if (enable_line >= 0 && case_ppdus.size() > 0) begin
-      u_scoreboard.optional_first = case_ppdus[0].start_line - enable_line < 4 * (16 << channel_width);
+      u_scoreboard.optional_first = case_ppdus[0].start_line - enable_line
+                                    < 4 * ((channel_width == 4) ? 8 : 16 << channel_width);
     end
     note($sformatf("%0d table writes, %0d configuration writes, %0d sample lines of %0d chains, %0d PPDUs, %0d MPDUs, %0d cycles per sample",
                    write_addr.size(), cfg_addr.size(), sample_re[0].size(), file_chains, case_ppdus.size(),
@@ -1537,6 +1538,7 @@ module tb_top;
     case (width)
       0: return CYCLES_PER_SAMPLE_2MHZ;
       1: return CYCLES_PER_SAMPLE_4MHZ;
+      4: return CYCLES_PER_SAMPLE_1MHZ;
       default: return CYCLES_PER_SAMPLE_8MHZ;
     endcase
   endfunction

@@ -109,6 +109,12 @@ def parse_ampdu(psdu):
     return found
 
 
+def first_delimiter_eof(psdu):
+    """True if the A-MPDU opens with a valid delimiter whose EOF bit is set."""
+    word = psdu[:4]
+    return delimiter_valid(word) and bool(word[0] & 1)
+
+
 def receiver_address_check(mpdu, own_address):
     """True if the early RA filter lets the frame through."""
     if len(mpdu) < 10:

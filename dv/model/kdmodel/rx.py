@@ -15,6 +15,16 @@ BUILD_MAX_MCS = {"ap": 9, "sta": 7}
 # Slope loop gain of the two-pilot tracker at 1 MHz
 SLOPE_LOOP_GAIN = 0.125
 
+# Least coherence of adjacent LTF1 tones after wipe-off for a PPDU of the configured width
+WIDTH_CHECK_THRESHOLD = 0.6
+
+
+def width_coherence(estimate, used):
+    """Coherence of adjacent tones of a channel estimate, summed over chains."""
+    adjacent = np.nonzero(np.diff(used) == 1)[0]
+    product = estimate[adjacent + 1] * np.conj(estimate[adjacent])
+    return float(np.abs(np.sum(product)) / max(np.sum(np.abs(product)), 1e-12))
+
 
 @dataclass
 class RxConfig:
@@ -36,6 +46,7 @@ class RxConfig:
     max_mcs: int = 9
     ldpc_enable: bool = False
     ldpc_iterations: int = 50
+    width_check: bool = True
 
     @classmethod
     def from_writes(cls, writes, **overrides):
@@ -84,6 +95,7 @@ class RxPpdu:
     ldpc_params: object = None
     ldpc_failed: int = 0
     ldpc_llrs: np.ndarray = None
+    width_score: float = 1.0
 
 
 def ldpc_decode(params, llrs, iterations):
@@ -237,6 +249,10 @@ class Receiver:
             spectra.append(spectrum[used % n])
         estimate = 0.5 * (spectra[0] + spectra[1]) / ltf_values
         self.chain_weight = self._chain_weights(spectra[0], spectra[1])
+        result.width_score = width_coherence(estimate, used)
+        if self.config.width_check and result.width_score < WIDTH_CHECK_THRESHOLD:
+            result.reason = "unsupported"
+            return result, ltf_useful + 2 * n
 
         # Measure the timing from the adjacent-tone phase and move later windows
         adjacent = np.nonzero(np.diff(used) == 1)[0]
@@ -339,7 +355,13 @@ class Receiver:
         estimate = 0.5 * (spectra[0] + spectra[1]) / ltf_values
         adjacent = np.nonzero(np.diff(used) == 1)[0]
         slope = np.angle(np.sum(estimate[adjacent + 1] * np.conj(estimate[adjacent])))
-        sto = int(np.round(slope * n / (2 * np.pi) + backoff))
+
+        # Read the slope as a window up to 3 N/4 early and N/4 late, because coarse timing up
+        # to 1.5 T_cp early puts the A/B windows 16 samples early, where the slope wraps
+        early = -slope * n / (2 * np.pi)
+        if early < -n / 4:
+            early += n
+        sto = int(np.round(backoff - early))
         result.sto = sto
 
         # Place LTF1C and LTF1D with that timing and rotate the A/B pair to match
@@ -353,6 +375,10 @@ class Receiver:
         stack = np.array(spectra)
         mean = stack.mean(axis=0)
         channel = mean / ltf_values
+        result.width_score = width_coherence(channel, used)
+        if self.config.width_check and result.width_score < WIDTH_CHECK_THRESHOLD:
+            result.reason = "unsupported"
+            return result, ltf_start + 2 * guard + 4 * n + 2 * guard
         spread = np.sum(np.abs(stack - mean) ** 2, axis=0) / (len(spectra) - 1)
         energy = np.sum(spread, axis=0)
         energy = np.where(energy > 0, energy, 1.0)
@@ -569,7 +595,16 @@ class Receiver:
         result.psdu = psdu
         truncated = lost_at is not None
         if fields["AGGREGATION"]:
+            # Every MPDU of an A-MPDU has one receiver address. Decide on the first MPDU when
+            # the first delimiter has EOF set, else on the first MPDU with a good FCS.
+            decided = not self.config.ra_filter
+            single = mac.first_delimiter_eof(psdu)
             for index, resync, ok, cut, mpdu in mac.parse_ampdu(psdu):
+                if not decided and (ok or (single and index == 0 and len(mpdu) >= 10)):
+                    decided = True
+                    if not mac.receiver_address_check(mpdu, self.config.mac_address):
+                        result.reason = "filtered"
+                        return result, result.end
                 result.mpdus.append(RxMpdu(index, True, resync, ok, cut, mpdu))
         else:
             if self.config.ra_filter and len(psdu) >= 10 and not mac.receiver_address_check(
