@@ -628,3 +628,67 @@ on banks kept as column groups, and the change was reviewed in the same way.
      - Every code reaches the least issue-group count at two and four slots.
      - ``rtl/ldpc/gen_ldpc_rom.py`` (fails on a code above the least count)
 
+
+1 MHz channels
+--------------
+
+The plan for 1 MHz channels, S1G_1M and MCS 10 was reviewed in the same way before its design
+work. Each row names the tests that cover it. Until the 1 MHz receiver path is complete, every
+1 MHz test is listed as failing in ``doc/known_issues.rst``, so none of these rows is shown by
+a passing test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - With no ID field every foreign 1 MHz PPDU pays the channel estimator over LTF1 and
+       five units over six SIG symbols, which a cost model put at 25.1 to 27.0 % listen duty
+       against the 25 % target. A-MPDUs of 1,500 bytes cannot be signalled at MCS 0 or 10.
+     - high
+     - The SIG units are enabled for each SIG symbol's burst only, and ``kd_chest`` for the
+       LTF1 windows only. The 1 MHz mix caps its lengths to what LENGTH can signal.
+     - ``make listen-power`` at 1 MHz, not yet run. Every 1 MHz top-level test plays the six
+       SIG bursts (``top/w1_sweep``, ``top/w1_sig_errors``).
+   * - F2
+     - Coarse timing early by more than T_cp/2 puts LTF1C and LTF1D across the previous
+       symbol, so both enter the four-symbol average and the noise estimate.
+     - medium
+     - The STO is estimated from LTF1A/B and applied from LTF1C on, and the A/B estimate is
+       rotated to match.
+     - ``top/w1_early_timing`` and ``top/sta_w1_early_timing`` (STF drawn out 4, 8 and 12
+       samples early). At 12 samples the A/B phase slope reaches half a turn per tone, which
+       the model reads as early; ``model/self`` checks that the case reaches it.
+   * - F3
+     - An own A-MPDU of six MPDUs whose first Address 1 has a decoder error is filtered by an
+       early check on the first address, losing five good MPDUs.
+     - medium
+     - The early check drops an A-MPDU on its first address only if the first delimiter has
+       EOF set, otherwise at the first MPDU with a good FCS.
+     - ``top/w1_ampdu_ra`` and ``top/sta_w1_ampdu_ra`` (foreign A-MPDUs of one and of three
+       MPDUs, own ones of one and three, and an own one of three with a flipped Address 1
+       bit); the random cases with foreign A-MPDUs at every width.
+   * - F4
+     - A 511-byte PSDU at MCS 10 takes 684 data symbols (27.9 ms). A symbol count sized from
+       the 9-bit LENGTH wraps and ends the PPDU at symbol 172, and the pilot-slope range was
+       too small.
+     - medium
+     - N_SYM, the symbol index and the end arithmetic are sized for 684, and the slope loop's
+       range for 1.75 rad at tone 13.
+     - ``top/w1_long_mcs10`` and ``top/w1_long_mcs10_ldpc`` in both builds (traveling
+       pilots over 52 pattern wraps and 5 polarity wraps, 25 ppm SFO)
+   * - F5
+     - The in-band tones of a 2 MHz STF are periodic at 8 samples in a 1 MHz channel, and one
+       SIG in sixteen of such a PPDU passes the CRC-4 and sleeps the receiver for up to 27.9 ms.
+       A 1 MHz PPDU in a 2 MHz channel does the same.
+     - medium
+     - ``kd_chest`` scores LTF1 against the configured width's sequence at every width, and a
+       PPDU that fails ends ``rx_end`` unsupported before its SIG, back in listen at once.
+     - ``top/w1_rx_w2_ppdu`` and ``top/w2_rx_w1_ppdu`` in both builds, which expect no
+       ``rxv_sig_valid`` and listen again within 64 cycles of the end of the would-be first SIG
+       symbol

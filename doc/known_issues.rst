@@ -40,6 +40,108 @@ Failing tests
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
+   * - ``top/w1_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_sweep_mcs8_9``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ldpc_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ldpc_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ldpc_mcs8_9``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ampdu_tp``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ampdu_tp``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_long_mcs10``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_long_mcs10``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_long_mcs10_ldpc``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_long_mcs10_ldpc``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_early_timing``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_early_timing``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_rx_w2_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_rx_w2_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w2_rx_w1_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w2_rx_w1_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ampdu_ra``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ampdu_ra``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_sig_errors``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_sig_errors``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ra_filter``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ra_filter``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_mcs8_unsupported``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_carrier_lost``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_carrier_lost``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_stop_mid_data``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_stop_mid_data``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_overflow``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_overflow``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_backpressure``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_reset_mid_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_reset_mid_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/w2_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ap_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_sta_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ldpc_ap_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ldpc_sta_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ap_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/random_sta_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/backpressure_random``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/random_ldpc_ap_w2_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/random_ldpc_ap_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/random_ldpc_ap_w8_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/random_ldpc_sta_w2_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``top/random_ldpc_sta_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+   * - ``sim4/random_sta_w4_s1``
+     - The same test in the four-state simulator.
+   * - ``sim4/backpressure_random``
+     - The same test in the four-state simulator.
 
 Missed targets and checks not run
 ---------------------------------

@@ -883,6 +883,81 @@ decoder is then idle when each codeword completes, and the bank of codeword ``i`
 before codeword ``i + 2`` starts, with a margin of about 300 cycles in the access-point build
 and 700 in the station build.
 
+1 MHz channels
+--------------
+
+These tests play the 1 MHz cases of the reference model (``doc/format_1m.rst`` gives the
+format). The ``sta_`` tests run the station build and the others the access-point build. A
+test whose line in ``dv/tests/tests.txt`` carries ``+make_test_only`` runs in ``make test``
+but not in the coverage run that CI makes. The CI column says which ones CI runs. Every test
+of this table is listed as failing in ``doc/known_issues.rst`` until the 1 MHz receiver path
+is complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - MCS 0 to 7 and 10, BCC, each with normal and short GI
+     - ``w1_sweep``, ``sta_w1_sweep``
+     - ``w1_sweep``
+   * - MCS 8 and 9, BCC, normal and short GI
+     - ``w1_sweep_mcs8_9``
+     - no
+   * - LDPC at MCS 0 to 7 and 10, and at MCS 8 and 9
+     - ``w1_ldpc_sweep``, ``sta_w1_ldpc_sweep``, ``w1_ldpc_mcs8_9``
+     - ``sta_w1_ldpc_sweep``
+   * - A-MPDUs of BCC and LDPC with traveling pilots, the smoothing bit and short GI, 10 ppm
+       SFO
+     - ``w1_ampdu_tp``, ``sta_w1_ampdu_tp``
+     - ``w1_ampdu_tp``
+   * - The 684-symbol 511-byte PPDU at MCS 10 with traveling pilots past the 13-pattern and
+       127-symbol wraps, 25 ppm SFO (F4)
+     - ``w1_long_mcs10``, ``w1_long_mcs10_ldpc`` and their ``sta_`` tests
+     - ``w1_long_mcs10_ldpc``
+   * - Coarse timing 4, 8 and 12 samples early (up to 1.5 T_cp, F2)
+     - ``w1_early_timing``, ``sta_w1_early_timing``
+     - ``w1_early_timing``
+   * - A 2 MHz PPDU at a receiver set to 1 MHz, and a 1 MHz PPDU at one set to 2 MHz, each
+       unsupported with no SIG and back in listen at once, then a PPDU of the right width (F5)
+     - ``w1_rx_w2_ppdu``, ``w2_rx_w1_ppdu`` and their ``sta_`` tests
+     - ``w1_rx_w2_ppdu``, ``sta_w2_rx_w1_ppdu``
+   * - Foreign and own A-MPDUs of one and of three MPDUs, and an own one whose first Address 1
+       has a bit error, with the RA filter on (F3)
+     - ``w1_ampdu_ra``, ``sta_w1_ampdu_ra``
+     - ``sta_w1_ampdu_ra``
+   * - SIG CRC failure, and SIGs announcing two streams, STBC and NDP
+     - ``w1_sig_errors``, ``sta_w1_sig_errors``
+     - ``w1_sig_errors``
+   * - MCS 8 and 9 at 1 MHz in the station build, unsupported
+     - ``sta_w1_mcs8_unsupported``
+     - no
+   * - RA filter on an unaggregated PPDU
+     - ``w1_ra_filter``, ``sta_w1_ra_filter``
+     - no
+   * - Carrier lost in mid-data (BCC at MCS 10), and an LDPC PPDU that stops in mid-data
+     - ``w1_carrier_lost``, ``w1_stop_mid_data`` and their ``sta_`` tests
+     - no
+   * - Buffer overflow under a held MAC stall, and random stalls
+     - ``w1_overflow``, ``sta_w1_overflow``, ``w1_backpressure``
+     - no
+   * - Reset in mid-PPDU and a register read in the first cycle after it
+     - ``w1_reset_mid_ppdu``, ``sta_w1_reset_mid_ppdu``
+     - ``sta_w1_reset_mid_ppdu``
+   * - Width changed between PPDUs: ``CHAN`` set to another width for 64 sample lines between
+       plays and back (``+chan_between``)
+     - ``w1_width_change``, ``sta_w1_width_change``, ``w2_width_change``
+     - ``w1_width_change``
+   * - A random mix of six 1 MHz PPDUs on fixed seeds, BCC alone and with LDPC, with random
+       stalls
+     - ``random_ap_w1_s1``, ``random_sta_w1_s1``, ``random_ldpc_ap_w1_s1``,
+       ``random_ldpc_sta_w1_s1``. ``make random-long`` adds ten seeds of 20 PPDUs per build.
+     - ``random_ldpc_sta_w1_s1``
+
+The width-change tests play the same case after each change, so the receiver meets no PPDU of
+the other width while it is set to it. The F5 tests cover that case.
+
 Continuous integration
 ----------------------
 

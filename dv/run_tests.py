@@ -22,6 +22,7 @@ unit_opt_for = {}
 TOP_MAKE_FLAGS = ("OPT_FAST=-O2", "OPT_GLOBAL=-O2")
 unit_verilator_args = []
 test_list = ROOT / "dv" / "tests" / "tests.txt"
+MAKE_TEST_ONLY = "+make_test_only"
 cases_dir = "dv/tests/cases"
 
 
@@ -151,7 +152,12 @@ def top_tests():
         if not line:
             continue
         fields = line.split()
-        tests.append((fields[0], fields[1], fields[2], fields[3:]))
+
+        # The coverage run, which is the one CI makes, leaves out the tests that make test alone runs
+        if coverage and MAKE_TEST_ONLY in fields[3:]:
+            continue
+        tests.append((fields[0], fields[1], fields[2],
+                      [argument for argument in fields[3:] if argument != MAKE_TEST_ONLY]))
     return tests
 
 

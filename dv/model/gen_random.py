@@ -109,7 +109,81 @@ def random_case(build, width, seed, count, ldpc_share=0.0):
 def case_set(seeds, count):
     return [random_case(build, width, seed, count, share)
             for share in (0.0, LDPC_SHARE)
-            for build in WIDTHS for width in WIDTHS[build] for seed in seeds]
+            for build in WIDTHS for width in WIDTHS[build] for seed in seeds] + case_set_1mhz(
+                seeds, count)
+
+
+# Random 1 MHz cases
+W1_MCS = {"ap": (0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10), "sta": (0, 1, 2, 3, 4, 5, 6, 7, 10)}
+
+
+def draw_ppdu_1mhz(rng, build, sequence, ldpc_share):
+    """One S1G_1M PPDU; with no ID field only the receiver address filters it."""
+    if build == "sta" and rng.random() < 0.1:
+        mcs = int(rng.integers(8, 10))
+    else:
+        mcs = int(rng.choice(W1_MCS[build]))
+    unsupported = mcs not in W1_MCS[build]
+    sgi = bool(rng.random() < 0.4)
+    traveling = bool(rng.random() < 0.3)
+    smoothing = bool(rng.random() < 0.2)
+    address = rng.choice(["own", "own", "group", "foreign"])
+    receiver = {"own": OWN_ADDRESS, "group": GROUP_ADDRESS, "foreign": FOREIGN_ADDRESS}[address]
+    aggregation = bool(rng.random() < 0.4)
+    seed = int(rng.integers(1, 127))
+    use_ldpc = bool(rng.random() < ldpc_share)
+
+    # Keep A-MPDUs within the 511 symbols that LENGTH counts at MCS 10
+    if aggregation:
+        frames = [mac.frame_with_length(receiver, PEER_ADDRESS, int(rng.integers(30, 100)),
+                                        sequence + k, int(rng.integers(0, 256)))
+                  for k in range(int(rng.integers(1, 4)))]
+        raw = sum(4 + len(f) + (-len(f) % 4) for f in frames)
+        if use_ldpc:
+            n_sym_init = tx.ldpc_symbols_for(1, mcs, raw)
+            psdu = mac.build_ampdu(frames, tx.ldpc_psdu_capacity(1, mcs, n_sym_init))
+        else:
+            psdu = mac.build_ampdu(frames, tx.psdu_capacity(1, mcs, tx.symbols_for(1, mcs, raw)))
+        expected = [cases.ExpectedMpdu(k, True, False, True, False, f) for k, f in enumerate(frames)]
+    else:
+        frame = mac.frame_with_length(receiver, PEER_ADDRESS, int(rng.integers(30, 300)), sequence,
+                                      int(rng.integers(0, 256)))
+        psdu = frame
+        expected = [plain(frame)]
+    if unsupported:
+        reason, expected = "unsupported", []
+    elif address == "foreign":
+        reason, expected = "filtered", []
+    else:
+        reason = "good"
+    ppdu = tx.Ppdu(fmt="1m", width=1, mcs=mcs, sgi=sgi, traveling=traveling, smoothing=smoothing,
+                   aggregation=aggregation, psdu=psdu, seed=seed, ldpc=use_ldpc)
+    return Item(ppdu, reason=reason, mpdus=expected)
+
+
+def random_case_1mhz(build, seed, count, ldpc_share):
+    rng = np.random.default_rng(1000 * seed + 10 + (1 if build == "sta" else 0)
+                                + (502 if ldpc_share else 0))
+    segments = [("noise", 300)]
+    for index in range(count):
+        segments.append(draw_ppdu_1mhz(rng, build, 300 + 8 * index, ldpc_share))
+        segments.append(("noise", int(rng.integers(60, 400))))
+    segments.append(("noise", 300))
+    coding = "ldpc_" if ldpc_share else ""
+    return Case(
+        f"random_{coding}{build}_w1_s{seed}", 2700 + seed + (50 if ldpc_share else 0),
+        f"{count} random S1G_1M PPDUs for the {build} build, seed {seed}"
+        + (", BCC and LDPC mixed" if ldpc_share else "")
+        + ": MCS, guard interval, traveling pilots, smoothing bit, aggregation, lengths, own, "
+        "group or foreign address",
+        ctrl=CTRL_RX_ENABLE | CTRL_RA_FILTER | (CTRL_LDPC_ENABLE if ldpc_share else 0), width=1,
+        segments=segments, cfo_hz=float(rng.uniform(-20e3, 20e3)), snr_db=30.0,
+        builds=(build,), ldpc_cfg=gen_cases.W1_LDPC_CFG if ldpc_share else None)
+
+
+def case_set_1mhz(seeds, count):
+    return [random_case_1mhz(build, seed, count, share)
+            for share in (0.0, LDPC_SHARE) for build in ("ap", "sta") for seed in seeds]
 
 
 def main():
@@ -128,7 +202,7 @@ def main():
         reasons = ", ".join(p.reason for p in expected)
         print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs ({reasons})", flush=True)
         build = case.builds[0]
-        budget = 40 * count * {2: 16, 4: 8, 8: 4}[case.width] // 10 + 400000
+        budget = 40 * count * {1: 32, 2: 16, 4: 8, 8: 4}[case.width] // 10 + 400000
         lines.append(f"{case.name} {build} {case.name} +stall_pct=30 +stall_seed={case.seed + 10 * case.width} "
                      f"+max_cycles={budget}")
     if args.list:

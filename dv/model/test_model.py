@@ -710,6 +710,13 @@ def test_1mhz_cases_need_their_feature():
     print(f"  w1_early_timing timing offsets {[p.sto for p in found]}")
 
 
+def test_random_1mhz_cases():
+    # The CI random 1 MHz cases of both codes decode as their .exp says
+    for case in gen_random.case_set_1mhz(gen_random.CI_SEEDS, gen_random.CI_PPDUS):
+        check_case(case.name, gen_cases.CASES_DIR, case.builds[0])
+        print(f"  case {case.name} matches its .exp ({case.builds[0]} build)")
+
+
 class NoAmpduAddressReceiver(rx.Receiver):
     """Deliberately wrong: applies the RA filter to unaggregated PPDUs only."""
 
@@ -736,7 +743,7 @@ TESTS = [test_sig_crc_known_answer, test_sig_crc_round_trip, test_delimiter_crc_
          test_ldpc_fixed_matches_scalar_decoder,
          test_ldpc_fixed_column_order_free, test_ldpc_fixed_assembly, test_ldpc_fixed_ppdu_split,
          test_1mhz_loopback, test_1mhz_longest_ppdu, test_1mhz_sig_layout,
-         test_1mhz_cases_need_their_feature]
+         test_1mhz_cases_need_their_feature, test_random_1mhz_cases]
 
 
 def main():

@@ -147,6 +147,7 @@ module tb_top;
   int pad_noise;
   int drain_cycles;
   int reset_line;
+  int chan_between;
   bit finished;
   bit reset_on_stream;
   bit irq_checks;
@@ -621,8 +622,20 @@ module tb_top;
     for (int play = 0; play < repeat_count; play++) begin
       play_case(play);
       wait_play_done();
+      if (chan_between >= 0 && play + 1 < repeat_count) change_width_between();
     end
     drain();
+  endtask
+
+  // Set another width for 64 sample lines between two plays, then the case's own again
+  task automatic change_width_between();
+    logic [APB_DATA_W-1:0] own = '0;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) own = cfg_data[i];
+    u_apb.write(REG_CHAN, APB_DATA_W'(chan_between), "config_write");
+    note($sformatf("CHAN set to %0d between plays", chan_between));
+    wait_lines(64);
+    u_apb.write(REG_CHAN, own, "config_write");
+    note($sformatf("CHAN set back to %0d", own));
   endtask
 
   task automatic scenario_overflow();
@@ -1437,6 +1450,7 @@ module tb_top;
     if (!$value$plusargs("pad_noise=%d", pad_noise)) pad_noise = 0;
     if (!$value$plusargs("drain_cycles=%d", drain_cycles)) drain_cycles = 40_000;
     if (!$value$plusargs("reset_line=%d", reset_line)) reset_line = -1;
+    if (!$value$plusargs("chan_between=%d", chan_between)) chan_between = -1;
     if (!$value$plusargs("break_check=%s", break_name)) break_name = "";
     echo_mode = $test$plusargs("echo");
     reset_on_stream = $test$plusargs("reset_on_stream");
