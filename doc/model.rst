@@ -184,7 +184,21 @@ complete codewords.
 
 ``max_mcs`` is the highest MCS of the build (``BUILD_MAX_MCS``: 9 for ``ap``,
 7 for ``sta``). A higher MCS of a valid pair is reported as unsupported, and
-the search resumes at the computed end.
+the search resumes at the computed end. MCS 10 at 1 MHz is taken in both builds.
+
+Before the SIG the receiver checks that LTF1 has the configured width. It wipes the
+LTF sequence off the channel estimate and takes the coherence of adjacent tones,
+|sum h(k+1) h*(k)| / sum |h(k+1) h(k)|. A PPDU of the configured width scores near 1
+(0.95 or more at 5 dB SNR with two taps), a 2 MHz PPDU seen at 1 MHz and a 1 MHz PPDU
+seen at 2 MHz score 0.1 to 0.5. Below ``WIDTH_CHECK_THRESHOLD`` (0.6) the PPDU ends
+unsupported with no SIG and the search resumes at once. ``RxPpdu.width_score`` holds the
+score. The threshold is the model's choice, not the specification's.
+
+With the RA filter on, an A-MPDU is decided on one MPDU, because all its MPDUs carry the
+same receiver address. If the first delimiter is valid and has EOF set, its MPDU decides,
+as for an unaggregated PPDU. Otherwise the first MPDU with a good FCS decides. A foreign
+address there ends the PPDU as filtered: the MPDUs before it stay delivered, and none after
+it is.
 
 The settings of ``RxConfig`` that are not registers are listed below with
 their defaults.
@@ -219,6 +233,9 @@ their defaults.
    * - ``max_mcs``
      - 9
      - highest MCS of the build
+   * - ``width_check``
+     - true
+     - ends a PPDU whose LTF1 does not fit the configured width
 
 Viterbi decisions
 -----------------
@@ -689,6 +706,100 @@ of the receiver that combines chains as if their noise were equal fails
 ``mrc_unequal``, a copy that gives the first data symbol the short guard fails
 ``sgi_first_symbol``, ``w2_mcs7_sgi`` and ``w8_mcs9_sgi``, and the common pilot
 phase of ``tp_wrap`` must move by more than one turn.
+
+1 MHz channels
+--------------
+
+``Ppdu(width=1, fmt="1m")`` builds an S1G_1M PPDU at MCS 0 to 10 with either code, as
+``doc/format_1m.rst`` gives it: a four-symbol STF (3 dB up at MCS 10), LTF1 with its double
+guard and four long training symbols, six SIG symbols at MCS 10, and the data with short GI
+from the second data symbol. ``phy.repetition`` gives the copies of each coded bit (2 at MCS
+10), and ``phy.mcs_params`` gives N_CBPS before the repetition, so that the LDPC layout takes
+12 coded and 6 data bits per symbol at MCS 10. ``RxConfig.from_writes`` reads the 1 MHz
+``CHAN`` value (4), and ``phy.TABLE_INDEX`` gives the per-width table index (3 at 1 MHz).
+
+The 1 MHz receiver detects with a span of the whole STF less one lag, because the STF lasts
+four symbols. It estimates the timing from LTF1A and LTF1B, reads the phase slope as an
+offset from N/4 late to 3N/4 early, places LTF1C and LTF1D with it, rotates the A/B
+estimate to match and averages the four. The chain noise comes from the spread of the four.
+With two pilots, each data symbol takes the common phase in full, and the phase slope moves
+by ``SLOPE_LOOP_GAIN`` (1/8) of the two-pilot slope. The LLR noise weighs the pilot residuals
+of that reduced fit with the LTF1 noise, counted as eight pilot samples.
+
+The 1 MHz cases are written by ``cases_1mhz`` in ``dv/model/gen_cases.py`` and the random
+ones by ``case_set_1mhz`` in ``dv/model/gen_random.py``. Two fields of ``Item`` serve them:
+``lead`` draws the STF out that many samples earlier (the STF repeats every 8 samples), and
+``rate`` resamples a PPDU of the other width to the receiver's rate with a polyphase filter.
+A PPDU that the width check ends is written with reason ``unsupported``, ``nsym 0``, the
+receiver's format and width, and an end one symbol after LTF1 as the receiver counts it
+(360 samples after the start at 1 MHz, 400 at 2 MHz). The testbench expects no
+``rxv_sig_valid`` from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+     - Expected
+   * - ``w1_sweep``
+     - 40-byte MPDUs at MCS 0 to 7 and 10, each with normal and then short GI, +10 kHz CFO,
+       SNR 35 dB
+     - good 18 times
+   * - ``w1_sweep_mcs8_9``
+     - 60-byte MPDUs at MCS 8 and 9, normal and short GI, -8 kHz CFO, SNR 38 dB (access point)
+     - good 4 times
+   * - ``w1_ldpc_sweep``, ``w1_ldpc_mcs8_9``
+     - LDPC, 60-byte MPDUs at MCS 0 to 7 and 10, and 80-byte ones at MCS 8 and 9 (access
+       point), short GI on every second, SNR 35 and 38 dB
+     - good 9 and 2 times
+   * - ``w1_ampdu_tp``
+     - A-MPDUs with traveling pilots: three MPDUs at MCS 2 with the smoothing bit, two at MCS
+       10 with short GI, two LDPC ones at MCS 4, then a 120-byte MPDU at MCS 5 with short GI,
+       +12 kHz CFO, 10 ppm SFO, SNR 32 dB
+     - good 4 times, 8 MPDUs
+   * - ``w1_long_mcs10``, ``w1_long_mcs10_ldpc``
+     - One 511-byte MPDU at MCS 10 over 684 data symbols with traveling pilots, BCC or LDPC,
+       +20 kHz CFO, 25 ppm SFO, SNR 25 dB
+     - good
+   * - ``w1_early_timing``
+     - MCS 0, 10, 5 and 3 with the STF drawn out 4, 8, 12 and 12 samples earlier, second tap
+       at -10 dB, -15 kHz CFO, SNR 30 dB
+     - good 4 times
+   * - ``w1_rx_w2_ppdu``
+     - A 2 MHz MCS 0 PPDU resampled to 1 Msps, then a 1 MHz MCS 0 PPDU, SNR 35 dB
+     - unsupported with no SIG, then good
+   * - ``w2_rx_w1_ppdu``
+     - A 1 MHz MCS 0 PPDU resampled to 2 Msps at a 2 MHz receiver, then a 2 MHz MCS 0 PPDU
+     - unsupported with no SIG, then good
+   * - ``w1_ampdu_ra``
+     - RA filter on, MCS 3: a foreign A-MPDU of one MPDU (EOF set) and of three, an own one of
+       one and of three, and an own one of three whose first Address 1 has bit 2 of its
+       second byte flipped
+     - filtered twice, then good three times, the last with MPDU 0 of bad FCS
+   * - ``w1_sig_errors``
+     - A SIG with a wrong CRC, SIGs announcing two streams, STBC and NDP, then a good PPDU
+     - sig_crc, unsupported three times, good
+   * - ``w1_ra_filter``
+     - RA filter on: a foreign MPDU at MCS 0, then an own one at MCS 10
+     - filtered, good
+   * - ``w1_sta_mcs8_unsupported``
+     - MCS 8 and 9, then MCS 10 (station build)
+     - unsupported twice, good
+   * - ``w1_carrier_lost``, ``w1_stop_mid_data``
+     - A 200-byte MPDU at MCS 10 cut after 120 of 270 symbols, and an LDPC 300-byte MPDU at
+       MCS 4 cut after 24 symbols, each followed by a good PPDU
+     - carrier_lost with a truncated MPDU, good
+   * - ``w1_mcs0_clean``, ``w1_mcs7_511``
+     - One 100-byte MPDU at MCS 0 with no impairment, and one 511-byte MPDU at MCS 7, for
+       the reset, stall, overflow and width-change scenarios
+     - good
+
+The self-test sends every 1 MHz MCS with both codes clean and through two taps, 25 ppm SFO and
++40 kHz CFO (``test_1mhz_loopback``), the 684-symbol PPDU with both codes
+(``test_1mhz_longest_ppdu``), packs and reads the 36-bit SIG (``test_1mhz_sig_layout``), and
+checks that ``w1_rx_w2_ppdu`` passes its SIG to a receiver without the width check, that
+``w1_ampdu_ra`` delivers foreign MPDUs to one without the A-MPDU address check, and that
+``w1_early_timing`` reaches a 12-sample offset (``test_1mhz_cases_need_their_feature``).
 
 Known limits
 ------------

@@ -47,6 +47,8 @@ Running a test
 ``make test`` builds both receivers with the testbench and runs every line of
 ``dv/tests/tests.txt``, followed by the capture check. A line of that list reads
 ``<name> <build> <case stem> <plusargs>``, where the build is ``ap`` or ``sta``.
+A line that carries ``+make_test_only`` runs in ``make test`` but not in ``make coverage``,
+which is the run CI makes. The runner takes the tag off before it starts the test.
 To run one test by hand, build once from the repository root and start the
 binary with the test's plusargs::
 
@@ -133,6 +135,10 @@ line. The test then fails on its exit status.
    * - ``+reset_line=<n>``
      - middle of the first PPDU
      - Sample line at which the ``reset`` scenario asserts ``rst_n``
+   * - ``+chan_between=<n>``
+     - off
+     - The ``play`` scenario writes ``n`` to ``CHAN`` after each play but the last, waits 64
+       sample lines and writes the case's own ``CHAN`` value back
    * - ``+reset_on_stream``
      - off
      - The ``reset`` scenario asserts ``rst_n`` once the sink holds 8 bytes of an
@@ -189,8 +195,8 @@ line. The test then fails on its exit status.
 Stimulus
 --------
 
-The sample player strobes ``adc<c>_valid`` every 16, 8 or 4 cycles, as the width in
-the case's ``CHAN`` write gives, with both chains in the same cycle. A case with one
+The sample player strobes ``adc<c>_valid`` every 32, 16, 8 or 4 cycles, as the width in
+the case's ``CHAN`` write gives (1, 2, 4 or 8 MHz), with both chains in the same cycle. A case with one
 chain plays the same samples into chain 1 of the access-point build. Between and
 after plays the antenna signal is zero unless ``+pad_noise`` is given.
 
@@ -266,7 +272,8 @@ the specification, never from the receiver.
    * - ``sig_valid``, ``sig_format``, ``sig_bw``, ``sig_mcs``, ``sig_length``,
        ``sig_aggregated``, ``sig_short_gi``, ``sig_id``, ``sig_uplink``
      - One ``rxv_sig_valid`` for every PPDU whose SIG passes, none for a SIG CRC
-       failure, and each field at the pulse
+       failure or a PPDU of another width (``unsupported`` with ``nsym 0`` in the ``.exp``
+       file), and each field at the pulse. ``rxv_format`` is 2 and ``rxv_bw`` 0 for S1G_1M.
    * - ``sig_known``
      - Sequence number, RSSI and CFO known at ``rxv_sig_valid``
    * - ``sig_hold``, ``quality``
