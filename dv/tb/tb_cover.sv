@@ -202,7 +202,9 @@ module tb_cover
     if (rst_n === 1'b1 && rx_end === 1'b1 && !$isunknown(rx_end_reason)) begin
       reason = int'(rx_end_reason);
       ends.sample();
-      if (reason == REASON_GOOD && !$isunknown({rxv_bw, rxv_mcs, rxv_format, rxv_short_gi})) begin
+      // S1G_1M has no group here yet, and its rxv_bw of 0 would count as 2 MHz
+      if (reason == REASON_GOOD && !$isunknown({rxv_bw, rxv_mcs, rxv_format, rxv_short_gi})
+          && rxv_format != 2'd2) begin
         mode = 10 * int'(rxv_bw) + int'(rxv_mcs);
         long_format = rxv_format == 2'd1;
         short_gi = rxv_short_gi;
