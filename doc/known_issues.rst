@@ -309,6 +309,16 @@ Weaknesses found by reasoning or by probes
        receiver, whose pilot tracking falls back to none. The 3 dB STF boost at
        MCS 10 was not read in the clause. The model and the RTL read the same tables,
        so they agree with each other whatever the standard says.
+   * - 1 MHz verification
+     - The 1 MHz cases carry no ``quality`` line, so ``rxv_snr`` and ``rxv_sfo`` at 1 MHz are
+       not checked, and the testbench does not check the response indication of the receive
+       vector at any width. The width and MCS cover group leaves S1G_1M PPDUs out and no 1 MHz
+       group replaces it yet, because its bins would stay unhit while the 1 MHz path fails. The
+       model's width check uses a threshold of its own (0.6 on the adjacent-tone coherence),
+       and the F5 cases were drawn at 35 dB only. The width-change tests play no PPDU of the
+       other width while it is set. The random 1 MHz cases draw no reserved MCS (11 to 15).
+       The early-timing case draws the STF out by at most 12 samples with one channel, and
+       the overflow and stall tests at 1 MHz use one 511-byte MPDU at MCS 7.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
        data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads
@@ -561,6 +571,11 @@ Features not yet built or not shown
 
    * - Feature
      - State
+   * - 1 MHz PPDUs in a wider channel
+     - The receiver takes PPDUs of its configured width only. A 1 MHz PPDU on the primary 1
+       MHz channel of a 2 MHz or wider channel is not received, because selecting and
+       decimating it belongs to the digital front end. At 2 MHz such a PPDU ends unsupported
+       by the width check (``top/w2_rx_w1_ppdu``).
    * - Traveling pilots at 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).
