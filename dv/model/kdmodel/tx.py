@@ -173,7 +173,8 @@ def sig_values(ppdu, length, ldpc_extra=False):
         "ID": ppdu.id,
         "SGI": int(ppdu.sgi),
         "CODING": int(ppdu.ldpc),
-        "LDPC_EXTRA": int(bool(ldpc_extra)),
+        # The 1 MHz SIG sends the bit as reserved, 1, with BCC
+        "LDPC_EXTRA": int(bool(ldpc_extra) or (ppdu.width == 1 and not ppdu.ldpc)),
         "MCS": ppdu.mcs,
         "SMOOTHING": int(ppdu.smoothing),
         "AGGREGATION": int(ppdu.aggregation),
