@@ -123,21 +123,21 @@ Failing tests
    * - ``top/random_ldpc_sta_w1_s1``
      - 1 MHz receiver path not complete.
    * - ``top/random_ap_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/random_sta_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/backpressure_random``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/random_ldpc_ap_w2_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/random_ldpc_ap_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/random_ldpc_ap_w8_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/random_ldpc_sta_w2_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``top/random_ldpc_sta_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU is filtered and delivers nothing. Until ``kd_mpdu`` has that check, the RTL delivers the foreign MPDUs.
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
    * - ``sim4/random_sta_w4_s1``
      - The same test in the four-state simulator.
    * - ``sim4/backpressure_random``

@@ -195,10 +195,11 @@ unsupported with no SIG and the search resumes at once. ``RxPpdu.width_score`` h
 score. The threshold is the model's choice, not the specification's.
 
 With the RA filter on, an A-MPDU is decided on one MPDU, because all its MPDUs carry the
-same receiver address. If the first delimiter is valid and has EOF set, its MPDU decides,
-as for an unaggregated PPDU. Otherwise the first MPDU with a good FCS decides. A foreign
-address there ends the PPDU as filtered: the MPDUs before it stay delivered, and none after
-it is.
+same receiver address. If the first delimiter is valid, has EOF set and a nonzero length, its
+MPDU decides as for an unaggregated PPDU, and a foreign address filters the PPDU with nothing
+delivered. Otherwise the first MPDU of 10 bytes or more with a good FCS decides. Its bytes
+leave before its FCS is known, so a foreign one is delivered, and the PPDU ends filtered with
+nothing after it. The MPDUs before it stay delivered.
 
 The settings of ``RxConfig`` that are not registers are listed below with
 their defaults.
@@ -775,7 +776,8 @@ receiver's format and width, and an end one symbol after LTF1 as the receiver co
      - RA filter on, MCS 3: a foreign A-MPDU of one MPDU (EOF set) and of three, an own one of
        one and of three, and an own one of three whose first Address 1 has bit 2 of its
        second byte flipped
-     - filtered twice, then good three times, the last with MPDU 0 of bad FCS
+     - filtered with nothing delivered, filtered after its first MPDU, then good three
+       times, the last with MPDU 0 of bad FCS
    * - ``w1_sig_errors``
      - A SIG with a wrong CRC, SIGs announcing two streams, STBC and NDP, then a good PPDU
      - sig_crc, unsupported three times, good

@@ -1500,7 +1500,8 @@ def cases_1mhz():
     broken = bytes(broken)
     items = [
         Item(w1_ampdu_item(3, foreign[:1], 0x81).ppdu, reason="filtered"),
-        Item(w1_ampdu_item(3, foreign, 0x82).ppdu, reason="filtered"),
+        Item(w1_ampdu_item(3, foreign, 0x82).ppdu, reason="filtered",
+             mpdus=w1_ampdu_item(3, foreign, 0x82).mpdus[:1]),
         w1_ampdu_item(3, own[:1], 0x83),
         w1_ampdu_item(3, own, 0x84),
         w1_ampdu_item(3, [broken] + own[1:], 0x85),

@@ -72,8 +72,8 @@ def draw_ppdu(rng, build, width, sequence, ldpc_share=0.0):
     elif foreign_id:
         reason, expected = "filtered", []
     elif address == "foreign":
-        # Every MPDU of an A-MPDU has the same address, so the early check drops it too
-        reason, expected = "filtered", []
+        # An A-MPDU of several MPDUs is judged on its first good MPDU, which is delivered
+        reason, expected = "filtered", expected[:1] if aggregation and len(expected) > 1 else []
     else:
         reason = "good"
     ppdu = tx.Ppdu(fmt=fmt, width=width, mcs=mcs, sgi=sgi, aggregation=aggregation, id=ppdu_id,
@@ -153,7 +153,7 @@ def draw_ppdu_1mhz(rng, build, sequence, ldpc_share):
     if unsupported:
         reason, expected = "unsupported", []
     elif address == "foreign":
-        reason, expected = "filtered", []
+        reason, expected = "filtered", expected[:1] if aggregation and len(expected) > 1 else []
     else:
         reason = "good"
     ppdu = tx.Ppdu(fmt="1m", width=1, mcs=mcs, sgi=sgi, traveling=traveling, smoothing=smoothing,

@@ -701,7 +701,8 @@ def test_1mhz_cases_need_their_feature():
 
     # Without the early address check the foreign A-MPDUs deliver their MPDUs
     found = receive_case("w1_ampdu_ra", gen_cases.CASES_DIR, receiver_class=NoAmpduAddressReceiver)
-    assert any(m.fcs_ok for m in found[1].mpdus), "w1_ampdu_ra needs no early address check"
+    assert len(found[0].mpdus) == 1 and len(found[1].mpdus) == 3, \
+        "w1_ampdu_ra needs no early address check"
     print("  w1_ampdu_ra delivers foreign MPDUs without the early address check")
 
     # The early-timing case holds PPDUs whose A/B slope wraps at half a turn

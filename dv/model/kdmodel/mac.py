@@ -110,9 +110,12 @@ def parse_ampdu(psdu):
 
 
 def first_delimiter_eof(psdu):
-    """True if the A-MPDU opens with a valid delimiter whose EOF bit is set."""
+    """True if the A-MPDU opens with a valid delimiter of nonzero length whose EOF bit is set."""
     word = psdu[:4]
-    return delimiter_valid(word) and bool(word[0] & 1)
+    if not delimiter_valid(word):
+        return False
+    value = struct.unpack("<H", word[:2])[0]
+    return bool(value & 1) and (value >> 2) != 0
 
 
 def receiver_address_check(mpdu, own_address):

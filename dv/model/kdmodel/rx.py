@@ -596,16 +596,23 @@ class Receiver:
         truncated = lost_at is not None
         if fields["AGGREGATION"]:
             # Every MPDU of an A-MPDU has one receiver address. Decide on the first MPDU when
-            # the first delimiter has EOF set, else on the first MPDU with a good FCS.
+            # the first delimiter has EOF set, as for an unaggregated PPDU. Otherwise decide on
+            # the first MPDU of 10 bytes or more with a good FCS, which is delivered before its
+            # FCS is known, so a foreign one goes out and ends the PPDU.
             decided = not self.config.ra_filter
             single = mac.first_delimiter_eof(psdu)
             for index, resync, ok, cut, mpdu in mac.parse_ampdu(psdu):
-                if not decided and (ok or (single and index == 0 and len(mpdu) >= 10)):
+                if not decided and single and index == 0 and not resync and len(mpdu) >= 10:
                     decided = True
                     if not mac.receiver_address_check(mpdu, self.config.mac_address):
                         result.reason = "filtered"
                         return result, result.end
                 result.mpdus.append(RxMpdu(index, True, resync, ok, cut, mpdu))
+                if not decided and ok and len(mpdu) >= 10:
+                    decided = True
+                    if not mac.receiver_address_check(mpdu, self.config.mac_address):
+                        result.reason = "filtered"
+                        return result, result.end
         else:
             if self.config.ra_filter and len(psdu) >= 10 and not mac.receiver_address_check(
                     psdu, self.config.mac_address):
