@@ -518,7 +518,9 @@ module tb_scoreboard
         next_bound++;
       end
     end else if (next_bound < ppdus.size() && cycle >= ppdus[next_bound].end_cycle) begin
-      if (ppdus[next_bound].aborted || !ppdus[next_bound].started || next_in_bound(next_bound)) next_bound++;
+      // A PPDU of another width is still in the air at its end here, so energy detect holds
+      if (ppdus[next_bound].aborted || !ppdus[next_bound].started || next_in_bound(next_bound)
+          || ppdus[next_bound].width_fail) next_bound++;
       else bound_waiting = ppdus[next_bound].end_cycle;
     end
   end
