@@ -958,6 +958,11 @@ is complete.
 The width-change tests play the same case after each change, so the receiver meets no PPDU of
 the other width while it is set to it. The F5 tests cover that case.
 
+The twelve CI tests play about 4.5 million clock cycles of samples and the others about 11.2
+million, counted from the sample files. At the rate of the 2 MHz tests in the coverage build
+that adds a few minutes of CPU time to CI. The CI run with them was not measured, because they
+fail until the 1 MHz path is complete.
+
 Continuous integration
 ----------------------
 
