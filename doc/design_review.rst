@@ -665,7 +665,7 @@ a passing test yet.
        samples early). At 12 samples the A/B phase slope reaches half a turn per tone, which
        the model reads as early; ``model/self`` checks that the case reaches it. At unit
        level ``unit/sync`` cases ``stf_end_early_1mhz``, ``stf_end_late_1mhz`` and
-       ``late_sto_1mhz`` (branch of ``kd_sync``, not run here).
+       ``late_sto_1mhz``, which were not run for this table.
    * - F3
      - An own A-MPDU of six MPDUs whose first Address 1 has a decoder error is filtered by an
        early check on the first address, losing five good MPDUs.
@@ -684,7 +684,7 @@ a passing test yet.
        range for 1.75 rad at tone 13.
      - ``top/w1_long_mcs10`` and ``top/w1_long_mcs10_ldpc`` in both builds (traveling
        pilots over 52 pattern wraps and 5 polarity wraps, 25 ppm SFO). At unit level
-       ``unit/sync`` case ``longest_1mhz`` (not run here).
+       ``unit/sync`` case ``longest_1mhz``, not run for this table.
    * - F5
      - The in-band tones of a 2 MHz STF are periodic at 8 samples in a 1 MHz channel, and one
        SIG in sixteen of such a PPDU passes the CRC-4 and sleeps the receiver for up to 27.9 ms.
