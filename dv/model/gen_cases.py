@@ -1387,7 +1387,7 @@ def wrong_width_item(ppdu, receiver_width, rate):
 def cases_1mhz():
     out = []
 
-    # Every MCS of each build, BCC then LDPC, normal and short GI in turn
+    # Sweep every MCS of each build with BCC, normal and short GI in turn
     items = []
     for index, mcs in enumerate(W1_MCS):
         for sgi in (False, True):
@@ -1428,7 +1428,7 @@ def cases_1mhz():
         ctrl=W1_LDPC_CTRL, ldpc_cfg=W1_LDPC_CFG, width=1, builds=("ap",),
         segments=with_gaps(items, gap=80, lead=300, tail=300), cfo_hz=-5e3, snr_db=38.0))
 
-    # A-MPDUs with traveling pilots and the smoothing bit
+    # Send A-MPDUs with traveling pilots and the smoothing bit
     items = [
         w1_ampdu_item(2, [own_frame(n, 680 + i, 0x80 + i) for i, n in enumerate((40, 60, 50))],
                       0x51, traveling=True, smoothing=True),
@@ -1447,7 +1447,7 @@ def cases_1mhz():
         segments=with_gaps(items, gap=80, lead=300, tail=300), cfo_hz=12e3, ppm=10.0,
         snr_db=32.0))
 
-    # The longest PPDU: 511 bytes at MCS 10 over 684 symbols, past 13 patterns and 127 polarities
+    # Send the longest PPDU, 511 bytes at MCS 10 over 684 symbols, past both pilot wraps
     for name, seed, ldpc in (("w1_long_mcs10", 606, False), ("w1_long_mcs10_ldpc", 607, True)):
         frame = own_frame(511, 700 + ldpc, 0x90 + ldpc)
         item = w1_item(10, frame, 0x61 + ldpc, traveling=True, ldpc=ldpc)
@@ -1460,7 +1460,7 @@ def cases_1mhz():
             ldpc_cfg=W1_LDPC_CFG if ldpc else None, width=1,
             segments=with_gaps([item], lead=300, tail=300), cfo_hz=20e3, ppm=25.0, snr_db=25.0))
 
-    # Coarse timing early by up to 1.5 T_cp: the STF starts 4, 8 and 12 samples before its time
+    # Draw the STF out 4, 8 and 12 samples early, so that coarse timing is up to 1.5 T_cp early
     items = []
     for i, (mcs, lead) in enumerate(((0, 4), (10, 8), (5, 12), (3, 12))):
         items.append(w1_item(mcs, own_frame(60, 710 + i, 0xA0 + i), 0x71 + i))
@@ -1472,7 +1472,7 @@ def cases_1mhz():
         width=1, segments=with_gaps(items, gap=120, lead=300, tail=300), second_tap_db=-10.0,
         cfo_hz=-15e3, snr_db=30.0))
 
-    # A PPDU of the other width ends unsupported at once, and the next PPDU is received
+    # Play a PPDU of the other width, which ends unsupported at once, then one of the right width
     wide = tx.Ppdu(mcs=0, id=OWN_ID, psdu=own_frame(100, 720), seed=0x23)
     out.append(Case(
         "w1_rx_w2_ppdu", 609,
@@ -1491,7 +1491,7 @@ def cases_1mhz():
                                                   seed=0x26), mpdus=[plain(own_frame(100, 723))])],
                                     gap=400), cfo_hz=5e3, snr_db=35.0))
 
-    # The early address check on A-MPDUs, with the RA filter on
+    # Send foreign and own A-MPDUs through the early address check
     foreign = [mac.frame_with_length(FOREIGN_ADDRESS, PEER_ADDRESS, n, 730 + i, 0xB0 + i)
                for i, n in enumerate((80, 60, 70))]
     own = [own_frame(n, 740 + i, 0xC0 + i) for i, n in enumerate((80, 60, 70))]
@@ -1516,7 +1516,7 @@ def cases_1mhz():
         ctrl=CTRL_RX_ENABLE | CTRL_RA_FILTER, width=1,
         segments=with_gaps(items, gap=100, lead=300, tail=300), cfo_hz=3e3, snr_db=33.0))
 
-    # SIG failures, unsupported fields and the RA filter on unaggregated PPDUs
+    # Send SIG failures, unsupported fields and foreign unaggregated PPDUs
     good = own_frame(50, 750)
     items = [
         Item(w1_ppdu(0, own_frame(50, 751), 0x91, corrupt_crc=True), reason="sig_crc"),
@@ -1548,7 +1548,7 @@ def cases_1mhz():
                             Item(w1_ppdu(9, own_frame(60, 771), 0xB2), reason="unsupported"),
                             w1_item(10, own_frame(40, 772), 0xB3)], gap=100), snr_db=32.0))
 
-    # PPDUs that stop in mid-data
+    # Stop PPDUs in mid-data
     items = [Item(w1_ppdu(10, own_frame(200, 780), 0xC1), reason="carrier_lost", cut_after=120),
              w1_item(0, own_frame(40, 781), 0xC2)]
     out.append(Case(
@@ -1565,7 +1565,7 @@ def cases_1mhz():
         ctrl=W1_LDPC_CTRL, ldpc_cfg=W1_LDPC_CFG, width=1,
         segments=with_gaps(items, gap=600, lead=300, tail=300), snr_db=28.0))
 
-    # Single PPDUs for the reset, stall, overflow and width-change scenarios
+    # Write single PPDUs for the reset, stall, overflow and width-change scenarios
     out.append(Case(
         "w1_mcs0_clean", 617, "One 100-byte MPDU at 1 MHz MCS 0, no impairment", width=1,
         segments=[("noise", 300), w1_item(0, own_frame(100, 790), 0x5D), ("noise", 300)]))
