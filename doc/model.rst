@@ -188,7 +188,7 @@ the search resumes at the computed end. MCS 10 at 1 MHz is taken in both builds.
 
 Before the SIG the receiver checks that LTF1 has the configured width. It wipes the
 LTF sequence off the channel estimate and takes the coherence of adjacent tones,
-|sum h(k+1) h*(k)| / sum |h(k+1) h(k)|. A PPDU of the configured width scores near 1
+``abs(sum(h[k+1] conj(h[k]))) / sum(abs(h[k+1] h[k]))``. A PPDU of the configured width scores near 1
 (0.95 or more at 5 dB SNR with two taps), a 2 MHz PPDU seen at 1 MHz and a 1 MHz PPDU
 seen at 2 MHz score 0.1 to 0.5. Below ``WIDTH_CHECK_THRESHOLD`` (0.6) the PPDU ends
 unsupported with no SIG and the search resumes at once. ``RxPpdu.width_score`` holds the
