@@ -70,6 +70,108 @@ Failing tests
        cycles.
    * - ``sim4/sta_rx_en_stop_bcc``
      - The same for the station build.
+   * - ``top/w1_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_sweep_mcs8_9``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ldpc_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ldpc_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ldpc_mcs8_9``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ampdu_tp``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ampdu_tp``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_long_mcs10``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_long_mcs10``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_long_mcs10_ldpc``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_long_mcs10_ldpc``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_early_timing``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_early_timing``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_rx_w2_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_rx_w2_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w2_rx_w1_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w2_rx_w1_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ampdu_ra``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ampdu_ra``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_sig_errors``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_sig_errors``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ra_filter``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ra_filter``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_mcs8_unsupported``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_carrier_lost``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_carrier_lost``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_stop_mid_data``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_stop_mid_data``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_overflow``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_overflow``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_backpressure``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_reset_mid_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_reset_mid_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/w2_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ap_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_sta_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ldpc_ap_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ldpc_sta_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ap_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_sta_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/backpressure_random``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_ap_w2_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_ap_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_ap_w8_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_sta_w2_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_sta_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``sim4/random_sta_w4_s1``
+     - The same test in the four-state simulator.
+   * - ``sim4/backpressure_random``
+     - The same test in the four-state simulator.
 
 Missed targets and checks not run
 ---------------------------------
@@ -292,6 +394,29 @@ Weaknesses found by reasoning or by probes
      - The reset value 11 of the 1 MHz field of ``LDPC_CFG`` is the 2 MHz value. It has not
        been measured against the latency target at 1 MHz, and the reference model's
        ``RESET_CAPS`` lists no 1 MHz cap, so ``unit/regs`` skips that comparison and says so.
+   * - S1G_1M format
+     - The standard's text was not read, so ``doc/format_1m.rst`` takes the 1 MHz
+       figures from public restatements and public receivers. These rest on the
+       project's reading alone: the STF tone values (six tones at -12, -8, -4, 4, 8
+       and 12, periodic at 8 samples; a detector that also handles an STF that is
+       anti-periodic at 8 samples is not exercised by any case), the pilots of the SIG
+       symbols, D_TM = 8 for LDPC at 1 MHz and its use at MCS 10, and MCS 9 at 1 MHz
+       with one stream being valid. The 1 MHz traveling-pilot patterns
+       (``0x60C`` and ``0xE00`` up) are stand-ins built by a rule. The interleaver
+       (8 columns) and the data pilot rule were checked only against a public
+       receiver, whose pilot tracking falls back to none. The 3 dB STF boost at
+       MCS 10 was not read in the clause. The model and the RTL read the same tables,
+       so they agree with each other whatever the standard says.
+   * - 1 MHz verification
+     - The 1 MHz cases carry no ``quality`` line, so ``rxv_snr`` and ``rxv_sfo`` at 1 MHz are
+       not checked, and the testbench does not check the response indication of the receive
+       vector at any width. The width and MCS cover group leaves S1G_1M PPDUs out and no 1 MHz
+       group replaces it yet, because its bins would stay unhit while the 1 MHz path fails. The
+       model's width check uses a threshold of its own (0.6 on the adjacent-tone coherence),
+       and the F5 cases were drawn at 35 dB only. The width-change tests play no PPDU of the
+       other width while it is set. The random 1 MHz cases draw no reserved MCS (11 to 15).
+       The early-timing case draws the STF out by at most 12 samples with one channel, and
+       the overflow and stall tests at 1 MHz use one 511-byte MPDU at MCS 7.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
        data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads
@@ -562,6 +687,11 @@ Features not yet built or not shown
 
    * - Feature
      - State
+   * - 1 MHz PPDUs in a wider channel
+     - The receiver takes PPDUs of its configured width only. A 1 MHz PPDU on the primary 1
+       MHz channel of a 2 MHz or wider channel is not received, because selecting and
+       decimating it belongs to the digital front end. At 2 MHz such a PPDU ends unsupported
+       by the width check (``top/w2_rx_w1_ppdu``).
    * - Traveling pilots at 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).

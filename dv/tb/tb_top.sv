@@ -148,6 +148,7 @@ module tb_top;
   int pad_noise;
   int drain_cycles;
   int reset_line;
+  int chan_between;
   bit finished;
   bit reset_on_stream;
   bit irq_checks;
@@ -437,7 +438,7 @@ module tb_top;
   function automatic void sample_pilots(exp_ppdu ppdu, bit traveling);
     int patterns = 0;
     foreach (write_addr[i]) begin
-      if (write_addr[i] == int'(TBL_TP_COUNT) + 4 * bw_code(ppdu.bw_mhz)) patterns = write_data[i] & 32'h3F;
+      if (write_addr[i] == int'(TBL_TP_COUNT) + 4 * table_index(ppdu.bw_mhz)) patterns = write_data[i] & 32'h3F;
     end
     u_cover.sample_pilots(traveling && patterns > 0 && ppdu.n_sym > patterns, ppdu.n_sym > 127);
   endfunction
@@ -661,8 +662,20 @@ module tb_top;
     for (int play = 0; play < repeat_count; play++) begin
       play_case(play);
       wait_play_done();
+      if (chan_between >= 0 && play + 1 < repeat_count) change_width_between();
     end
     drain();
+  endtask
+
+  // Set another width for 64 sample lines between two plays, then the case's own again
+  task automatic change_width_between();
+    logic [APB_DATA_W-1:0] own = '0;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) own = cfg_data[i];
+    u_apb.write(REG_CHAN, APB_DATA_W'(chan_between), "config_write");
+    note($sformatf("CHAN set to %0d between plays", chan_between));
+    wait_lines(64);
+    u_apb.write(REG_CHAN, own, "config_write");
+    note($sformatf("CHAN set back to %0d", own));
   endtask
 
   task automatic scenario_overflow();
@@ -2203,6 +2216,7 @@ module tb_top;
     if (!$value$plusargs("pad_noise=%d", pad_noise)) pad_noise = 0;
     if (!$value$plusargs("drain_cycles=%d", drain_cycles)) drain_cycles = 40_000;
     if (!$value$plusargs("reset_line=%d", reset_line)) reset_line = -1;
+    if (!$value$plusargs("chan_between=%d", chan_between)) chan_between = -1;
     if (!$value$plusargs("break_check=%s", break_name)) break_name = "";
     echo_mode = $test$plusargs("echo");
     reset_on_stream = $test$plusargs("reset_on_stream");
@@ -2255,7 +2269,7 @@ module tb_top;
     void'(read_samples({case_stem, ".smp"}));
     void'(read_expected({case_stem, ".exp"}));
     channel_width = 0;
-    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 3;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 7;
 
     // Run the gain loop in place of the manual gain when asked
     if ($test$plusargs("gain_loop")) begin
@@ -2277,7 +2291,8 @@ module tb_top;
     // Let the first PPDU be missed when its STF starts less than 4 L samples after the enable,
     // which the detector does not promise to find (L = 16 samples at 2 MHz)
     if (enable_line >= 0 && case_ppdus.size() > 0) begin
-      u_scoreboard.optional_first = case_ppdus[0].start_line - enable_line < 4 * (16 << channel_width);
+      u_scoreboard.optional_first = case_ppdus[0].start_line - enable_line
+                                    < 4 * ((channel_width == 4) ? 8 : 16 << channel_width);
     end
     note($sformatf("%0d table writes, %0d configuration writes, %0d sample lines of %0d chains, %0d PPDUs, %0d MPDUs, %0d cycles per sample",
                    write_addr.size(), cfg_addr.size(), sample_re[0].size(), file_chains, case_ppdus.size(),
@@ -2325,6 +2340,7 @@ module tb_top;
     case (width)
       0: return CYCLES_PER_SAMPLE_2MHZ;
       1: return CYCLES_PER_SAMPLE_4MHZ;
+      4: return CYCLES_PER_SAMPLE_1MHZ;
       default: return CYCLES_PER_SAMPLE_8MHZ;
     endcase
   endfunction
