@@ -1,15 +1,17 @@
 Channel estimator
 =================
 
-``kd_chest`` turns the two LTF1 symbols into the timing offset, the per-chain noise and the
-combining weights that ``kd_eq`` reads. For S1G_LONG it repeats the estimate on D-LTF and SIG-B.
-It takes FFT tones tagged LTF1A, LTF1B, D-LTF and SIG-B and ignores every other tag.
+``kd_chest`` turns the LTF1 symbols into the timing offset, the per-chain noise and the
+combining weights that ``kd_eq`` reads, and checks that LTF1 belongs to the configured width.
+For S1G_LONG it repeats the estimate on D-LTF and SIG-B, and at 1 MHz it averages four LTF1
+symbols. It takes FFT tones tagged LTF1A to LTF1D, D-LTF and SIG-B and ignores every other tag.
 
 Operation
 ---------
 
-The LTF sequence (HT-LTF at 2 MHz, VHT40 and VHT80 LTF at 4 and 8 MHz) is wiped off each tone as
-it arrives. The first symbol of a pair (LTF1A or D-LTF) is held in a second memory, split into
+The LTF sequence (the S1G 1 MHz LTF at 1 MHz, HT-LTF at 2 MHz, VHT40 and VHT80 LTF at 4 and
+8 MHz) is wiped off each tone as it arrives. The 1 MHz sequence is the S1G_1M LTF of IEEE Std
+802.11-2020, 23.3.8 (S1G preamble), for tones -13 to 13 without DC. The first symbol of a pair (LTF1A or D-LTF) is held in a second memory, split into
 even and odd bins, so that the weights memory sees one write per tone. When the second symbol
 arrives, both are aligned to the larger block exponent, averaged and written back into the hold
 memory. The difference of the two symbols gives each chain's noise sum over the used tones.
@@ -75,22 +77,61 @@ memories, the noise and correlation sums, the timing offset with its CORDIC, and
      - 1
      - 1
      - pass state decoded
+   * - ``score_walk``
+     - front
+     - 1
+     - 1
+     - register
+   * - ``score_met``
+     - weights
+     - 1
+     - 1
+     - compare of the two score sums
+   * - ``rotated_valid``, ``rotated_bin``, ``rotated_data``
+     - weights
+     - 1, 8, 64
+     - 1, 8, 32
+     - rotation CORDIC outputs and the bin beside them
    * - Total
      -
-     - 185
-     - 108
+     - 260
+     - 151
      -
 
-``enable``, ``flush``, the clock and the reset go to both modules from ``kd_chest``. The
+``enable``, ``flush``, the clock and the reset go to both modules from ``kd_chest``. The width
+check adds ``width_event`` (``kd_event_if.src``) to the ports of ``kd_chest``, which the top level
+connects to the ``chest_event`` input of ``kd_ctl``. The
 boundary is the one that ``kd_chest`` and ``kd_chest_weights`` had before the front was split
 off, so it adds no register and no combinational path. The ports whose source is not a
 register carry the same logic as before.
+
+1 MHz
+-----
+
+A 1 MHz PPDU has four long training symbols. LTF1A and LTF1B are averaged as above and give the
+timing offset s. The walk that follows rotates the A/B average by the slope of
+(s + T_cp/4) samples and writes the rotated average back into the hold memory, so that it sits in
+the window position of every later symbol. Only then is the offset sent, because ``kd_sync``
+applies it from LTF1C on. That walk also writes the weights memory, but ``estimate_ready`` stays
+low.
+
+LTF1C is stored above the 16 words that a 32-point symbol uses, in the bank of the other bin
+parity. Each LTF1D tone therefore reads the rotated A/B average of its bin from one bank and its
+LTF1C tone from the other in the same cycle. The four are aligned to the largest block exponent
+and averaged as (2 AB + C + D) / 4, which is written back for the final walk. That walk uses no
+rotation, like the D-LTF walk. The noise sum is the difference energy of A and B plus that of C
+and D, the first shifted to the final exponent. The pairs are differenced rather than the
+four-symbol mean, so that a residual rotation between the two halves does not count as noise.
+With two pairs the noise variance is S_c / (4 U), and U is 26.
 
 Timing offset
 -------------
 
 The offset s is ``-round(angle * N / 2^16 + N / 8)``, where angle is the phase of the summed
-correlation of bins 2m+1 and 2m (2 pi = 2^16) over every pair with both bins used. It is clamped
+correlation of bins 2m+1 and 2m (2 pi = 2^16) over every pair with both bins used. At 1 MHz an
+offset below -8 is read 32 samples later, so that s covers -8 to 23. A coarse timing of 1.5 T_cp
+(12 samples) early turns the A/B slope by half a turn, and LTF1C, which has a single guard
+interval, needs that offset. It is clamped
 to -128..127 and includes the delay centroid of the channel. One ``timing_offset.valid`` pulse is
 sent per PPDU, with the tag of the LTF1 symbols.
 
@@ -107,7 +148,72 @@ Per bin, with the estimate H_c in FFT output units:
   units (sum over c of ``|H_c|^2 / sigma_c^2``).
 
 The noise variance of a chain is sigma_c^2 = S_c / (2 U), where S_c is its difference energy and
-U the number of used tones (56, 114 or 242 at 2, 4 and 8 MHz).
+U the number of used tones (56, 114 or 242 at 2, 4 and 8 MHz). At 1 MHz it is S_c / (4 U) with
+U = 26 (see 1 MHz).
+
+Width check
+-----------
+
+A PPDU of another width can pass the detector, and its SIG then has only a CRC to fail. The
+estimator therefore scores the LTF1 estimate against the configured width's sequence during the
+walk that follows the timing offset (the LTF1 walk, and the A/B walk at 1 MHz). The score is the
+coherence of adjacent tones after the wipe-off:
+
+    pair = sum over chains and adjacent used tones k - 1, k of Re(H[k] conj(H'[k - 1]))
+
+    energy = sum over chains and used tones of abs(H[k])^2
+
+where H is the rotated estimate of the walk and H' the left neighbour turned by pi/8 as for
+smoothing, so that the remaining slope is the rounding of the offset (at most pi/N per tone). The
+check passes when ``8 pair >= 3 energy``, a threshold of 3/8. When it fails, ``width_event``
+pulses with ``EV_UNSUPPORTED`` and the PPDU's tag at the end of that walk. That is before the
+first SIG tone at every width, and ``kd_ctl`` ends the PPDU and returns to listen.
+
+With the right sequence the wiped-off tones follow the smooth channel, and the score is close
+to the fraction of tones with a used left neighbour (24/26 at 1 MHz, 54/56 at 2 MHz) less the
+noise. With another width's sequence the wiped-off tones carry the product of two sequences. For
+a 2 MHz PPDU seen through a 1 MHz receiver (2 MHz tones 16 up or down from the 1 MHz tones), and
+for a 1 MHz PPDU on either half of a 2 MHz channel, that product has an adjacent-tone coherence
+of 0.04. The energy ratio is used rather than the pairs (2m, 2m + 1) of the timing offset,
+because on those pairs the 2 MHz sequence shifted up by 16 tones has a coherence of 0.4.
+
+The threshold was chosen from a floating-point study of the score on the two-tap channel of the
+sensitivity runs (second tap at -10 dB one sample late), with the timing offset found and
+rounded as above, 4,000 draws per point for the own width and 2,000 for a foreign one:
+
+.. list-table:: Score of the floating-point study, two-symbol average, real part
+   :header-rows: 1
+
+   * - Case
+     - SNR
+     - One chain
+     - Two chains
+   * - Own 1 MHz LTF, lowest score
+     - 1 dB / 3 dB
+     - 0.43 / 0.56
+     - 0.54 / 0.68
+   * - Own 2 MHz LTF, lowest score
+     - 1 dB / 3 dB
+     - 0.53 / 0.67
+     - 0.62 / 0.73
+   * - 2 MHz PPDU at a 1 MHz receiver, highest score
+     - 10 dB / 40 dB
+     - 0.30 / 0.20
+     - 0.24 / 0.19
+   * - 1 MHz PPDU at a 2 MHz receiver, highest score
+     - 10 dB / 40 dB
+     - 0.31 / 0.17
+     - 0.24 / 0.17
+
+The lowest sensitivity point is about 1 dB above the floating-point 10 % SNR, which is above
+3 dB for one chain and above 1 dB for two chains at MCS 0 and MCS 10. The scores above are
+before the factor of the tones without a left neighbour (0.92 at 1 MHz). At 3/8 an own PPDU
+therefore keeps a margin at every sensitivity point, and a foreign PPDU fails from about 8 dB
+SNR on. Below that a foreign PPDU can pass at times (its highest score at 0 dB is 0.47), and
+then the SIG CRC is the only check left, as before. Note that a strongly frequency-selective
+channel lowers the own score as well. The channel of the unit benches with taps at 0, 2 and 5
+samples passes. The 1 MHz check does not use LTF1C and LTF1D, because a 2 MHz PPDU has its SIG
+there and averaging it in only adds spread to the foreign score.
 
 Weights interface
 -----------------
@@ -164,7 +270,9 @@ slope of the channel delay is not taken off.
 Latency
 -------
 
-At LTF1B the offset leaves about 25 cycles after the last tone. A walk takes about N + 40 cycles.
+At LTF1B the offset leaves about 25 cycles after the last tone. At 1 MHz it leaves after the
+A/B walk, 95 cycles after the last LTF1B tone in ``unit/chest``. A walk takes about N + 40 cycles, and the
+width event leaves at the end of the LTF1 walk.
 The reciprocal (``kd_recip``) returns the mantissa in Q1.15 (1.0 = 32768) and the exponent
 floor(log2(x)) five cycles after its input, so that 1/x = mantissa * 2^-(15 + exponent). An input
 of zero is treated as one.
@@ -198,7 +306,40 @@ Verification
 ------------
 
 ``dv/unit/eq/tb_eq.sv`` runs the estimator together with ``kd_eq``. Its cases and checks are
-described in the equalizer guide (``doc/eq.rst``). The bound checker ``kd_chest_check`` asserts
+described in the equalizer guide (``doc/eq.rst``), and it fails a case on any width event.
+
+``dv/unit/chest`` runs the estimator alone on LTF1 tones that its own NumPy generator
+(``gen.py``) writes, because the reference model has no 1 MHz format yet. Each case plays LTF1A
+and LTF1B, and at 1 MHz waits for the timing offset before LTF1C and LTF1D, as ``kd_sync`` does.
+The bench requires one timing offset with the generator's value (within one sample below
+20 dB SNR), a width event exactly for the foreign cases, and a ready estimate. ``check.py``
+reads the weights memory back and requires sum_c(w_c H_c) = 1 within -30 dB against the
+generator's floating-point average (four symbols at 1 MHz).
+
+.. list-table:: Cases of ``unit/chest``
+   :header-rows: 1
+
+   * - Case
+     - Played
+     - Expected
+   * - ``w1_mrc``, ``w1_single``, ``w1_early``, ``w1_early_12``
+     - 1 MHz LTF, 25 or 20 dB, timing error 2.2, -1.3, -5.2 and -12.2 samples
+     - offset, no event, four-symbol weights
+   * - ``w1_low_snr``, ``w1_low_snr_mrc``
+     - 1 MHz LTF at 3 dB (one chain) and 0 dB (two chains)
+     - no event
+   * - ``w1_gets_2mhz_up``, ``w1_gets_2mhz_down``
+     - 2 MHz PPDU at a 1 MHz receiver, LTF1C/D carrying its SIG, 25 and 12 dB
+     - width event
+   * - ``w2_gets_1mhz_up``, ``w2_gets_1mhz_down``
+     - 1 MHz PPDU on the upper or lower half of a 2 MHz channel, 25 and 12 dB
+     - width event
+   * - ``w2_low_snr``, ``w4_low_snr``, ``w8_low_snr_mrc``
+     - own LTF at 3, 3 and 0 dB
+     - no event, weights
+
+You run it as the test runner does, with
+``python3 dv/run_tests.py --build build/test --only 'unit/chest$'``. The bound checker ``kd_chest_check`` asserts
 that weight reads only meet a complete estimate and never a walk write, that read data return
 two cycles after the request, and that the timing offset is a single pulse.
 

@@ -20,20 +20,28 @@ module kd_chest_front
     kd_sig_if.sink sig_result,
     kd_weight_if.chest weights,
     kd_sto_if.src timing_offset,
+    kd_event_if.src width_event,
 
     // Weights pass request
     output logic                   weights_start,
     output logic                   smooth_pass,
+    output logic                   score_walk,
     output logic [            3:0] size_log2,
     output logic [    ANGLE_W-1:0] increment,
     output logic [NOISE_SUM_W-1:0] noise_floor  [CHAINS],
     input  logic                   weights_busy,
     input  logic                   weights_done,
+    input  logic                   score_met,
 
     // Averaged estimate for the weights pass
     input  logic              pass_read,
     input  logic [ BIN_W-1:0] pass_bin,
-    output logic [HOLD_W-1:0] pass_data
+    output logic [HOLD_W-1:0] pass_data,
+
+    // Rotated LTF1A/B average at 1 MHz
+    input logic              rotated_valid,
+    input logic [ BIN_W-1:0] rotated_bin,
+    input logic [HOLD_W-1:0] rotated_data
 );
 
   localparam int unsigned HOLD_WORDS = 1 << (FFT_LOG2_MAX - 1);
@@ -46,6 +54,9 @@ module kd_chest_front
   localparam int unsigned VECTOR_W = 16;
   localparam logic signed [STO_W-1:0] STO_MAX = STO_W'((1 << (STO_W - 1)) - 1);
   localparam logic signed [STO_W-1:0] STO_MIN = -STO_MAX - 1;
+  // LTF1C of a 1 MHz PPDU is held above the 16 words of each bank that a 32-point symbol uses
+  localparam logic [HOLD_ADDR_W-1:0] LATE_BASE = HOLD_ADDR_W'(16);
+  localparam int unsigned MERGE_W = TONE_W + 2;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -82,6 +93,8 @@ module kd_chest_front
   logic                          s0_average;
   logic                          s0_last;
   logic                          s0_long;
+  logic                          s0_late;
+  logic                          s0_first;
   logic        [      BIN_W-1:0] s0_bin;
   logic signed [     TONE_W-1:0] s0_re              [CHAINS];
   logic signed [     TONE_W-1:0] s0_im              [CHAINS];
@@ -100,7 +113,8 @@ module kd_chest_front
   logic        [HOLD_ADDR_W-1:0] hold_write_address;
   logic        [     HOLD_W-1:0] hold_write_data;
   logic                          hold_read;
-  logic        [HOLD_ADDR_W-1:0] hold_read_address;
+  logic        [HOLD_ADDR_W-1:0] even_read_address;
+  logic        [HOLD_ADDR_W-1:0] odd_read_address;
   logic        [     HOLD_W-1:0] even_data;
   logic        [     HOLD_W-1:0] odd_data;
   logic                          pass_odd_q;
@@ -116,6 +130,14 @@ module kd_chest_front
   logic        [      EXP_W-1:0] s1_exponent;
   logic        [      EXP_W-1:0] store_exponent;
   logic        [      EXP_W-1:0] estimate_exponent;
+  logic        [      EXP_W-1:0] late_exponent;
+  logic        [      EXP_W-1:0] merge_exponent;
+  logic                          s1_late;
+  logic                          s1_first;
+  logic        [      EXP_W-1:0] early_shift;
+  logic        [      EXP_W-1:0] late_shift;
+  logic signed [     DIFF_W-1:0] aligned_late_re    [CHAINS];
+  logic signed [     DIFF_W-1:0] aligned_late_im    [CHAINS];
 
   logic        [      EXP_W-1:0] held_shift;
   logic        [      EXP_W-1:0] new_shift;
@@ -171,9 +193,15 @@ module kd_chest_front
   logic                          smooth_allowed;
   logic                          smooth_pending;
 
+  // Width check and the 1 MHz write-back walk
+  logic                          one_mhz;
+  logic                          write_back;
+
   // Take the training symbols only
-  assign is_store = (tones.tag.sym == SYM_LTF1A) || (tones.tag.sym == SYM_DLTF);
-  assign is_average = (tones.tag.sym == SYM_LTF1B) || (tones.tag.sym == SYM_SIGB);
+  assign is_store = (tones.tag.sym == SYM_LTF1A) || (tones.tag.sym == SYM_DLTF) ||
+      (tones.tag.sym == SYM_LTF1C);
+  assign is_average = (tones.tag.sym == SYM_LTF1B) || (tones.tag.sym == SYM_SIGB) ||
+      (tones.tag.sym == SYM_LTF1D);
   assign accept = unit.enable && tones.valid && (is_store || is_average);
 
   always_ff @(posedge clk) begin
@@ -189,7 +217,10 @@ module kd_chest_front
       s0_store <= is_store;
       s0_average <= is_average;
       s0_last <= tones.last;
-      s0_long <= (tones.tag.sym == SYM_DLTF) || (tones.tag.sym == SYM_SIGB);
+      s0_long <= (tones.tag.sym == SYM_DLTF) || (tones.tag.sym == SYM_SIGB) ||
+          (tones.tag.sym == SYM_LTF1C) || (tones.tag.sym == SYM_LTF1D);
+      s0_late <= (tones.tag.sym == SYM_LTF1C) || (tones.tag.sym == SYM_LTF1D);
+      s0_first <= tones.first;
       s0_bin <= tones.bin;
       s0_re <= tones.re;
       s0_im <= tones.im;
@@ -229,8 +260,8 @@ module kd_chest_front
     hold_write_data = '0;
     if (s0_valid && s0_store) begin
       hold_write = 1'b1;
-      hold_write_odd = s0_bin[0];
-      hold_write_address = HOLD_ADDR_W'(s0_bin >> 1);
+      hold_write_odd = s0_bin[0] ^ s0_late;
+      hold_write_address = HOLD_ADDR_W'(s0_bin >> 1) + (s0_late ? LATE_BASE : '0);
       for (int chain = 0; chain < CHAINS; chain++) begin
         hold_write_data[chain*2*TONE_W+:TONE_W] = wiped_re[chain];
         hold_write_data[chain*2*TONE_W+TONE_W+:TONE_W] = wiped_im[chain];
@@ -243,11 +274,29 @@ module kd_chest_front
         hold_write_data[chain*2*TONE_W+:TONE_W] = s2_average_re[chain];
         hold_write_data[chain*2*TONE_W+TONE_W+:TONE_W] = s2_average_im[chain];
       end
+    end else if (rotated_valid && write_back) begin
+      hold_write = 1'b1;
+      hold_write_odd = rotated_bin[0];
+      hold_write_address = HOLD_ADDR_W'(rotated_bin >> 1);
+      hold_write_data = rotated_data;
     end
   end
 
+  // Read LTF1C from the other bank beside the A/B average of the same bin
   assign hold_read = pass_read || (s0_valid && s0_average);
-  assign hold_read_address = pass_read ? HOLD_ADDR_W'(pass_bin >> 1) : HOLD_ADDR_W'(s0_bin >> 1);
+
+  always_comb begin
+    even_read_address = HOLD_ADDR_W'(s0_bin >> 1);
+    odd_read_address = HOLD_ADDR_W'(s0_bin >> 1);
+    if (pass_read) begin
+      even_read_address = HOLD_ADDR_W'(pass_bin >> 1);
+      odd_read_address = HOLD_ADDR_W'(pass_bin >> 1);
+    end else if (s0_late && s0_bin[0]) begin
+      even_read_address = HOLD_ADDR_W'(s0_bin >> 1) + LATE_BASE;
+    end else if (s0_late) begin
+      odd_read_address = HOLD_ADDR_W'(s0_bin >> 1) + LATE_BASE;
+    end
+  end
 
   kd_ram_1r1w #(
       .WORDS(HOLD_WORDS),
@@ -258,7 +307,7 @@ module kd_chest_front
       .write_address(hold_write_address),
       .write_data(hold_write_data),
       .read_enable(unit.enable && hold_read),
-      .read_address(hold_read_address),
+      .read_address(even_read_address),
       .read_data(even_data)
   );
 
@@ -271,7 +320,7 @@ module kd_chest_front
       .write_address(hold_write_address),
       .write_data(hold_write_data),
       .read_enable(unit.enable && hold_read),
-      .read_address(hold_read_address),
+      .read_address(odd_read_address),
       .read_data(odd_data)
   );
 
@@ -296,20 +345,37 @@ module kd_chest_front
     if (unit.enable && s0_valid) begin
       s1_last <= s0_last;
       s1_used <= used;
-      s1_pair <= s0_bin[0] && pair_used;
+      s1_pair <= s0_bin[0] && pair_used && !s0_late;
+      s1_late <= s0_late;
+      s1_first <= s0_first;
       s1_bin <= s0_bin;
       s1_re <= wiped_re;
       s1_im <= wiped_im;
       s1_exponent <= s0_exponent;
-      if (s0_store) begin
+      if (s0_store && !s0_late) begin
         store_exponent <= s0_exponent;
+      end
+      if (s0_store && s0_late) begin
+        late_exponent <= s0_exponent;
       end
     end
   end
 
-  // Align both symbols to the larger block exponent
-  assign held_shift = (s1_exponent > store_exponent) ? s1_exponent - store_exponent : '0;
-  assign new_shift  = (store_exponent > s1_exponent) ? store_exponent - s1_exponent : '0;
+  // Align the symbols to the largest block exponent
+  always_comb begin
+    merge_exponent = (s1_exponent > store_exponent) ? s1_exponent : store_exponent;
+    if (s1_late) begin
+      merge_exponent = (s1_exponent > estimate_exponent) ? s1_exponent : estimate_exponent;
+      if (late_exponent > merge_exponent) begin
+        merge_exponent = late_exponent;
+      end
+    end
+    held_shift = merge_exponent - (s1_late ? estimate_exponent : store_exponent);
+    late_shift = merge_exponent - late_exponent;
+    new_shift = merge_exponent - s1_exponent;
+  end
+
+  assign early_shift = held_shift;
 
   always_comb begin
     for (int chain = 0; chain < CHAINS; chain++) begin
@@ -324,6 +390,15 @@ module kd_chest_front
       aligned_held_im[chain] = DIFF_W'(held_im[chain]) >>> held_shift;
       aligned_new_re[chain]  = DIFF_W'(s1_re[chain]) >>> new_shift;
       aligned_new_im[chain]  = DIFF_W'(s1_im[chain]) >>> new_shift;
+      if (s1_bin[0]) begin
+        aligned_late_re[chain] = DIFF_W'($signed(even_data[chain*2*TONE_W+:TONE_W])) >>> late_shift;
+        aligned_late_im[chain] =
+            DIFF_W'($signed(even_data[chain*2*TONE_W+TONE_W+:TONE_W])) >>> late_shift;
+      end else begin
+        aligned_late_re[chain] = DIFF_W'($signed(odd_data[chain*2*TONE_W+:TONE_W])) >>> late_shift;
+        aligned_late_im[chain] =
+            DIFF_W'($signed(odd_data[chain*2*TONE_W+TONE_W+:TONE_W])) >>> late_shift;
+      end
     end
   end
 
@@ -337,20 +412,32 @@ module kd_chest_front
   end
 
   always_ff @(posedge clk) begin
-    logic signed [DIFF_W:0] total_re;
-    logic signed [DIFF_W:0] total_im;
+    logic signed [MERGE_W-1:0] total_re;
+    logic signed [MERGE_W-1:0] total_im;
     if (unit.enable && s1_valid) begin
       s2_last <= s1_last;
       s2_pair <= s1_pair;
       s2_used <= s1_used;
       s2_bin  <= s1_bin;
       for (int chain = 0; chain < CHAINS; chain++) begin
-        total_re = (DIFF_W + 1)'(aligned_held_re[chain]) + (DIFF_W + 1)'(aligned_new_re[chain]) + 1;
-        total_im = (DIFF_W + 1)'(aligned_held_im[chain]) + (DIFF_W + 1)'(aligned_new_im[chain]) + 1;
-        s2_average_re[chain] <= TONE_W'(total_re >>> 1);
-        s2_average_im[chain] <= TONE_W'(total_im >>> 1);
-        s2_diff_re[chain] <= aligned_held_re[chain] - aligned_new_re[chain];
-        s2_diff_im[chain] <= aligned_held_im[chain] - aligned_new_im[chain];
+        if (s1_late) begin
+          // Four symbols, the rotated A/B average counting twice
+          total_re = (MERGE_W'(aligned_held_re[chain]) <<< 1) + MERGE_W'(aligned_late_re[chain]) +
+              MERGE_W'(aligned_new_re[chain]) + MERGE_W'(2);
+          total_im = (MERGE_W'(aligned_held_im[chain]) <<< 1) + MERGE_W'(aligned_late_im[chain]) +
+              MERGE_W'(aligned_new_im[chain]) + MERGE_W'(2);
+          s2_average_re[chain] <= TONE_W'(total_re >>> 2);
+          s2_average_im[chain] <= TONE_W'(total_im >>> 2);
+          s2_diff_re[chain] <= aligned_late_re[chain] - aligned_new_re[chain];
+          s2_diff_im[chain] <= aligned_late_im[chain] - aligned_new_im[chain];
+        end else begin
+          total_re = MERGE_W'(aligned_held_re[chain]) + MERGE_W'(aligned_new_re[chain]) + 1;
+          total_im = MERGE_W'(aligned_held_im[chain]) + MERGE_W'(aligned_new_im[chain]) + 1;
+          s2_average_re[chain] <= TONE_W'(total_re >>> 1);
+          s2_average_im[chain] <= TONE_W'(total_im >>> 1);
+          s2_diff_re[chain] <= aligned_held_re[chain] - aligned_new_re[chain];
+          s2_diff_im[chain] <= aligned_held_im[chain] - aligned_new_im[chain];
+        end
         s2_partner_re[chain] <= even_data[chain*2*TONE_W+:TONE_W];
         s2_partner_im[chain] <= even_data[chain*2*TONE_W+TONE_W+:TONE_W];
       end
@@ -399,11 +486,16 @@ module kd_chest_front
         noise_sum[chain] <= '0;
       end
     end else if (unit.enable) begin
-      if (s0_valid && s0_store) begin
+      if (s0_valid && s0_store && !s0_late) begin
         corr_re <= '0;
         corr_im <= '0;
         for (int chain = 0; chain < CHAINS; chain++) begin
           noise_sum[chain] <= '0;
+        end
+      end else if (s1_valid && s1_late && s1_first) begin
+        // Bring the LTF1A/B noise to the exponent of the four-symbol average
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          noise_sum[chain] <= noise_sum[chain] >> (2 * early_shift);
         end
       end else if (s3_valid) begin
         if (s3_pair) begin
@@ -461,6 +553,12 @@ module kd_chest_front
     offset_rounded = (offset_fixed + ((ANGLE_W + 1)'(1) <<< (ANGLE_W - 1 - int'(size_log2))))
         >>> (ANGLE_W - int'(size_log2));
     offset_samples = -offset_rounded;
+
+    // At 1 MHz read the slope as up to 24 samples early, because LTF1C/D sit behind a single
+    // guard interval and a coarse timing of 1.5 T_cp early turns the A/B slope by half a turn
+    if (size_log2 == 4'd5 && offset_samples < -(ANGLE_W + 1)'(8)) begin
+      offset_samples = offset_samples + (ANGLE_W + 1)'(32);
+    end
     if (offset_samples > (ANGLE_W + 1)'(STO_MAX)) begin
       offset_clamped = STO_MAX;
     end else if (offset_samples < (ANGLE_W + 1)'(STO_MIN)) begin
@@ -480,10 +578,14 @@ module kd_chest_front
       weights.estimate_ready <= 1'b0;
       long_pair <= 1'b0;
       smooth_pass <= 1'b0;
+      score_walk <= 1'b0;
+      write_back <= 1'b0;
+      width_event.valid <= 1'b0;
     end else if (unit.enable) begin
       vector_start <= 1'b0;
       weights_start <= 1'b0;
       timing_offset.valid <= 1'b0;
+      width_event.valid <= 1'b0;
       if (s0_valid && s0_store) begin
         long_pair <= s0_long;
       end
@@ -494,6 +596,8 @@ module kd_chest_front
               state <= ST_WEIGHTS;
               weights_start <= 1'b1;
               smooth_pass <= smooth_allowed;
+              score_walk <= 1'b0;
+              write_back <= 1'b0;
               weights.estimate_ready <= 1'b0;
             end else begin
               state <= ST_ANGLE;
@@ -503,22 +607,31 @@ module kd_chest_front
             state <= ST_WEIGHTS;
             weights_start <= 1'b1;
             smooth_pass <= 1'b1;
+            score_walk <= 1'b0;
+            write_back <= 1'b0;
             weights.estimate_ready <= 1'b0;
           end
         end
         ST_ANGLE: begin
+          // At 1 MHz the offset waits for the walk that turns the A/B average into its frame
           if (vector_valid) begin
             state <= ST_WEIGHTS;
             weights_start <= 1'b1;
             smooth_pass <= 1'b0;
+            score_walk <= 1'b1;
+            write_back <= one_mhz;
             weights.estimate_ready <= 1'b0;
-            timing_offset.valid <= 1'b1;
+            timing_offset.valid <= !one_mhz;
           end
         end
         default: begin
           if (weights_done) begin
             state <= ST_IDLE;
-            weights.estimate_ready <= 1'b1;
+            weights.estimate_ready <= !write_back;
+            timing_offset.valid <= write_back;
+            width_event.valid <= score_walk && !score_met;
+            score_walk <= 1'b0;
+            write_back <= 1'b0;
           end
         end
       endcase
@@ -542,7 +655,7 @@ module kd_chest_front
       end else if (sig_result.done && sig_result.crc_ok && sig_result.ctx.tag == symbol_tag) begin
         sig_known <= 1'b1;
         smooth_pending <= cfg.smoothing_enable && sig_result.ctx.smoothing &&
-            sig_result.ctx.fmt == FMT_SHORT && !long_pair;
+            ((sig_result.ctx.fmt == FMT_SHORT && !long_pair) || sig_result.ctx.fmt == FMT_1M);
       end else if (state == ST_IDLE && !(s3_valid && s3_last)) begin
         smooth_pending <= 1'b0;
       end
@@ -551,9 +664,19 @@ module kd_chest_front
 
   always_ff @(posedge clk) begin
     if (unit.enable && s1_valid && s1_last) begin
-      estimate_exponent <= (s1_exponent > store_exponent) ? s1_exponent : store_exponent;
+      estimate_exponent <= merge_exponent;
     end
   end
+
+  assign one_mhz = (size_log2 == 4'd5);
+
+  always_ff @(posedge clk) begin
+    if (unit.enable && state == ST_ANGLE && vector_valid) begin
+      width_event.tag <= symbol_tag;
+    end
+  end
+
+  assign width_event.event_code = EV_UNSUPPORTED;
 
   always_ff @(posedge clk) begin
     if (unit.enable && state == ST_IDLE && s3_valid && s3_last) begin
@@ -578,7 +701,8 @@ module kd_chest_front
     end
   end
 
-  assign unit.idle = (state == ST_IDLE) && !smooth_pending && !weights_busy && !s0_valid && !s1_valid && !s2_valid &&
-      !s3_valid;
+  // Stay busy through the output pulses, because the controller gates the enable at 1 MHz
+  assign unit.idle = (state == ST_IDLE) && !smooth_pending && !weights_busy && !s0_valid &&
+      !s1_valid && !s2_valid && !s3_valid && !timing_offset.valid && !width_event.valid;
 
 endmodule

@@ -15,6 +15,10 @@ module kd_chest_ltf
   localparam logic [25:0] RIGHT = 26'b01100101011111001101010000;
   localparam logic [10:0] MIDDLE_80 = 11'b11100101001;
 
+  // S1G 1 MHz LTF for k = -13..13, padded to a power of two
+  localparam int unsigned EDGE_1MHZ = 13;
+  localparam logic [31:0] SEQUENCE_1MHZ = {5'b0, 13'b0101101001000, 1'b0, 13'b1110111010001};
+
   // HT-LTF for k = -28..28, padded to a power of two
   localparam int unsigned EDGE_2MHZ = 28;
   localparam logic [63:0] SEQUENCE_2MHZ = {7'b0, 2'b00, LEFT, 1'b0, RIGHT, 2'b11};
@@ -48,6 +52,7 @@ module kd_chest_ltf
     value = subcarrier_of(log2, index);
     magnitude = value[BIN_W] ? (BIN_W + 1)'(-value) : (BIN_W + 1)'(value);
     case (log2)
+      4'd5: return (magnitude <= (BIN_W + 1)'(EDGE_1MHZ)) && (magnitude != '0);
       4'd6: return (magnitude <= (BIN_W + 1)'(EDGE_2MHZ)) && (magnitude != '0);
       4'd7: return (magnitude <= (BIN_W + 1)'(EDGE_4MHZ)) && (magnitude > (BIN_W + 1)'(1));
       4'd8: return (magnitude <= (BIN_W + 1)'(EDGE_8MHZ)) && (magnitude > (BIN_W + 1)'(1));
@@ -67,6 +72,10 @@ module kd_chest_ltf
     negative = 1'b0;
     position = '0;
     case (size_log2)
+      4'd5: begin
+        position = BIN_W'((BIN_W + 1)'(EDGE_1MHZ) - subcarrier);
+        negative = used && SEQUENCE_1MHZ[position[4:0]];
+      end
       4'd6: begin
         position = BIN_W'((BIN_W + 1)'(EDGE_2MHZ) - subcarrier);
         negative = used && SEQUENCE_2MHZ[position[5:0]];

@@ -17,16 +17,23 @@ module kd_chest_weights
     // Request from the estimator
     input  logic                   start,
     input  logic                   smooth,
+    input  logic                   score,
     input  logic [            3:0] size_log2,
     input  logic [    ANGLE_W-1:0] increment,
     input  logic [NOISE_SUM_W-1:0] noise_sum[CHAINS],
     output logic                   busy,
     output logic                   done,
+    output logic                   score_pass,
 
     // Averaged estimate
     output logic              hold_read,
     output logic [ BIN_W-1:0] hold_bin,
     input  logic [HOLD_W-1:0] hold_data,
+
+    // Rotated estimate for the hold memory
+    output logic              rotated_valid,
+    output logic [ BIN_W-1:0] rotated_bin,
+    output logic [HOLD_W-1:0] rotated_data,
 
     // Weight memory read port
     input  logic                       read_enable,
@@ -72,6 +79,13 @@ module kd_chest_weights
   localparam int unsigned WORD_W = CHAINS * 2 * WEIGHT_W + CSI_W + SHIFT_CODE_W;
   localparam int unsigned WORDS = 1 << FFT_LOG2_MAX;
   localparam int unsigned COUNT_W = FFT_LOG2_MAX + 1;
+  localparam int unsigned PAIR_W = TONE_W + SMOOTH_W + 2;
+  localparam int unsigned PAIR_SUM_W = PAIR_W + FFT_LOG2_MAX + 3;
+  localparam int unsigned ENERGY_SUM_W = SQUARE_W + FFT_LOG2_MAX + 3;
+  // Width check threshold, 8 * pair sum >= 3 * energy
+  localparam int unsigned SCORE_NUMERATOR = 3;
+  localparam int unsigned SCORE_SHIFT = 3;
+  localparam int unsigned COMPARE_W = PAIR_SUM_W + SCORE_SHIFT + 1;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -132,6 +146,7 @@ module kd_chest_weights
   logic        [       COUNT_W-1:0] pass_size;
   logic        [               3:0] pass_log2;
   logic                             pass_smooth;
+  logic                             pass_score;
   logic        [       ANGLE_W-1:0] phase;
   logic                             read_q;
   logic        [       ANGLE_W-1:0] phase_q;
@@ -158,6 +173,17 @@ module kd_chest_weights
   logic                             smooth_valid;
   logic signed [        TONE_W-1:0] smooth_re              [        CHAINS];
   logic signed [        TONE_W-1:0] smooth_im              [        CHAINS];
+  logic signed [      SMOOTH_W-1:0] turned_left_re         [        CHAINS];
+  logic signed [      SMOOTH_W-1:0] turned_left_im         [        CHAINS];
+
+  // Adjacent-tone coherence of the width check
+  logic                             stage1_pair_valid;
+  logic                             stage1_used;
+  logic signed [        PAIR_W-1:0] stage1_pair;
+  logic signed [    PAIR_SUM_W-1:0] pair_sum;
+  logic        [  ENERGY_SUM_W-1:0] energy_sum;
+  logic signed [     COMPARE_W-1:0] scaled_pair;
+  logic signed [     COMPARE_W-1:0] scaled_energy;
 
   // Power, ratio and sum stages
   logic                             stage1_valid;
@@ -257,7 +283,10 @@ module kd_chest_weights
       pass_size   <= COUNT_W'(1) << size_log2;
       pass_log2   <= size_log2;
       pass_smooth <= smooth;
+      pass_score  <= score;
       case (size_log2)
+        // Two difference pairs (LTF1A/B and LTF1C/D) over 26 tones
+        4'd5: twice_used <= 9'd104;
         4'd6: twice_used <= 9'd112;
         4'd7: twice_used <= 9'd228;
         default: twice_used <= 9'd484;
@@ -448,9 +477,11 @@ module kd_chest_weights
       total_im = SMOOTH_W'(center_im[chain]) <<< 1;
 
       // Undo the window slope between neighbours, or a flat channel would lose 0.34 dB
+      turned_left_re[chain] = turn(left_re[chain], left_im[chain], 1'b0);
+      turned_left_im[chain] = turn(left_im[chain], left_re[chain], 1'b1);
       if (left_used) begin
-        total_re = total_re + turn(left_re[chain], left_im[chain], 1'b0);
-        total_im = total_im + turn(left_im[chain], left_re[chain], 1'b1);
+        total_re = total_re + turned_left_re[chain];
+        total_im = total_im + turned_left_im[chain];
       end else begin
         total_re = total_re + SMOOTH_W'(center_re[chain]);
         total_im = total_im + SMOOTH_W'(center_im[chain]);
@@ -473,6 +504,69 @@ module kd_chest_weights
   end
 
   assign smooth_valid = center_valid;
+
+  // Return the rotated estimate to the estimator
+  assign rotated_valid = rotate_valid[0];
+  assign rotated_bin = BIN_W'(rotate_bin[ROTATE_LATENCY-1]);
+
+  always_comb begin
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      rotated_data[chain*2*TONE_W+:TONE_W] = rotated_re[chain];
+      rotated_data[chain*2*TONE_W+TONE_W+:TONE_W] = rotated_im[chain];
+    end
+  end
+
+  // Correlate each tone with its turned left neighbour
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stage1_pair_valid <= 1'b0;
+    end else if (enable) begin
+      stage1_pair_valid <= pass_score && center_valid && center_used && left_used;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [PAIR_W-1:0] total;
+    if (enable && center_valid) begin
+      total = '0;
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        total = total + PAIR_W'(center_re[chain]) * PAIR_W'(turned_left_re[chain]) +
+            PAIR_W'(center_im[chain]) * PAIR_W'(turned_left_im[chain]);
+      end
+      stage1_pair <= total;
+      stage1_used <= pass_score && center_used;
+    end
+  end
+
+  // Sum the coherence and the energy over the walk
+  always_ff @(posedge clk) begin
+    logic [ENERGY_SUM_W-1:0] power;
+    if (!rst_n || flush) begin
+      pair_sum   <= '0;
+      energy_sum <= '0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE) begin
+        pair_sum   <= '0;
+        energy_sum <= '0;
+      end else begin
+        if (stage1_pair_valid) begin
+          pair_sum <= pair_sum + PAIR_SUM_W'(stage1_pair);
+        end
+        if (stage1_valid && stage1_used) begin
+          power = '0;
+          for (int chain = 0; chain < CHAINS; chain++) begin
+            power = power + ENERGY_SUM_W'(stage1_power[chain]);
+          end
+          energy_sum <= energy_sum + power;
+        end
+      end
+    end
+  end
+
+  // Pass when the coherence reaches 3/8 of the energy
+  assign scaled_pair = COMPARE_W'(pair_sum) <<< SCORE_SHIFT;
+  assign scaled_energy = $signed(COMPARE_W'(energy_sum) * COMPARE_W'(SCORE_NUMERATOR));
+  assign score_pass = scaled_pair >= scaled_energy;
 
   // Square and scale each chain
   always_ff @(posedge clk) begin

@@ -88,6 +88,7 @@ module kd_rx_core
   kd_table_if tables ();
   kd_event_if sig_event ();
   kd_event_if mpdu_event ();
+  kd_event_if chest_event ();
 
   kd_cfg_t cfg;
 
@@ -230,7 +231,8 @@ module kd_rx_core
       .tones(tones),
       .sig_result(sig_result),
       .weights(weights),
-      .timing_offset(timing_offset)
+      .timing_offset(timing_offset),
+      .width_event(chest_event)
   );
 
   // Equalizer and pilot tracking

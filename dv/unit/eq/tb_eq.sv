@@ -45,6 +45,7 @@ module tb_eq_harness
   kd_sig_if sig_result ();
   kd_weight_if #(.CHAINS(CHAINS)) weights ();
   kd_sto_if timing_offset ();
+  kd_event_if width_event ();
   kd_table_if tables ();
   kd_eq_if equalized ();
   kd_eq_status_if eq_status ();
@@ -74,7 +75,8 @@ module tb_eq_harness
       .tones(tones),
       .sig_result(sig_result),
       .weights(weights),
-      .timing_offset(timing_offset)
+      .timing_offset(timing_offset),
+      .width_event(width_event)
   );
 
   kd_eq #(
@@ -365,6 +367,14 @@ module tb_eq_harness
         $display("tb_eq: %s: timing offset %0d as expected", CASE_NAME, timing_offset.offset);
       end
       if (checked_pass) $fdisplay(status_file, "offset %0d", timing_offset.offset);
+    end
+  end
+
+  // Every case plays its own width, so the width check must pass
+  always @(posedge clk) begin
+    if (rst_n && width_event.valid) begin
+      $display("tb_eq: %s: FAIL width check failed (tag %0d)", CASE_NAME, width_event.tag);
+      errors++;
     end
   end
 
