@@ -274,7 +274,8 @@ and 16-bit angles less). Such noise can at most add its RMS amplitude to the RMS
 RMS error of the equalized tones must stay below the model's RMS error plus 10^(-60/20).
 
 The bench itself checks that weight data come only two enabled cycles after a read, that the
-weights are never written while ``estimate_ready`` is high, and that a first pass cut by a flush or
+weights are never written while ``estimate_ready`` is high, that no case fails the estimator's
+width check (every case plays its own width), and that a first pass cut by a flush or
 reset reports no quality (the enable-hold case, whose first pass is whole, reports one).
 
 The bound checker ``kd_eq_check`` asserts the symbol spacing, that no symbol is dropped while a

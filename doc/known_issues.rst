@@ -186,6 +186,22 @@ Weaknesses found by reasoning or by probes
 
    * - Area
      - Weakness
+   * - Width check
+     - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
+       set from a floating-point study of the two-tap channel of the sensitivity runs, not
+       from PER runs of the RTL. A foreign-width PPDU below about 8 dB SNR can pass it (its
+       highest score at 0 dB was 0.47), and then only the SIG CRC is left. A channel with
+       strong delay spread lowers the score of an own PPDU as well, and no top-level test of
+       a foreign width or of a 1 MHz PPDU has run against it. In this branch ``kd_ctl`` does
+       not yet take ``chest_event``, so no top-level test ended a PPDU on it.
+   * - 1 MHz channel estimate
+     - ``unit/chest`` plays tones from its own NumPy generator, not from the reference
+       model, and tones straight into ``kd_chest`` rather than through ``kd_sync`` and
+       ``kd_fft``. The LTF1C/D windows placed by ``kd_sync`` with the offset, the early
+       coarse timing of up to 1.5 T_cp in the time domain and the block exponents of real
+       FFT windows (the bench plays exponent 0) were not run. The noise of a 1 MHz
+       estimate uses the A/B and C/D differences only, so a channel change between the two
+       halves does not show in it.
    * - Boot tables
      - The 4 and 8 MHz traveling-pilot patterns in ``dv/tables/kd_tables.txt``
        are stand-ins built by a rule, not the standard's values, and no public
@@ -446,6 +462,13 @@ Features not yet built or not shown
 
    * - Feature
      - State
+   * - ``kd_eq`` at 1 MHz
+     - Not built. ``kd_eq`` takes no SIG3 to SIG6 tones and has no 1 MHz case: the two
+       pilots at +/-7 with the per-symbol common phase and the slope loop, the noise from
+       the reduced fit, the six MCS 10 SIG symbols, the pass-2 order of the 1 MHz
+       interleaver (8 columns, 3 tones per column group), the 1 MHz traveling pilots (width
+       index 3) and the 1 MHz SNR and SFO of the receive vector are all missing, and
+       ``unit/eq`` has no 1 MHz case. ``kd_chest`` delivers the 1 MHz estimate and weights.
    * - Traveling pilots at 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).
