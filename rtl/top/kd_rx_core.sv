@@ -237,7 +237,8 @@ module kd_rx_core
       .tones(tones),
       .sig_result(sig_result),
       .weights(weights),
-      .timing_offset(timing_offset)
+      .timing_offset(timing_offset),
+      .width_event(chest_event)
   );
 
   // Equalizer and pilot tracking
