@@ -88,8 +88,9 @@ because the power measurement can read 0.3 dB off and the settled level must sta
 band given under Settling.
 
 The index is clamped to 0..127. The index after reset is 64, and the first 16 samples after
-reset are skipped. ``settled`` is high when the last window of every chain left its index
-unchanged, and it drops with any change.
+reset are skipped. The first windows after reset, and after the loop is switched on, follow the
+start rule below instead of these rows. ``settled`` is high when the last window of every chain
+left its index unchanged outside the start, and it drops with any change.
 
 With ``cfg.agc_enable`` low the index follows ``cfg.manual_gain`` one cycle later and ``settled``
 is high. While ``freeze`` is high the index holds, and the loop keeps measuring for the reports
@@ -147,6 +148,69 @@ testbench, run for 100 blocks::
 
    python3 dv/run_tests.py --only '^unit/agc$'
    build/test/unit/agc/obj/Vtb_agc +build=build/test/unit/agc +creep_blocks=100
+
+Start
+-----
+
+The listen rules raise a weak noise into the listen band within a few windows, but they lower a
+noise that lies within 2.5 dB of the target only by the back-off of 1 dB per millisecond. At such
+a level an STF is attacked down to the level of the noise before it, shows no power rise, and is
+missed. Each chain therefore starts with 12 windows that steer the noise to 18 dB below
+``cfg.agc_target_db``, the middle of the listen band. The listen band is 13 to 23 dB below the
+target, the band that the listen rules keep the noise in (Creep in listen).
+
+The start runs after reset and whenever ``cfg.agc_enable`` rises, in which case it starts from the
+manual index. In the receiver the loop runs only while the receiver is enabled, so after reset the
+start begins when you set ``CTRL.RX_EN`` with ``CTRL.AGC_EN`` set. Switching the receiver off and
+on again does not restart it. With e the error of the window as above and e_s = e - 18 dB, the
+first matching row applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start window
+     - Step s (dB)
+   * - Any sample at -2048 or 2047 in I or Q
+     - min(round(e_s), 0) - 6
+   * - 1 to 4
+     - round(e_s)
+   * - 8 and 12
+     - round of the mean e_s of the last four windows
+   * - 5 to 7 and 9 to 11
+     - 0
+
+The first four windows take the level close to the aim in one or two steps from anywhere in the
+gain range. A single window of L/2 samples of noise reads its power with a spread of about
+1.6 dB at 2 MHz, so the last two steps use the mean of four windows. A clipped window also
+restarts that mean. Start steps never start acquisition, the back-off count stays clear, and
+``freeze`` holds the start as it holds the loop. Antenna noise from 86 dB below to 51 dB above
+the target (-35 to 102 dB at the reset target) ends the start inside the listen band. Outside that
+range the index ends at 0 or 127.
+
+The bounds below are counted from the first sample after the start begins. By the first bound the
+last start step has taken effect. An STF that starts at the second bound or later is detected as
+it is in listen, because the detector's early blocks (1 L to 4 L samples before the STF,
+``doc/det.rst``) then hold noise inside the band.
+
+.. list-table:: Start bounds
+   :header-rows: 1
+
+   * - Width
+     - Noise in the listen band after
+     - STF detected from
+   * - 2 MHz
+     - 136 samples (68 us)
+     - 200 samples (100 us)
+   * - 4 MHz
+     - 264 samples (66 us)
+     - 400 samples (100 us)
+   * - 8 MHz
+     - 528 samples (66 us)
+     - 800 samples (100 us)
+
+The first bound is the longer of two cases. After reset the unit skips 16 samples and then runs 12
+windows with at most six steps, each followed by a skip of L/4 samples. When the loop is switched
+on, the window in progress and a skip can add 3 L/4 samples in place of the 16.
 
 Settling
 --------
