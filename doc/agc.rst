@@ -212,6 +212,17 @@ The first bound is the longer of two cases. After reset the unit skips 16 sample
 windows with at most six steps, each followed by a skip of L/4 samples. When the loop is switched
 on, the window in progress and a skip can add 3 L/4 samples in place of the 16.
 
+``tb_agc`` plays the ``start_reset`` and ``start_manual`` cases at every width, with both chains
+on the same noise: antenna noise of -35, -10, 20, 50, 60, 80 and 102 dB after reset, and 50, 0 and
+95 dB with the loop switched on from the manual indices 64, 10 and 110. Each case takes the noise
+level at the ADC from the index at the first bound and requires it inside the listen band. It
+then plays a periodic STF 4 dB above the noise from the second bound and requires a power rise of
+at least 3 dB at the ADC from the three periods that end one period before the STF to its last
+nine periods, which is what the detector's rise check compares. Every level lay at 32 to 35 dB
+(16 to 19 dB below the target), except at -35 and 102 dB, where the index ended at 127 and 0 and
+the level at 28 and 38 dB. The rises were 3.99 to 6.33 dB. Before the start rule, noise at 50 dB
+and above stayed within 3 dB of the target and the rise was -1.53 to 2.99 dB.
+
 Settling
 --------
 
@@ -266,7 +277,8 @@ Reports
        only.
    * - ``energy_busy``
      - Antenna-referred power of the stronger chain above ``cfg.ed_threshold_db``, measured over
-       the last L/2 samples and updated every L/4 samples (64 cycles at every width).
+       the last L/2 samples and updated every L/4 samples (64 cycles at every width). Low while
+       the unit is disabled.
    * - ``rssi``
      - Signed antenna-referred power in dB of the latest window of the stronger chain, latched
        when ``freeze`` rises, saturated to -128..127.
@@ -360,17 +372,30 @@ Flush and idle
 floor, the RSSI and the saturation counts are kept. The unit holds no work in flight, so ``idle``
 is always high.
 
+While the unit is disabled, energy detect is off. ``energy_busy`` is low from the cycle after
+the enable falls, and the half windows of energy detect restart as on a flush. The first update
+after the enable therefore comes one half window (64 cycles) later, holds only samples taken
+since, and reads 3 dB low because the other half is still empty. The receiver
+disables the unit when ``CTRL.RX_EN`` is clear and the front is back in listen, so ``cca_busy``
+stays low while the receiver is stopped, as ``doc/interface.rst`` requires (Clear channel
+assessment). The gain, the noise floor, the RSSI and the loop state hold while disabled.
+``tb_agc`` plays the ``energy_off`` case: a 60 dB signal with energy detect busy, the unit
+disabled for 40 periods with the signal on, enabled on noise alone, and disabled and enabled again
+on the signal. It requires ``energy_busy`` low in every disabled cycle after the first, low after
+the enable on noise, and high again within 190 cycles of the enable on the signal (measured: 64).
+
 Checks
 ------
 
 ``kd_agc_check`` (bound with ``kd_agc_bind``) asserts that the index is never unknown, follows
-``cfg.manual_gain`` when the loop is off, holds while frozen or disabled, and that two loop steps
-are at least one skip and one window apart. It also asserts that ``symbol_power_valid`` is high
+``cfg.manual_gain`` when the loop is off, holds while frozen or disabled, that two loop steps
+are at least one skip and one window apart, and that ``energy_busy`` is low in every cycle that
+follows a disabled one. It also asserts that ``symbol_power_valid`` is high
 only in cycles where ``data_phase`` is high, that ``noise_floor_db`` holds while ``freeze`` is
 high or the unit is disabled, and that once 64 windows are averaged no window raises the live
 average by more than 3/64 dB. ``kd_agc_chain_check`` (bound with ``kd_agc_chain_bind``) asserts
 that a back-off lowers the index by exactly 1 dB, comes at least 255 listen windows after the
-previous gain step, and does not start acquisition.
+previous gain step, and does not start acquisition, and that no start step starts acquisition.
 
 Burst test
 ----------

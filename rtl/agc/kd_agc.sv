@@ -97,9 +97,9 @@ module kd_agc
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || !unit.enable) begin
         latest_detect[chain] <= QDB_FLOOR;
-      end else if (unit.enable && detect_valid[chain]) begin
+      end else if (detect_valid[chain]) begin
         latest_detect[chain] <= detect_power[chain];
       end
     end
@@ -127,11 +127,12 @@ module kd_agc
 
   assign status.settled = all_settled;
 
-  // Compare with the energy-detect threshold
+  // Compare with the energy-detect threshold. Energy detect is off while the unit is disabled,
+  // because cca_busy must be low while the receiver is stopped.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !unit.enable) begin
       status.energy_busy <= 1'b0;
-    end else if (unit.enable) begin
+    end else begin
       status.energy_busy <= strongest_detect > $signed({2'b00, cfg.ed_threshold_db, 2'b00});
     end
   end

@@ -14,6 +14,7 @@ bind kd_agc kd_agc_check #(
     .data_phase(status.data_phase),
     .sample_valid(samples.valid),
     .gain(status.gain),
+    .energy_busy(status.energy_busy),
     .symbol_power_valid(status.symbol_power_valid),
     .noise_floor_db(status.noise_floor_db),
     .floor_average(floor_acc),

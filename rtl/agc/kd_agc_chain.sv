@@ -42,12 +42,18 @@ module kd_agc_chain
   localparam int signed CLIP_EXTRA_DB = 6;
   localparam int unsigned SETTLE_RESET = 16;
   localparam int unsigned BACKOFF_W = 8;
+  localparam int signed START_HEADROOM_QDB = 72;
+  localparam int unsigned START_WINDOWS = 12;
+  localparam int unsigned START_COARSE = 4;
+  localparam int unsigned START_MEAN_LOG2 = 2;
+  localparam int unsigned START_W = $clog2(START_WINDOWS + 1);
 
   localparam int unsigned SQUARE_W = 2 * ADC_W;
   localparam int unsigned SUM_W = 32;
   localparam int unsigned COUNT_W = 9;
   localparam int unsigned DB_W = 10;
   localparam int unsigned STEP_W = QDB_W;
+  localparam int unsigned MEAN_W = STEP_W + START_MEAN_LOG2;
 
   localparam logic signed [ADC_W-1:0] CODE_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] CODE_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
@@ -98,6 +104,14 @@ module kd_agc_chain
   logic        [BACKOFF_W-1:0] backoff_count;
   logic                        backoff_high;
   logic                        backoff_due;
+  logic        [  START_W-1:0] start_count;
+  logic                        start_active;
+  logic                        start_coarse;
+  logic                        start_mean_due;
+  logic signed [   STEP_W-1:0] start_error_qdb;
+  logic signed [   MEAN_W-1:0] start_sum;
+  logic signed [   MEAN_W-1:0] start_total;
+  logic signed [   STEP_W-1:0] start_mean_db;
   logic signed [   STEP_W-1:0] step_db;
   logic signed [   STEP_W-1:0] gain_sum;
   logic        [   GAIN_W-1:0] next_gain;
@@ -190,19 +204,17 @@ module kd_agc_chain
   // that the end of a signal clears energy detect within three halves of its last sample.
   assign half_last = window_last >> 1;
 
+  // Restart the halves while disabled, as on a flush, so that energy detect never reports
+  // samples from before the receiver was stopped.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !enable || flush) begin
       half_count <= '0;
       half_sum <= '0;
       previous_half <= '0;
       halves_done <= 1'b0;
-    end else if (enable) begin
+    end else begin
       halves_done <= 1'b0;
-      if (flush) begin
-        half_count <= '0;
-        half_sum <= '0;
-        previous_half <= '0;
-      end else if (sample_valid) begin
+      if (sample_valid) begin
         if (half_count == half_last) begin
           half_count <= '0;
           half_sum <= '0;
@@ -306,8 +318,43 @@ module kd_agc_chain
       && (error_qdb < STEP_W'(BACKOFF_HEADROOM_QDB));
   assign backoff_due = (acquire_count == '0) && backoff_high && (backoff_count == '1);
 
+  // Steer the noise to the middle of the listen band after reset and when the loop is switched
+  // on. Full steps come first, then two steps on the mean of four windows, because one window of
+  // noise reads its power with a spread of about 1.6 dB.
+  assign start_active = start_count != '0;
+  assign start_coarse = start_count > START_W'(START_WINDOWS - START_COARSE);
+  assign start_mean_due = start_count[START_MEAN_LOG2-1:0] == START_MEAN_LOG2'(1);
+  assign start_error_qdb = error_qdb - STEP_W'(START_HEADROOM_QDB);
+  assign start_total = start_sum + MEAN_W'(start_error_qdb);
+  assign start_mean_db = STEP_W'((start_total + MEAN_W'(8)) >>> (START_MEAN_LOG2 + 2));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !agc_enable) begin
+      start_count <= START_W'(START_WINDOWS);
+      start_sum   <= '0;
+    end else if (enable && decide && !freeze && start_active) begin
+      start_count <= start_count - 1'b1;
+      if (decide_clipped || start_coarse || start_mean_due) begin
+        start_sum <= '0;
+      end else begin
+        start_sum <= start_total;
+      end
+    end
+  end
+
   always_comb begin
-    if (decide_clipped) begin
+    if (start_active) begin
+      if (decide_clipped) begin
+        step_db = (start_error_qdb > 0) ? STEP_W'(-CLIP_EXTRA_DB)
+            : ((start_error_qdb + STEP_W'(2)) >>> 2) - STEP_W'(CLIP_EXTRA_DB);
+      end else if (start_coarse) begin
+        step_db = (start_error_qdb + STEP_W'(2)) >>> 2;
+      end else if (start_mean_due) begin
+        step_db = STEP_W'(start_mean_db);
+      end else begin
+        step_db = '0;
+      end
+    end else if (decide_clipped) begin
       step_db = (error_qdb > 0) ? STEP_W'(-CLIP_EXTRA_DB)
           : ((error_qdb + STEP_W'(2)) >>> 2) - STEP_W'(CLIP_EXTRA_DB);
     end else if (error_qdb < -STEP_W'(LEVEL_BAND_QDB)) begin
@@ -331,7 +378,8 @@ module kd_agc_chain
     end else if (enable) begin
       if (flush) begin
         acquire_count <= '0;
-      end else if (decide && agc_enable && !freeze && (step_db < 0) && !backoff_due) begin
+      end else if (decide && agc_enable && !freeze && (step_db < 0) && !backoff_due
+                   && !start_active) begin
         acquire_count   <= ACQUIRE_W'(ACQUIRE_WINDOWS);
         acquire_ceiling <= gain;
       end else if (decide && (acquire_count != '0)) begin
@@ -345,7 +393,7 @@ module kd_agc_chain
     if (!rst_n) begin
       backoff_count <= '0;
     end else if (enable) begin
-      if (flush || freeze || !agc_enable || (acquire_count != '0)) begin
+      if (flush || freeze || !agc_enable || (acquire_count != '0) || start_active) begin
         backoff_count <= '0;
       end else if (decide) begin
         if (next_gain != gain) begin
@@ -387,7 +435,7 @@ module kd_agc_chain
       end else if (flush) begin
         settled <= 1'b0;
       end else if (decide && !freeze) begin
-        settled <= (next_gain == gain);
+        settled <= (next_gain == gain) && !start_active;
       end
     end
   end

@@ -10,6 +10,7 @@ bind kd_agc_chain kd_agc_chain_check u_kd_agc_chain_check (
     .decide(decide),
     .backoff(backoff_due),
     .acquiring(acquire_count != '0),
+    .starting(start_active),
     .gain(gain),
     .next_gain(next_gain)
 );

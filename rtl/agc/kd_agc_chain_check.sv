@@ -12,6 +12,7 @@ module kd_agc_chain_check
     input logic              decide,
     input logic              backoff,
     input logic              acquiring,
+    input logic              starting,
     input logic [GAIN_W-1:0] gain,
     input logic [GAIN_W-1:0] next_gain
 );
@@ -49,6 +50,10 @@ module kd_agc_chain_check
   // Step down by exactly 1 dB
   a_backoff_step :
   assert property (backoff_taken |-> (gain == '0) || (next_gain == gain - 1'b1));
+
+  // Start no acquisition from a start step
+  a_start_no_acquire :
+  assert property (starting && !acquiring |=> !acquiring);
 
   // Keep a back-off out of acquisition
   a_backoff_listen :

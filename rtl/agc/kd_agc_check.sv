@@ -16,6 +16,7 @@ module kd_agc_check
     input logic                      data_phase,
     input logic                      sample_valid,
     input logic        [ GAIN_W-1:0] gain              [CHAINS],
+    input logic                      energy_busy,
     input logic                      symbol_power_valid,
     input logic        [POWER_W-1:0] noise_floor_db,
     input logic signed [FLOOR_W-1:0] floor_average,
@@ -83,6 +84,10 @@ module kd_agc_check
     assert property (previous_agc_enable && (chain_gain != previous_gain)
                      |-> since_step >= loop_samples);
   end
+
+  // Keep energy detect off while disabled
+  a_energy_off :
+  assert property (!enable |=> !energy_busy);
 
   // Allow symbol powers only in the data phase
   a_symbol_in_data :

@@ -24,6 +24,7 @@ module tb_agc;
   string case_name = "";
   int case_failed = 0;
   real noise_db = NOISE_DB;
+  real start_levels[] = '{-35.0, -10.0, 20.0, 50.0, 60.0, 80.0, 102.0};
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -73,6 +74,14 @@ module tb_agc;
   always @(posedge clk) begin
     busy_before <= status.energy_busy;
     if (busy_before && !status.energy_busy && busy_fall_cycle < 0) busy_fall_cycle = cycle;
+  end
+
+  // Count energy-detect cycles while the unit is disabled
+  int   busy_while_off = 0;
+  logic enable_before = 1'b0;
+  always @(posedge clk) begin
+    enable_before <= agc_unit.enable;
+    if (rst_n && !agc_unit.enable && !enable_before && status.energy_busy) busy_while_off++;
   end
 
   // Count symbol power reports
@@ -510,6 +519,127 @@ module tb_agc;
     end
   endtask
 
+  // Stop the unit with energy detect busy and start it again, as CTRL.RX_EN does
+  task automatic run_energy_off();
+    int busy_after_enable;
+    int busy_cycle;
+    $display("tb_agc: energy detect while the unit is disabled");
+    restart(BW_2MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 60.0;
+    signal_db[1] = 54.0;
+    signal_on = 1'b1;
+    play(20 * lag);
+    check(status.energy_busy, "energy detect busy on a 60 dB signal");
+
+    // Disable with the signal still on
+    busy_while_off = 0;
+    agc_unit.enable <= 1'b0;
+    play(1);
+    check(!status.energy_busy, "energy detect low one sample after the unit is disabled");
+    play(40 * lag);
+    check(busy_while_off == 0, $sformatf(
+          "%0d cycles of energy detect while disabled with the signal on", busy_while_off));
+
+    // Enable on noise alone, no stale report allowed
+    signal_on = 1'b0;
+    busy_after_enable = 0;
+    agc_unit.enable <= 1'b1;
+    for (int n = 0; n < 20 * lag; n++) begin
+      play(1);
+      if (status.energy_busy) busy_after_enable++;
+    end
+    check(busy_after_enable == 0, $sformatf(
+          "energy detect busy at %0d samples after enabling on noise, expected none",
+          busy_after_enable
+          ));
+
+    // Disable and enable again with the signal on
+    signal_on = 1'b1;
+    play(20 * lag);
+    agc_unit.enable <= 1'b0;
+    play(10 * lag);
+    agc_unit.enable <= 1'b1;
+    busy_cycle = -1;
+    for (int n = 0; n < 2 * lag; n++) begin
+      play(1);
+      if (status.energy_busy && busy_cycle < 0) busy_cycle = (n + 1) * cycles_per_sample;
+    end
+    check(busy_cycle >= 0 && busy_cycle <= ED_RELEASE_CYCLES, $sformatf(
+          "energy detect busy %0d cycles after enabling on the signal, limit %0d",
+          busy_cycle,
+          ED_RELEASE_CYCLES
+          ));
+    check(busy_while_off == 0, $sformatf(
+          "%0d cycles of energy detect while disabled", busy_while_off));
+    signal_on = 1'b0;
+  endtask
+
+  // Start the loop on noise at one level and play a weak STF at the detection bound
+  task automatic run_start(input kd_bw_e bw, input real level_db, input bit from_manual,
+                           input logic [GAIN_W-1:0] manual_gain);
+    int  band_bound;
+    int  stf_bound;
+    int  lead;
+    real level;
+    real early  [CHAINS];
+    real rise   [CHAINS];
+    restart(bw, level_db);
+    band_bound = (bw == BW_2MHZ) ? 136 : (bw == BW_4MHZ) ? 264 : 528;
+    stf_bound  = 200 << bw;
+    if (from_manual) begin
+      cfg.agc_enable  = 1'b0;
+      cfg.manual_gain = manual_gain;
+      play(lag * 3 + 5);
+      cfg.agc_enable = 1'b1;
+    end
+
+    // Noise level at the ADC from the index at the bound
+    play(band_bound);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      level = level_db + real'(status.gain[chain]) - 64.0;
+      check(level >= TARGET_DB - 23.0 && level <= TARGET_DB - 13.0, $sformatf(
+            "width code %0d, noise %0.0f dB%s, chain %0d at %0.0f dB after %0d samples, band %0.0f to %0.0f",
+            bw,
+            level_db,
+            from_manual ? $sformatf(
+                " from manual index %0d", manual_gain
+            ) : "",
+            chain,
+            level,
+            band_bound,
+            TARGET_DB - 23.0,
+            TARGET_DB - 13.0
+            ));
+    end
+
+    // STF 4 dB over the noise from the second bound, power rise as the detector sees it
+    lead = stf_bound - band_bound - 4 * lag;
+    if (lead > 0) play(lead);
+    measure_start();
+    play(3 * lag);
+    for (int chain = 0; chain < CHAINS; chain++)
+      early[chain] = db(adc_power_sum[chain] / real'(adc_power_count));
+    play(lag);
+    signal_db[0] = level_db + 4.0;
+    signal_db[1] = level_db + 4.0;
+    signal_on = 1'b1;
+    play(lag);
+    measure_start();
+    play(9 * lag);
+    signal_on = 1'b0;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      rise[chain] = db(adc_power_sum[chain] / real'(adc_power_count)) - early[chain];
+      check(rise[chain] >= 3.0, $sformatf(
+            "chain %0d STF 4 dB over the noise rises by %0.2f dB at the ADC, at least 3",
+            chain,
+            rise[chain]
+            ));
+    end
+    noise_db = NOISE_DB;
+    cfg.manual_gain = 7'd64;
+  endtask
+
   // Hold a steady level 1 dB from the threshold on either side
   task automatic run_energy_level(input real level_db);
     int low_samples;
@@ -689,6 +819,25 @@ module tb_agc;
     run_floor_step(BW_8MHZ, 30.0, 20.0, 1.0);
     end_case();
     run_energy_level(45.0);
+
+    begin_case("energy_off");
+    run_energy_off();
+    end_case();
+
+    begin_case("start_reset");
+    for (int bw = BW_2MHZ; bw <= BW_8MHZ; bw++) begin
+      foreach (start_levels[level]) run_start(kd_bw_e'(bw), start_levels[level], 1'b0, 7'd64);
+    end
+    end_case();
+
+    begin_case("start_manual");
+    for (int bw = BW_2MHZ; bw <= BW_8MHZ; bw++) begin
+      run_start(kd_bw_e'(bw), 50.0, 1'b1, 7'd64);
+      run_start(kd_bw_e'(bw), 0.0, 1'b1, 7'd10);
+      run_start(kd_bw_e'(bw), 95.0, 1'b1, 7'd110);
+    end
+    end_case();
+
     run_bursts();
 
     // Manual gain
