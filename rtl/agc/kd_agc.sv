@@ -251,25 +251,31 @@ module kd_agc
 
   // Round quarter decibels to whole decibels
   function automatic logic signed [RSSI_W-1:0] quarter_to_signed_db(logic signed [QDB_W-1:0] qdb);
-    logic signed [QDB_W-1:0] whole;
+    logic signed [ QDB_W-1:0] whole;
+    logic signed [RSSI_W-1:0] result;
     whole = (qdb + QDB_W'(2)) >>> 2;
     if (whole > QDB_W'(127)) begin
-      return RSSI_W'(127);
+      result = RSSI_W'(127);
     end else if (whole < -QDB_W'(128)) begin
-      return RSSI_W'(-128);
+      result = RSSI_W'(-128);
+    end else begin
+      result = RSSI_W'(whole);
     end
-    return RSSI_W'(whole);
+    return result;
   endfunction
 
   function automatic logic [POWER_W-1:0] quarter_to_unsigned_db(logic signed [QDB_W-1:0] qdb);
     logic signed [QDB_W-1:0] whole;
+    logic [POWER_W-1:0] result;
     whole = (qdb + QDB_W'(2)) >>> 2;
     if (whole < 0) begin
-      return '0;
+      result = '0;
     end else if (whole > QDB_W'(255)) begin
-      return '1;
+      result = '1;
+    end else begin
+      result = POWER_W'(whole);
     end
-    return POWER_W'(whole);
+    return result;
   endfunction
 
 endmodule

@@ -15,21 +15,23 @@ module kd_power_db #(
 
   // Quarter decibels of 1 + (f + 0.5) / 32
   function automatic logic [3:0] fraction_db(logic [FRACTION_W-1:0] fraction);
+    logic [3:0] result;
     case (fraction)
-      5'd0: return 4'd0;
-      5'd1, 5'd2: return 4'd1;
-      5'd3, 5'd4: return 4'd2;
-      5'd5, 5'd6: return 4'd3;
-      5'd7, 5'd8: return 4'd4;
-      5'd9, 5'd10, 5'd11: return 4'd5;
-      5'd12, 5'd13, 5'd14: return 4'd6;
-      5'd15, 5'd16: return 4'd7;
-      5'd17, 5'd18, 5'd19: return 4'd8;
-      5'd20, 5'd21, 5'd22: return 4'd9;
-      5'd23, 5'd24, 5'd25, 5'd26: return 4'd10;
-      5'd27, 5'd28, 5'd29: return 4'd11;
-      default: return 4'd12;
+      5'd0: result = 4'd0;
+      5'd1, 5'd2: result = 4'd1;
+      5'd3, 5'd4: result = 4'd2;
+      5'd5, 5'd6: result = 4'd3;
+      5'd7, 5'd8: result = 4'd4;
+      5'd9, 5'd10, 5'd11: result = 4'd5;
+      5'd12, 5'd13, 5'd14: result = 4'd6;
+      5'd15, 5'd16: result = 4'd7;
+      5'd17, 5'd18, 5'd19: result = 4'd8;
+      5'd20, 5'd21, 5'd22: result = 4'd9;
+      5'd23, 5'd24, 5'd25, 5'd26: result = 4'd10;
+      5'd27, 5'd28, 5'd29: result = 4'd11;
+      default: result = 4'd12;
     endcase
+    return result;
   endfunction
 
   logic [     MSB_W-1:0] msb;

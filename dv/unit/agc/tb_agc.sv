@@ -122,6 +122,7 @@ module tb_agc;
   int unsigned sample_index = 0;
   real signal_db[CHAINS];
   bit signal_on = 1'b0;
+  bit spike_next = 1'b0;
   real adc_power_sum[CHAINS];
   int adc_power_count = 0;
 
@@ -169,7 +170,8 @@ module tb_agc;
           re += $pow(10.0, signal_db[chain] / 20.0) * tone_re;
           im += $pow(10.0, signal_db[chain] / 20.0) * tone_im;
         end
-        scale   = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        scale = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        if (spike_next) re += 4096.0 / scale;
         code_re = clip12(re * scale);
         code_im = clip12(im * scale);
         samples.re[chain] <= ADC_W'(code_re);
@@ -180,6 +182,7 @@ module tb_agc;
         adc_power_sum[chain] += real'(code_re * code_re + code_im * code_im);
       end
       adc_power_count++;
+      spike_next = 1'b0;
       sample_index++;
       @(posedge clk);
       samples.valid <= 1'b0;
@@ -640,6 +643,133 @@ module tb_agc;
     cfg.manual_gain = 7'd64;
   endtask
 
+  // Flush the unit while the loop acquires an STF
+  task automatic run_flush();
+    real level;
+    $display("tb_agc: flush during acquisition");
+    restart(BW_2MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 70.0;
+    signal_db[1] = 64.0;
+    signal_on = 1'b1;
+    play(2 * lag);
+    @(posedge clk);
+    agc_unit.flush <= 1'b1;
+    @(posedge clk);
+    agc_unit.flush <= 1'b0;
+    @(posedge clk);
+    check(!status.settled, "settled cleared by the flush");
+    play(8 * lag);
+    measure_start();
+    play(6 * lag);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      level = db(adc_power_sum[chain] / real'(adc_power_count));
+      check(level >= TARGET_DB - 3.0 && level <= TARGET_DB + 3.0, $sformatf(
+            "chain %0d level %0.2f dB after a flush during acquisition, target %0.0f",
+            chain,
+            level,
+            TARGET_DB
+            ));
+    end
+    signal_on = 1'b0;
+  endtask
+
+  // Play one clipped sample and look for a step of -6 dB on chain 0 within the next window
+  task automatic play_spike(output bit seen);
+    logic [GAIN_W-1:0] last_gain;
+    seen = 1'b0;
+    last_gain = status.gain[0];
+    spike_next = 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      play(1);
+      if (status.gain[0] != last_gain) begin
+        if (int'(status.gain[0]) - int'(last_gain) == -6) seen = 1'b1;
+        last_gain = status.gain[0];
+      end
+    end
+  endtask
+
+  // Clip one sample of a window below the target, in the start and in listen. A clipped window
+  // lies below the target only when the target is high, so the case raises it.
+  task automatic run_spike();
+    bit seen;
+    $display("tb_agc: one clipped sample in a window below the target");
+    restart(BW_2MHZ, -30.0);
+    cfg.agc_target_db = 7'd100;
+    play(16 + 3);
+    play_spike(seen);
+    check(seen, "clip step of 6 dB on a spike in the first start window");
+    play(80 * lag);
+    play_spike(seen);
+    check(seen, "clip step of 6 dB on a spike in listen");
+    cfg.agc_target_db = 7'($rtoi(TARGET_DB));
+    noise_db = NOISE_DB;
+  endtask
+
+  // Drive the reports to their limits
+  task automatic run_report_limits();
+    $display("tb_agc: report limits");
+
+    // No window yet, so the RSSI reads its lowest value
+    restart(BW_2MHZ, NOISE_DB);
+    status.freeze <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(status.rssi == -8'sd128, $sformatf(
+          "RSSI %0d dB before the first window, expected -128", status.rssi));
+    status.freeze <= 1'b0;
+
+    // A signal beyond the gain range reads the highest value
+    signal_db[0] = 130.0;
+    signal_db[1] = 130.0;
+    signal_on = 1'b1;
+    play(40 * lag);
+    check(status.gain[0] == 7'd0, $sformatf("index %0d at 130 dB, expected 0", status.gain[0]));
+    status.freeze <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(status.rssi == 8'sd127, $sformatf("RSSI %0d dB at 130 dB, expected 127", status.rssi));
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+
+    // Noise below 0 dB at the antenna
+    restart(BW_2MHZ, -30.0);
+    play(400 * lag);
+    check(status.gain[0] == 7'd127, $sformatf("index %0d at -30 dB, expected 127", status.gain[0]));
+    check(status.noise_floor_db == 0, $sformatf(
+          "noise floor %0d dB at -30 dB, expected 0", status.noise_floor_db));
+    status.freeze <= 1'b1;
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    symbol_db_sum  = 0.0;
+    play(4 * 5 * lag);
+    check(symbol_reports == 4 && status.symbol_power_db == 0, $sformatf(
+          "%0d symbol reports, last %0d dB at -30 dB, expected 4 at 0 dB",
+          symbol_reports,
+          status.symbol_power_db
+          ));
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+
+    // Chain 1 the stronger one in the data phase
+    restart(BW_2MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 40.0;
+    signal_db[1] = 50.0;
+    signal_on = 1'b1;
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    symbol_db_sum  = 0.0;
+    play(4 * 5 * lag);
+    check(symbol_reports == 4 && symbol_db_sum / 4.0 >= 48.5 && symbol_db_sum / 4.0 <= 51.5,
+          $sformatf(
+          "symbol power %0.1f dB with chain 1 at 50 dB and chain 0 at 40 dB", symbol_db_sum / 4.0));
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    noise_db  = NOISE_DB;
+  endtask
+
   // Hold a steady level 1 dB from the threshold on either side
   task automatic run_energy_level(input real level_db);
     int low_samples;
@@ -822,6 +952,18 @@ module tb_agc;
 
     begin_case("energy_off");
     run_energy_off();
+    end_case();
+
+    begin_case("flush");
+    run_flush();
+    end_case();
+
+    begin_case("spike");
+    run_spike();
+    end_case();
+
+    begin_case("report_limits");
+    run_report_limits();
     end_case();
 
     begin_case("start_reset");
