@@ -97,9 +97,9 @@ module kd_agc
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || !unit.enable) begin
         latest_detect[chain] <= QDB_FLOOR;
-      end else if (unit.enable && detect_valid[chain]) begin
+      end else if (detect_valid[chain]) begin
         latest_detect[chain] <= detect_power[chain];
       end
     end
@@ -127,11 +127,12 @@ module kd_agc
 
   assign status.settled = all_settled;
 
-  // Compare with the energy-detect threshold
+  // Compare with the energy-detect threshold. Energy detect is off while the unit is disabled,
+  // because cca_busy must be low while the receiver is stopped.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !unit.enable) begin
       status.energy_busy <= 1'b0;
-    end else if (unit.enable) begin
+    end else begin
       status.energy_busy <= strongest_detect > $signed({2'b00, cfg.ed_threshold_db, 2'b00});
     end
   end
@@ -250,25 +251,31 @@ module kd_agc
 
   // Round quarter decibels to whole decibels
   function automatic logic signed [RSSI_W-1:0] quarter_to_signed_db(logic signed [QDB_W-1:0] qdb);
-    logic signed [QDB_W-1:0] whole;
+    logic signed [ QDB_W-1:0] whole;
+    logic signed [RSSI_W-1:0] result;
     whole = (qdb + QDB_W'(2)) >>> 2;
     if (whole > QDB_W'(127)) begin
-      return RSSI_W'(127);
+      result = RSSI_W'(127);
     end else if (whole < -QDB_W'(128)) begin
-      return RSSI_W'(-128);
+      result = RSSI_W'(-128);
+    end else begin
+      result = RSSI_W'(whole);
     end
-    return RSSI_W'(whole);
+    return result;
   endfunction
 
   function automatic logic [POWER_W-1:0] quarter_to_unsigned_db(logic signed [QDB_W-1:0] qdb);
     logic signed [QDB_W-1:0] whole;
+    logic [POWER_W-1:0] result;
     whole = (qdb + QDB_W'(2)) >>> 2;
     if (whole < 0) begin
-      return '0;
+      result = '0;
     end else if (whole > QDB_W'(255)) begin
-      return '1;
+      result = '1;
+    end else begin
+      result = POWER_W'(whole);
     end
-    return POWER_W'(whole);
+    return result;
   endfunction
 
 endmodule
