@@ -92,11 +92,6 @@ module kd_rx_core
 
   kd_cfg_t cfg;
 
-  // Tie off the width check until the estimator reports it
-  assign chest_event.valid = 1'b0;
-  assign chest_event.tag = '0;
-  assign chest_event.event_code = EV_UNSUPPORTED;
-
   // Controller, registers and timebase
   kd_ctl #(
       .CHAINS(CHAINS),
