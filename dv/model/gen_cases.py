@@ -1918,7 +1918,7 @@ def expected_ldpc(case, item, result):
 
 # Cycles before rx_end within which a codeword's last data symbol must end to be counted
 CUT_COUNT_CYCLES = 770
-CYCLES_PER_SAMPLE = {2: 16, 4: 8, 8: 4}
+CYCLES_PER_SAMPLE = {1: 32, 2: 16, 4: 8, 8: 4}
 
 
 def cut_codewords(item, result):
