@@ -227,18 +227,7 @@ Missed targets and checks not run
    * - Top-level checks
      - The testbench checks RSSI and CFO against their values only in the ``levels_`` and
        ``vector_`` cases, and SNR and SFO only in the cases with ``quality`` lines, and elsewhere
-       for being known. It reads the duty counters without checking them
-       (``doc/testbench.rst``).
-       The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
-       them channel smoothing at the top level, the uplink indication of the ID
-       filter, unsupported STBC, MU and NDP PPDUs at the top level, the
-       ``IRQ_STATUS`` bits for carrier loss and overflow, collisions of the status registers and of the event and duty
-       counters with hardware updates, configuration other than ``LDPC_CFG``
-       and ``CTRL.LDPC_EN`` written during a PPDU and a pilot-table read while
-       the equalizer reads it.
-     - The testbench checks RSSI and CFO for being known, not for their values
-       (``doc/testbench.rst``). ``CTRL.RX_EN`` cleared during a BCC PPDU has no test
-       yet (``doc/test_plan.rst``).
+       for being known (``doc/testbench.rst``).
    * - Checks of the test plan's former open rows
      - Smoothing is shown at the top level only by delivery: no PPDU with both smoothing bits
        set is played on a channel where smoothing changes the bytes, and the ``rxv_snr``
