@@ -96,9 +96,8 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet`` or ``agc_start``
-     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``collide``, ``config``,
-       ``pilot_read``, ``events_clear`` or ``duty``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``agc_start``, ``collide``,
+       ``config``, ``pilot_read``, ``events_clear`` or ``duty``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
