@@ -37,6 +37,17 @@ Failing tests
        that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
        ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
        PPDU, which no test plays. Release 1.1 does not carry a fix.
+   * - ``top/registers``
+     - The testbench still expects the ``LDPC_CFG`` reset of three widths, 0x0005080B. With the
+       1 MHz cap in bits [28:24] the reset is 0x0B05080B (``doc/registers.rst``), and
+       ``reg_reset`` fails on that register alone.
+   * - ``top/sta_registers``
+     - The same as ``top/registers`` in the station build.
+   * - ``top/reg_read_back``
+     - The same reset check, and ``reg_read_back`` expects 0x001F1F1F from a write of ones to
+       ``LDPC_CFG``, which now reads 0x1F1F1F1F.
+   * - ``top/sta_reg_read_back``
+     - The same as ``top/reg_read_back`` in the station build.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
