@@ -24,10 +24,10 @@ module kd_ctl_back
     input logic                  data_ldpc,
 
     // Window bursts of a 1 MHz preamble
-    input logic                  narrow,
-    input logic                  window_issue,
-    input kd_sym_e               window_sym,
-    input logic      [TAG_W-1:0] window_tag,
+    input logic                narrow,
+    input logic                window_issue,
+    input kd_sym_e             window_sym,
+    input logic    [TAG_W-1:0] window_tag,
 
     // First RA filter event of a PPDU
     input logic             ra_accept,
@@ -142,7 +142,7 @@ module kd_ctl_back
   end
 
   assign flush_units = flush_now | flush_pending;
-  assign flush_busy  = |flush_units;
+  assign flush_busy = |flush_units;
 
   // Follow the window bursts of a 1 MHz preamble. A symbol there lasts 1,280 cycles and its work
   // about 150, so the SIG units and the estimator run for each burst only, from its start until

@@ -20,7 +20,7 @@ module kd_ctl_tables
 
     // Readers
     input kd_bw_e bw,
-    input logic   eq_enable,
+    input logic eq_enable,
     kd_table_if.ctl tables
 );
 

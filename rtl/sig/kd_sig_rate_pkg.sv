@@ -105,7 +105,8 @@ package kd_sig_rate_pkg;
           if (w == WIDTH_1MHZ && m == MCS_REPEAT) begin
             table_out[w][m][s] = FULL_NCBPS_W'(12 * (s + 1));
           end else begin
-            table_out[w][m][s] = (m > 9) ? '0 : FULL_NCBPS_W'(data_tones(w) * mcs_bits(m) * (s + 1));
+            table_out[w][m][s] = (m > 9) ? '0 :
+                FULL_NCBPS_W'(data_tones(w) * mcs_bits(m) * (s + 1));
           end
         end
       end
