@@ -274,8 +274,8 @@ follow from five cycles:
        ``doc/sync.rst``
    * - S
      - SIG report
-     - ``rxv_sig_valid`` in S + 2 for a good SIG, ``rx_end`` in S + 2 for a SIG CRC failure or a
-       PPDU refused at its SIG
+     - ``rxv_sig_valid`` in S + 2 for every SIG that passes its CRC, followed by ``rx_end`` in
+       S + 3 when the PPDU is refused at its SIG; ``rx_end`` in S + 2 for a SIG CRC failure
    * - E
      - the first cycle in which ``samples.index`` has reached the computed end
      - the cycle after the strobe of the sample at the computed end, which lies within two
