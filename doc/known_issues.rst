@@ -51,6 +51,17 @@ Failing tests
        lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
        within the testbench's 256 cycles, and the controller's checker then stopped the run
        (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
+   * - ``top/registers``
+     - The testbench still expects the ``LDPC_CFG`` reset of three widths, 0x0005080B. With the
+       1 MHz cap in bits [28:24] the reset is 0x0B05080B (``doc/registers.rst``), and
+       ``reg_reset`` fails on that register alone.
+   * - ``top/sta_registers``
+     - The same as ``top/registers`` in the station build.
+   * - ``top/reg_read_back``
+     - The same reset check, and ``reg_read_back`` expects 0x001F1F1F from a write of ones to
+       ``LDPC_CFG``, which now reads 0x1F1F1F1F.
+   * - ``top/sta_reg_read_back``
+     - The same as ``top/reg_read_back`` in the station build.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
