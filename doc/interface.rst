@@ -311,6 +311,11 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - ``rx_end_reason``
      - Stream
      - Receiver
+   * - LTF1 fails the width check against the configured width's sequence
+       (a PPDU of another width, such as a 2 MHz PPDU at a receiver set to 1 MHz)
+     - unsupported, with no ``rxv_sig_valid``
+     - nothing
+     - back in listen at once, before the SIG
    * - SIG CRC fails
      - SIG CRC
      - nothing
