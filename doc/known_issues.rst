@@ -40,6 +40,24 @@ Failing tests
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
+   * - ``top/random_ap_w4_s1``
+     - The case expects the foreign A-MPDUs of its mix to be delivered, because its
+       expected file predates the receiver-address filter on A-MPDUs (``doc/interface.rst``,
+       Filters). The RTL now filters them, so ``rx_end_reason``, ``event_count`` and
+       ``mpdu_missing`` fail. Played against the expected file that the model writes with
+       that filter, the test passes. The row goes once that file is in the tree.
+   * - ``top/random_sta_w4_s1``
+     - The case expects the foreign A-MPDUs of its mix to be delivered, because its
+       expected file predates the receiver-address filter on A-MPDUs (``doc/interface.rst``,
+       Filters). The RTL now filters them, so ``rx_end_reason``, ``event_count`` and
+       ``mpdu_missing`` fail. Played against the expected file that the model writes with
+       that filter, the test passes. The row goes once that file is in the tree.
+   * - ``top/random_ldpc_ap_w4_s1``
+     - The case expects the foreign A-MPDUs of its mix to be delivered, because its
+       expected file predates the receiver-address filter on A-MPDUs (``doc/interface.rst``,
+       Filters). The RTL now filters them, so ``rx_end_reason``, ``event_count`` and
+       ``mpdu_missing`` fail. Played against the expected file that the model writes with
+       that filter, the test passes. The row goes once that file is in the tree.
 
 Missed targets and checks not run
 ---------------------------------
