@@ -238,6 +238,17 @@ mutants step of ``.ci/run`` at commit ``dd1f728``, whose RTL is the final
 one, passed (``doc/test_plan.rst``, Continuous integration), but the outcome
 of each row in that run is not given here.
 
+The start queue of ``kd_mpdu``, the receiver-address filter on A-MPDUs and
+the 1 MHz cap of ``kd_ldpc`` moved rows M09, M10, M31, M35, M37 and M38, which
+were relocated to lines 416, 172, 195, 337, 317 and 113 and read there. M10
+and M38 needed a hand, because the nearest line of the same text was the reset
+of ``overflow_pending`` and the byte loop of ``keep_mask``. The ten rows of
+``kd_mpdu`` and ``kd_ldpc`` (M09, M10, M31 to M38) were then run alone with
+``dv/mutants/run_mutants.py --jobs 2 --only`` on the RTL with both changes: nine
+were killed by the tests of their rows and M31 survived and was proven
+equivalent by ``m31``, as before, in 1,433 s of CPU time. The other rows were
+not run again.
+
 .. list-table:: CPU time of the LDPC draw, two jobs, empty compiler cache
    :header-rows: 1
 
