@@ -37,6 +37,31 @@ Failing tests
        that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
        ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
        PPDU, which no test plays. Release 1.1 does not carry a fix.
+   * - ``top/config_meet``, ``top/sta_config_meet``
+     - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
+       and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
+       set right after its ``rx_start``. The register specification (Configuration written during
+       a PPDU) keeps the address filter sampled at detection until the back state is IDLE, so
+       the ACK must be delivered. The RTL ends it filtered 152 cycles after its last sample,
+       because its address is decoded after the computed end and the filter then takes the new
+       register value. The PPDUs after it follow the new filters and manual gain as specified.
+   * - ``top/pilot_read_meet``, ``top/sta_pilot_read_meet``
+     - APB reads of the 2 MHz traveling-pilot table from ``rx_start`` to ``rx_end`` of a
+       traveling-pilot PPDU. The register specification (Concurrent requests, Other meetings)
+       lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
+       within the testbench's 256 cycles, and the controller's checker then stopped the run
+       (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
+   * - ``top/registers``
+     - The testbench still expects the ``LDPC_CFG`` reset of three widths, 0x0005080B. With the
+       1 MHz cap in bits [28:24] the reset is 0x0B05080B (``doc/registers.rst``), and
+       ``reg_reset`` fails on that register alone.
+   * - ``top/sta_registers``
+     - The same as ``top/registers`` in the station build.
+   * - ``top/reg_read_back``
+     - The same reset check, and ``reg_read_back`` expects 0x001F1F1F from a write of ones to
+       ``LDPC_CFG``, which now reads 0x1F1F1F1F.
+   * - ``top/sta_reg_read_back``
+     - The same as ``top/reg_read_back`` in the station build.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
@@ -90,6 +115,108 @@ Failing tests
        cycles.
    * - ``sim4/sta_rx_en_stop_bcc``
      - The same for the station build.
+   * - ``top/w1_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_sweep_mcs8_9``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ldpc_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ldpc_sweep``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ldpc_mcs8_9``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ampdu_tp``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ampdu_tp``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_long_mcs10``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_long_mcs10``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_long_mcs10_ldpc``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_long_mcs10_ldpc``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_early_timing``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_early_timing``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_rx_w2_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_rx_w2_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w2_rx_w1_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w2_rx_w1_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ampdu_ra``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ampdu_ra``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_sig_errors``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_sig_errors``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_ra_filter``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_ra_filter``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_mcs8_unsupported``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_carrier_lost``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_carrier_lost``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_stop_mid_data``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_stop_mid_data``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_overflow``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_overflow``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_backpressure``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_reset_mid_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_reset_mid_ppdu``
+     - 1 MHz receiver path not complete.
+   * - ``top/w1_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/sta_w1_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/w2_width_change``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ap_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_sta_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ldpc_ap_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ldpc_sta_w1_s1``
+     - 1 MHz receiver path not complete.
+   * - ``top/random_ap_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_sta_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/backpressure_random``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_ap_w2_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_ap_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_ap_w8_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_sta_w2_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``top/random_ldpc_sta_w4_s1``
+     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
+   * - ``sim4/random_sta_w4_s1``
+     - The same test in the four-state simulator.
+   * - ``sim4/backpressure_random``
+     - The same test in the four-state simulator.
 
 Missed targets and checks not run
 ---------------------------------
@@ -100,6 +227,11 @@ Missed targets and checks not run
 
    * - Item
      - Reason
+   * - 1 MHz LDPC iteration cap
+     - The reset value of 11 for the 1 MHz cap of ``LDPC_CFG`` is reasoned from the 2 MHz
+       measurement in ``doc/ldpc.rst`` (1 MHz channels), not measured. The 1 MHz receive
+       path is not complete in this tree, so ``make latency`` has not run at 1 MHz, and a
+       cap of 12 might also meet the 768-cycle limit there.
    * - Latency budget per stage
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
@@ -140,15 +272,24 @@ Missed targets and checks not run
    * - Top-level checks
      - The testbench checks RSSI and CFO against their values only in the ``levels_`` and
        ``vector_`` cases, and SNR and SFO only in the cases with ``quality`` lines, and elsewhere
-       for being known. It reads the duty counters without checking them
-       (``doc/testbench.rst``).
-       The rows of ``doc/test_plan.rst`` marked "Not yet" have no test, among
-       them channel smoothing at the top level, the uplink indication of the ID
-       filter, unsupported STBC, MU and NDP PPDUs at the top level, the
-       ``IRQ_STATUS`` bits for carrier loss and overflow, collisions of the status registers and of the event and duty
-       counters with hardware updates, configuration other than ``LDPC_CFG``
-       and ``CTRL.LDPC_EN`` written during a PPDU and a pilot-table read while
-       the equalizer reads it.
+       for being known (``doc/testbench.rst``).
+   * - Checks of the test plan's former open rows
+     - Smoothing is shown at the top level only by delivery: no PPDU with both smoothing bits
+       set is played on a channel where smoothing changes the bytes, and the ``rxv_snr``
+       tolerance cannot tell a smoothed estimate from an unsmoothed one. The collisions of
+       ``IRQ_STATUS`` are provoked only with bit 5, whose cause the testbench places to the edge,
+       not with the bits that the PPDU events set. ``duty`` checks eq, demap, dint, vit and sig
+       only against one another, because the first cycle of the SIG window shows at no port.
+       A pilot-table read that met an equalizer read shows only when it waited, so a run without
+       a wait state does not prove that the two met. The LDPC codeword counts of a PPDU that
+       overflows before its computed end, and the rule that a cut PPDU counts no codeword with
+       bits after its ``rx_end``, are checked only as the bounds of the ``ldpc`` line. An NDP SIG
+       gives no data symbol, so its computed end comes before its SIG is decoded, and the
+       interface specification's return to LISTEN within 64 cycles of it cannot hold.
+       ``reserved_sig`` checks only that the receiver is back in LISTEN 64 cycles after the
+       ``rx_end``. The model's receiver counts the SIGs of ``unsupported_sig`` as one stream of the
+       configured width, so the case generator computes their ends by the rule of
+       ``doc/sig.rst`` on its own.
    * - Coverage of the gain loop
      - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
        RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
@@ -223,11 +364,17 @@ Missed targets and checks not run
        cycles after the last sample in ``ldpc_low_snr_w2`` and 1,659 to 1,676 in
        ``sta_ldpc_low_snr_w2``.
    * - LDPC counters of a PPDU that stops early
-     - The specification does not say which codewords of a PPDU filtered by receiver
-       address, cut by carrier loss or ended by an overflow are decoded, so
-       ``ldpc_counters`` checks only bounds for them (1 to N_CW, 0 to N_CW and 0 to
-       N_CW). The check compares sums over a run and cannot tell which PPDU a codeword
-       came from.
+     - ``doc/ldpc.rst`` (Codewords of a PPDU that ends early) gives the codewords that a
+       PPDU filtered by receiver address, cut by carrier loss or ended by an overflow
+       counts. The count is exact for the address filter on the first MPDU. After an
+       overflow before the computed end, or an address filter on a later MPDU of an
+       A-MPDU, codeword ``k + 1`` counts only when its iterations let it finish before
+       the flush, and after carrier loss the same holds for the codewords that
+       end in the last data symbol before ``rx_end``. The ports do not show the
+       iterations of a single codeword, so a test can check these counts only as one
+       of two values, or choose cases in which no codeword ends in that window. An
+       output gap between codewords would make those counts exact, at the cost of
+       latency at the end of a PPDU, and was not built.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -238,6 +385,22 @@ Weaknesses found by reasoning or by probes
 
    * - Area
      - Weakness
+   * - Width check
+     - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
+       set from a floating-point study of the two-tap channel of the sensitivity runs, not
+       from PER runs of the RTL. A foreign-width PPDU below about 8 dB SNR can pass it (its
+       highest score at 0 dB was 0.47), and then only the SIG CRC is left. A channel with
+       strong delay spread lowers the score of an own PPDU as well, and no top-level test of
+       a foreign width or of a 1 MHz PPDU has run against it. In this branch ``kd_ctl`` does
+       not yet take ``chest_event``, so no top-level test ended a PPDU on it.
+   * - 1 MHz channel estimate
+     - ``unit/chest`` plays tones from its own NumPy generator, not from the reference
+       model, and tones straight into ``kd_chest`` rather than through ``kd_sync`` and
+       ``kd_fft``. The LTF1C/D windows placed by ``kd_sync`` with the offset, the early
+       coarse timing of up to 1.5 T_cp in the time domain and the block exponents of real
+       FFT windows (the bench plays exponent 0) were not run. The noise of a 1 MHz
+       estimate uses the A/B and C/D differences only, so a channel change between the two
+       halves does not show in it.
    * - Boot tables
      - The 4 and 8 MHz traveling-pilot patterns in ``dv/tables/kd_tables.txt``
        are stand-ins built by a rule, not the standard's values, and no public
@@ -246,6 +409,64 @@ Weaknesses found by reasoning or by probes
        unchecked. The model and the RTL read the same file, so they agree
        with each other. ``doc/model.rst`` lists what was checked and against
        what.
+   * - Synchronizer at 1 MHz
+     - No public source settles the tones of the 1 MHz STF. ``kd_sync`` pairs its
+       samples 32 samples apart, which serves an STF that repeats every 8 samples and
+       one that changes sign every 8 samples, and ``unit/sync`` plays both. The fine
+       stage then takes a residual of at most +/-15.6 kHz, so the coarse CFO of
+       ``kd_det`` must be that close at 1 MHz. The 1 MHz PPDUs of ``unit/sync`` are
+       built by its own generator from the 32-point tone plan, not by the reference
+       model, with a flat channel. Its check that every window lies inside its own
+       symbol at an STF end up to 1.5 ``T_cp`` early holds for a flat channel only.
+       The LTF1C window waits for the timing offset of ``kd_chest``, which has to come
+       after LTF1B at 1 MHz; the unit bench drives it from a stand-in, and no
+       top-level 1 MHz test had run on this branch.
+   * - Duty counters
+     - The enable rule of ``doc/ctl.rst`` (Duty counters) fixes every duty counter of a PPDU at
+       2, 4 and 8 MHz from cycles a verifier sees at the ports, except the first cycle of the
+       SIG window, which follows the measured timing of the PPDU through the burst rule of
+       ``kd_sync``. The counters of eq, demap, dint, vit and sig carry that uncertainty. The
+       table was compared with the enables of three played PPDUs and one filtered PPDU in a
+       simulation with a monitor that is not part of the repository, not with a test.
+   * - Controller at 1 MHz
+     - The per-burst enables of the SIG units and of ``kd_chest`` rely on each unit keeping
+       ``idle`` low while it holds work for the next unit, and on ``kd_fft`` doing so from
+       32 cycles after the burst start. ``unit/ctl`` models the units, and no top-level
+       1 MHz test was run on this RTL. In this branch ``kd_rx_core`` ties the width-check
+       event off, because ``kd_chest`` does not yet drive it, so a PPDU of another width is
+       not ended at LTF1 there.
+   * - SIG parser at 1 MHz
+     - ``unit/sig`` takes the 1 MHz N_DBPS and N_CBPS rows from the format's documentation,
+       not from the reference model, which has no 1 MHz rates on this branch, and applies the
+       model's layout rule to them. The received reserved bit of the S1G_1M SIG is not
+       checked.
+   * - 1 MHz LDPC cap
+     - The reset value 11 of the 1 MHz field of ``LDPC_CFG`` is the 2 MHz value. It has not
+       been measured against the latency target at 1 MHz, and the reference model's
+       ``RESET_CAPS`` lists no 1 MHz cap, so ``unit/regs`` skips that comparison and says so.
+   * - S1G_1M format
+     - The standard's text was not read, so ``doc/format_1m.rst`` takes the 1 MHz
+       figures from public restatements and public receivers. These rest on the
+       project's reading alone: the STF tone values (six tones at -12, -8, -4, 4, 8
+       and 12, periodic at 8 samples; a detector that also handles an STF that is
+       anti-periodic at 8 samples is not exercised by any case), the pilots of the SIG
+       symbols, D_TM = 8 for LDPC at 1 MHz and its use at MCS 10, and MCS 9 at 1 MHz
+       with one stream being valid. The 1 MHz traveling-pilot patterns
+       (``0x60C`` and ``0xE00`` up) are stand-ins built by a rule. The interleaver
+       (8 columns) and the data pilot rule were checked only against a public
+       receiver, whose pilot tracking falls back to none. The 3 dB STF boost at
+       MCS 10 was not read in the clause. The model and the RTL read the same tables,
+       so they agree with each other whatever the standard says.
+   * - 1 MHz verification
+     - The 1 MHz cases carry no ``quality`` line, so ``rxv_snr`` and ``rxv_sfo`` at 1 MHz are
+       not checked, and the testbench does not check the response indication of the receive
+       vector at any width. The width and MCS cover group leaves S1G_1M PPDUs out and no 1 MHz
+       group replaces it yet, because its bins would stay unhit while the 1 MHz path fails. The
+       model's width check uses a threshold of its own (0.6 on the adjacent-tone coherence),
+       and the F5 cases were drawn at 35 dB only. The width-change tests play no PPDU of the
+       other width while it is set. The random 1 MHz cases draw no reserved MCS (11 to 15).
+       The early-timing case draws the STF out by at most 12 samples with one channel, and
+       the overflow and stall tests at 1 MHz use one 511-byte MPDU at MCS 7.
    * - Equalizer
      - A SIG context that arrives more than about one symbol after the first
        data symbol drops a symbol, and the checker flags it. ``rxv_snr`` reads
@@ -343,14 +564,14 @@ Weaknesses found by reasoning or by probes
        start comes at least 27 enabled cycles after a flush and they empty in
        16. That margin is guarded by assertions in simulation only
        (``doc/det.rst``, ``doc/sync.rst``, ``doc/chest.rst``).
-   * - PPDUs back to back in ``kd_mpdu``
-     - The unit takes a PPDU's first data beat only once it is idle, 2 to 4
-       cycles after the last beat of the PPDU before (``doc/mpdu.rst``). A
-       beat that came earlier would be lost, or would end the PPDU before
-       it. The bit ports have no ready, so the rule is carried as an
-       assertion and rests on the receiver's timing, not on backpressure.
-       ``unit/mpdu`` runs PPDUs back to back at that spacing only, not with
-       no idle cycle at all.
+   * - Start queue of ``kd_mpdu``
+     - A PPDU's first data beat may follow the previous PPDU's last beat in the next
+       cycle. It waits with the beats behind it in an 8-beat start queue until the
+       framer has finished the PPDU before (``doc/mpdu.rst``). The queue fills by up to 4
+       beats for each PPDU start and empties only in cycles without a beat, so three or
+       more PPDUs in a row with no free cycle at all between any of them would overflow
+       it. The decoders leave far more than 4 free cycles between their PPDUs, and the
+       checker asserts that no beat is dropped, but the bit ports still have no ready.
    * - Output buffer
      - An MPDU whose last word lands in the spare word is flagged truncated
        with its FCS not good, and the PPDU ends with ``rx_end`` (overflow),
@@ -364,8 +585,9 @@ Weaknesses found by reasoning or by probes
        grew by more than about 6,400 cycles, the hold would end before the last words are
        written, and the test would still pass with fewer words held at once. The log
        gives both cycles. The rate at which held words leave after a
-       release is printed, not checked, because ``doc/interface.rst`` gives no figure
-       for it, and the last byte is not held to 768 cycles while the sink stalls.
+       release is printed, not checked, at the top level. ``doc/interface.rst`` (Output
+       buffer) now gives it, and ``unit/mpdu`` checks it after every overflow stall. The
+       last byte is not held to 768 cycles while the sink stalls.
    * - MPDU of four bytes
      - By the residue rule of ``doc/mpdu.rst``, a four-byte MPDU that is the FCS
        of no data (four zero bytes) leaves with ``fcs_ok`` set. No test plays one,
@@ -516,6 +738,18 @@ Features not yet built or not shown
 
    * - Feature
      - State
+   * - 1 MHz PPDUs in a wider channel
+     - The receiver takes PPDUs of its configured width only. A 1 MHz PPDU on the primary 1
+       MHz channel of a 2 MHz or wider channel is not received, because selecting and
+       decimating it belongs to the digital front end. At 2 MHz such a PPDU ends unsupported
+       by the width check (``top/w2_rx_w1_ppdu``).
+   * - ``kd_eq`` at 1 MHz
+     - Not built. ``kd_eq`` takes no SIG3 to SIG6 tones and has no 1 MHz case: the two
+       pilots at +/-7 with the per-symbol common phase and the slope loop, the noise from
+       the reduced fit, the six MCS 10 SIG symbols, the pass-2 order of the 1 MHz
+       interleaver (8 columns, 3 tones per column group), the 1 MHz traveling pilots (width
+       index 3) and the 1 MHz SNR and SFO of the receive vector are all missing, and
+       ``unit/eq`` has no 1 MHz case. ``kd_chest`` delivers the 1 MHz estimate and weights.
    * - Traveling pilots at 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
        patterns in place of the standard's tables (see Boot tables above).

@@ -18,8 +18,8 @@ transfer completes. A transfer can start in the first cycle after reset.
 
 * an address that is not in the map below, including any address with ``PADDR[1:0]`` not zero,
 * a write to a read-only register,
-* a write to ``CHAN`` with a width the build lacks (the access-point build refuses 3, the
-  station build refuses 2 and 3),
+* a write to ``CHAN`` with a value that is no width of the build (the access-point build refuses
+  3, 5, 6 and 7, the station build also refuses 2),
 * a write to any table unless the receiver is disabled and idle, which means ``CTRL.RX_EN`` is 0,
   the front state is LISTEN, the back state is IDLE and no PPDU is outstanding (``STATUS`` bits
   4 and 0 to 3 show this).
@@ -52,7 +52,7 @@ Register map
      - CHAN
      - RW
      - 0x00000000
-     - [1:0] channel width (0: 2 MHz, 1: 4 MHz, 2: 8 MHz)
+     - [2:0] channel width (0: 2 MHz, 1: 4 MHz, 2: 8 MHz, 4: 1 MHz)
    * - 0x00C
      - ID_MATCH0
      - RW
@@ -137,7 +137,7 @@ Register map
    * - 0x04C
      - LDPC_CFG
      - RW
-     - 0x0005080B
+     - 0x0B05080B
      - LDPC iteration cap of each width
    * - 0x050
      - LDPC_CODEWORDS
@@ -154,6 +154,11 @@ Register map
      - RO
      - 0x00000000
      - LDPC iterations summed over the decoded codewords
+   * - 0x05C
+     - RXV3
+     - RO
+     - 0x00000000
+     - Receive vector, format
    * - 0x080 + 4u
      - DUTY[u]
      - RO
@@ -190,7 +195,7 @@ BUILD
      - 2
      - 1
    * - [9:8]
-     - Widest channel (``CHAN`` coding)
+     - Widest channel of 2 MHz and up (``CHAN`` coding). Both builds also receive 1 MHz.
      - 2
      - 1
    * - [7:4]
@@ -227,7 +232,7 @@ CTRL
    * - 2
      - RA_FILTER
      - 0
-     - Drop unaggregated frames addressed to another station
+     - Drop PPDUs addressed to another station, by the rule of the Filters section
    * - 3
      - SMOOTHING
      - 0
@@ -308,13 +313,17 @@ from the next PPDU on.
    * - [20:16]
      - Iteration cap at 8 MHz
      - 5
+   * - [28:24]
+     - Iteration cap at 1 MHz
+     - 11
 
 A higher cap lengthens the decoding of a codeword that does not converge. The reset values are
 the caps that the receive latency of the interface specification is given for. The 2 MHz reset
 is 11 rather than 12 because the station decoder takes 48 cycles per iteration of a 1,944-bit
 codeword at rate 1/2, and a codeword that reaches the cap with its checks holding takes as many
 again for the check pass. At a cap of 12 such a codeword ends a 2 MHz PPDU in the station build
-after more than 768 cycles.
+after more than 768 cycles. The 1 MHz reset of 11 is the 2 MHz value and has not yet been measured
+against the latency target at 1 MHz.
 
 STATUS
 ~~~~~~
@@ -338,8 +347,9 @@ STATUS
 IRQ_STATUS, IRQ_ENABLE and ERR_STATUS
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status bit is set in the
-cycle after its cause and cleared by writing 1 to it.
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status bit is set by its
+cause and cleared by writing 1 to it. `Concurrent requests`_ gives the cycle in which each bit is
+set and what happens when a write meets it.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +410,7 @@ the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``
      - Bandwidth as coded in the SIG
    * - RXV0
      - 15
-     - Format (0 S1G_SHORT, 1 S1G_LONG)
+     - 1 for S1G_LONG, 0 for S1G_SHORT and S1G_1M
    * - RXV0
      - 16
      - Aggregation
@@ -449,13 +459,18 @@ the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``
    * - RXV2
      - 31
      - NDP
+   * - RXV3
+     - [1:0]
+     - Format (0 S1G_SHORT, 1 S1G_LONG, 2 S1G_1M)
 
-The SIG fields NSTS and LDPC extra symbol are not mirrored.
+The SIG fields NSTS and LDPC extra symbol are not mirrored. An S1G_1M SIG has no bandwidth, uplink
+or ID field, and those fields read 0.
 
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits wide and saturates at 0xFFFFFFFF. Duty counter u counts the cycles in
+Every counter is 32 bits wide and saturates at 0xFFFFFFFF. `Concurrent requests`_ gives the cycle
+in which each counter counts and the outcome of a clear or a read in that cycle. Duty counter u counts the cycles in
 which the enable of unit u is high, in the order agc, ring, det, sync, fft, chest, eq, demap,
 dint, vit, sig, mpdu, ldpc. The post-FFT duty is the sum of counters 5 to 12. For an LDPC PPDU
 the LDPC decoder (counter 12) runs in place of the deinterleaver and the Viterbi decoder
@@ -483,6 +498,14 @@ delivers its hard decisions, and the PPDU goes on.
 The damage shows as ``fcs_ok`` low on the MPDU that holds the wrong bits, or as a failed CRC of an
 A-MPDU delimiter, after which the next MPDU is found by the signature scan (``resync``). The
 average iteration count is LDPC_ITERATIONS divided by LDPC_CODEWORDS.
+
+A PPDU that ends before all its codewords are decoded counts only the codewords that the
+decoder reported before the receiver stopped it. A PPDU dropped by the receiver-address
+filter on its first MPDU counts its first codeword only. One that overflows before its
+computed end counts the codewords up to the one that carried the overflow, and perhaps the
+next. One cut by carrier loss counts those decoded before the loss was decided. A PPDU that
+overflows after its computed end, or during which ``CTRL.RX_EN`` is cleared, counts all its
+codewords. The exact rule is in ``doc/ldpc.rst`` (Codewords of a PPDU that ends early).
 
 .. list-table::
    :header-rows: 1
@@ -518,24 +541,33 @@ until you write them.
      - Table
      - Bits
    * - 0x400 + 0x80 f + 4 k
-     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 17 in
+     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 18 in
        ``kd_sig_field_e`` order
      - [5:0] offset of the first air bit, [11:8] width
    * - 0x500
-     - SIG CRC
+     - CRC of the 48-bit SIG and SIG-A
      - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits
+   * - 0x504
+     - CRC of the 36-bit S1G_1M SIG
+     - as 0x500
+   * - 0x580 + 4 k
+     - SIG layout of S1G_1M, field k = 0 to 18
+     - as 0x400
    * - 0x600 + 4 w
-     - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz)
+     - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz, 3 1 MHz)
      - [5:0] count, 1 to 32
    * - 0x800 + 0x200 w + 0x10 m + 4 j
-     - Pilots 2j and 2j+1 of pattern m of width w
+     - Pilots 2j and 2j+1 of pattern m of width w (w as for the pattern count, so 1 MHz at 0xE00)
      - [8:0] pilot 2j, [24:16] pilot 2j+1, signed subcarrier indices
 
-Addresses 0x448 to 0x47F, 0x4C8 to 0x4FF, 0x504 to 0x5FF, 0x60C to 0x7FF and 0xE00 up are
-unmapped. Unused bits read as 0.
+Addresses 0x44C to 0x47F, 0x4CC to 0x4FF, 0x508 to 0x57F, 0x5CC to 0x5FF and 0x610 to 0x7FF are
+unmapped. Unused bits read as 0. A layout entry of width 0 marks a field that the format does not
+have, and field 18 is the reserved bit of the S1G_1M SIG, which the receiver does not check. The
+controller gives the SIG parser the CRC entry of the configured width, 0x504 at 1 MHz and 0x500 at
+the other widths.
 
 The boot table shipped in ``dv/tables/kd_tables.txt`` holds stand-in traveling-pilot patterns
-for 4 and 8 MHz (widths 1 and 2 at 0xA00 and 0xC00). They were built by a rule, not taken from
+for 4, 8 and 1 MHz (widths 1, 2 and 3 at 0xA00, 0xC00 and 0xE00). They were built by a rule, not taken from
 the standard, and must be replaced by the standard's patterns before you use the receiver at
 those widths with traveling pilots. ``doc/model.rst`` lists which rows of the file were checked
 against a statement of the standard.
@@ -543,24 +575,109 @@ against a statement of the standard.
 Concurrent requests
 -------------------
 
+A transfer's access cycle is the cycle in which ``PSEL``, ``PENABLE`` and ``PREADY`` are high. A
+write takes effect at the clock edge that ends its access cycle, and a read returns the value
+that the register holds during its access cycle. A hardware update also takes effect at the edge
+that ends one cycle, called its update cycle below.
+
+.. list-table:: Update cycles
+   :header-rows: 1
+
+   * - Update
+     - Update cycle
+   * - IRQ_STATUS bits 0 to 4 set
+     - The cycle of the port pulse that sets the bit (``rx_start``, ``rxv_sig_valid`` or
+       ``rx_end``)
+   * - IRQ_STATUS bit 5 and ERR_STATUS bit 0 set
+     - The cycle after the chain-1 strobe
+   * - ERR_STATUS bits 1 and 2 set
+     - The cycle before the ``rx_end`` of the PPDU that the controller ends, once that PPDU's
+       ``rx_start`` has been given
+   * - Event counter 0 counts
+     - The detection cycle, two cycles before the PPDU's ``rx_start`` (later when the
+       ``rx_start`` is held behind an earlier PPDU)
+   * - Event counters 1 to 6 count
+     - The cycle of the ``rx_end`` pulse
+   * - Duty counter u counts
+     - Every cycle in which the enable of unit u is high
+   * - LDPC counters count
+     - The cycle of the decoder's codeword report, which no port shows
+
+A status bit therefore reads set from the cycle after its update cycle, and ``irq`` rises in that
+cycle too. A transfer meets an update when the update cycle is the transfer's access cycle, with
+these outcomes.
+
 .. list-table::
    :header-rows: 1
 
-   * - Requests in one cycle
+   * - Meeting in one cycle
      - Outcome
-   * - Hardware sets a bit of IRQ_STATUS or ERR_STATUS while an APB write clears it
-     - The bit ends set. Bits the hardware does not set are cleared as written.
-   * - An event, enabled cycle or LDPC codeword is counted while COUNT_CLEAR is written with
-       bit 0 set
-     - The counter ends at 0, so that count is lost.
+   * - A bit of IRQ_STATUS or ERR_STATUS set by hardware, and a write of 1 to that bit
+     - The bit ends set, so the event is never lost. The other bits written with 1 are cleared.
+   * - A counter's increment and a write to COUNT_CLEAR with bit 0 set
+     - The clear wins. The counter ends at 0 and the increment of that cycle is lost. Every
+       update from the next cycle on is counted.
+   * - A counter's increment or a status bit set, and a read of that register
+     - The read returns the value without the update. The next read shows it.
+
+For example, a read with access cycle r after a clear with access cycle c returns the updates
+of cycles c + 1 to r - 1, so the duty counter of a unit that is enabled throughout reads
+r - c - 1. A codeword report in cycle t shows first in a read with access cycle t + 1 or later. It
+survives a clear with access cycle t - 1 or earlier and is lost to a clear with access cycle t
+or later. An event whose update cycle falls before the access cycle of a status clear is cleared
+with it, even when you have not read it yet, so read IRQ_STATUS and write back exactly the bits
+that you read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Other meetings
+     - Outcome
    * - The equalizer reads the pilot table while an APB transfer needs it
-     - The equalizer is served and ``PREADY`` stays low. A read of the pilot table needs one
-       free RAM cycle, which it takes in the setup phase when it can, and a write needs one free
-       cycle for the read and one for the write of its 72-bit word. The transfer therefore waits
-       one cycle for each equalizer read that takes its cycle, and completes with no wait state
-       when the equalizer is quiet.
+     - The equalizer reads the table whenever it waits for the tones of the next symbol, mostly
+       the same word again. A transfer takes the RAM in any cycle in which the equalizer repeats
+       its last read, and the equalizer gets the held copy of that word. A read of the pilot
+       table therefore completes in its first access cycle or waits exactly one cycle, and a
+       write, allowed only while the receiver is idle, waits at most two cycles. The data read
+       is the table's content, whatever the equalizer does.
    * - An APB write to a configuration register during a PPDU
-     - The register changes at once and is read back, but the datapath keeps the configuration
-       sampled at detection until the front state is back in LISTEN. ``CTRL.LDPC_EN`` and the
-       caps of LDPC_CFG sampled at detection also hold for every codeword of the PPDU that is
-       decoded after that.
+     - See `Configuration written during a PPDU`_.
+
+Configuration written during a PPDU
+-----------------------------------
+
+A write to a configuration register changes it at once, and a read returns the new value from
+the next cycle. The receiver samples every configuration register in the detection cycle of a
+PPDU and receives that PPDU with the sampled values, also in the decoding that follows its
+computed end. A write whose access cycle is the detection cycle is not sampled for that PPDU.
+The units that run while the receiver listens (the gain loop, energy detect and the detector)
+take the register values again as soon as the front state is back in LISTEN, which is at the
+computed end, or at once after a SIG failure or a carrier loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register and field
+     - A write during a PPDU takes effect
+   * - CTRL.RX_EN
+     - When the PPDU's front state is back in LISTEN. The PPDU completes with its ``rx_end``.
+   * - CTRL.ID_FILTER, ID_MATCH0, ID_MATCH1, CTRL.SMOOTHING, CTRL.LDPC_EN, CARRIER_CFG
+     - From the next detection
+   * - CTRL.RA_FILTER, MAC_LO, MAC_HI, LDPC_CFG
+     - From the next detection. The PPDU keeps the values sampled at its detection until the
+       back state is IDLE, so a short frame whose address is decoded after the computed end is
+       filtered by them, and every LDPC codeword of the PPDU, also one decoded after the
+       computed end, runs with the sampled cap.
+   * - CHAN
+     - From the cycle that the front state is back in LISTEN, for listening, and from the next
+       detection for the PPDU
+   * - CTRL.AGC_EN, AGC_CFG (target, manual gain and energy-detect threshold), DET_CFG
+     - From the cycle that the front state is back in LISTEN. During the PPDU the gain is
+       frozen, and energy detect uses the threshold sampled at detection.
+   * - IRQ_ENABLE
+     - At once, so ``irq`` follows in the cycle after the access cycle
+   * - COUNT_CLEAR
+     - At once, as described above
+
+Writes to the tables are refused during a PPDU (see `Access rules`_), and reads of the tables
+are answered at any time.

@@ -49,6 +49,8 @@ Running a test
 ``make test`` builds both receivers with the testbench and runs every line of
 ``dv/tests/tests.txt``, followed by the capture check. A line of that list reads
 ``<name> <build> <case stem> <plusargs>``, where the build is ``ap`` or ``sta``.
+A line that carries ``+make_test_only`` runs in ``make test`` but not in ``make coverage``,
+which is the run CI makes. The runner takes the tag off before it starts the test.
 To run one test by hand, build once from the repository root and start the
 binary with the test's plusargs::
 
@@ -94,7 +96,8 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet`` or ``agc_start``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``agc_start``, ``collide``,
+       ``config``, ``pilot_read``, ``events_clear`` or ``duty``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -145,6 +148,10 @@ line. The test then fails on its exit status.
    * - ``+reset_line=<n>``
      - middle of the first PPDU
      - Sample line at which the ``reset`` scenario asserts ``rst_n``
+   * - ``+chan_between=<n>``
+     - off
+     - The ``play`` scenario writes ``n`` to ``CHAN`` after each play but the last, waits 64
+       sample lines and writes the case's own ``CHAN`` value back
    * - ``+reset_on_stream``
      - off
      - The ``reset`` scenario asserts ``rst_n`` once the sink holds 8 bytes of an
@@ -191,6 +198,13 @@ line. The test then fails on its exit status.
      - off
      - Enables every interrupt after the boot and checks ``irq`` and ``IRQ_STATUS``
        after each ``rx_end``
+   * - ``+ctrl_set=<hex>``, ``+ctrl_clear=<hex>``
+     - 0, 0
+     - Bits set and cleared in the case's ``CTRL`` write
+   * - ``+front_after_end=<letters>``
+     - none
+     - One letter per PPDU of the case for the ``front_after_end`` check: ``S`` asleep to the
+       computed end, ``L`` back in listen, ``-`` not checked
    * - ``+echo``
      - off
      - The behavioural receiver answers in place of the device
@@ -201,8 +215,8 @@ line. The test then fails on its exit status.
 Stimulus
 --------
 
-The sample player strobes ``adc<c>_valid`` every 16, 8 or 4 cycles, as the width in
-the case's ``CHAN`` write gives, with both chains in the same cycle. A case with one
+The sample player strobes ``adc<c>_valid`` every 32, 16, 8 or 4 cycles, as the width in
+the case's ``CHAN`` write gives (1, 2, 4 or 8 MHz), with both chains in the same cycle. A case with one
 chain plays the same samples into chain 1 of the access-point build. Between and
 after plays the antenna signal is zero unless ``+pad_noise`` is given.
 
@@ -278,7 +292,8 @@ the specification, never from the receiver.
    * - ``sig_valid``, ``sig_format``, ``sig_bw``, ``sig_mcs``, ``sig_length``,
        ``sig_aggregated``, ``sig_short_gi``, ``sig_id``, ``sig_uplink``
      - One ``rxv_sig_valid`` for every PPDU whose SIG passes, none for a SIG CRC
-       failure, and each field at the pulse
+       failure or a PPDU of another width (``unsupported`` with ``nsym 0`` in the ``.exp``
+       file), and each field at the pulse. ``rxv_format`` is 2 and ``rxv_bw`` 0 for S1G_1M.
    * - ``sig_known``
      - Sequence number, RSSI and CFO known at ``rxv_sig_valid``
    * - ``sig_hold``, ``quality``
@@ -391,8 +406,8 @@ the specification, never from the receiver.
    * - ``meet_count_clear``
      - After each clear the LDPC counters hold at most the one report after it, with
        iterations from 1 to 16 and failures at most the codewords. A clear two or more edges
-       before the first read that shows a report leaves that report counted, and a clear at
-       that read's edge or later leaves it lost.
+       before the first read that shows a report leaves that report counted, and a clear one
+       edge before that read or later, which meets the report or follows it, leaves it lost.
    * - ``meet_rx_en``
      - ``STATUS`` reads idle 64 cycles after the ``rx_end`` of a PPDU that met a cleared
        ``CTRL.RX_EN``
@@ -416,6 +431,56 @@ the specification, never from the receiver.
        1.5 periods clips, or when some such window lies more than 2.2 dB over the target and the
        loop has lowered the index by the end of the STF. Other STFs are printed with their
        window powers and not checked. A run that sees no attacked STF fails.
+   * - ``sig_smoothing``
+     - ``rxv_smoothing`` at ``rxv_sig_valid`` equals the SIG smoothing bit of the case (``smooth``
+       in the ``.exp`` file)
+   * - ``front_after_end``
+     - With ``+front_after_end``, ``STATUS`` read 64 cycles after the ``rx_end`` of a PPDU marked
+       ``S`` shows the front state SLEEP with ``cca_busy`` set and no PPDU outstanding, and the read
+       ends at least 64 cycles before the computed end. For ``L`` it shows LISTEN with no PPDU
+       outstanding.
+   * - ``lone_strobe``
+     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5 show in a read one edge after
+       the edge that samples a chain-1 strobe without chain 0 and not in a read at that edge,
+       ``irq`` follows them with only bit 5 enabled, and 32 such strobes in the data field of a
+       PPDU leave it received and ``ERR_STATUS`` at 1
+   * - ``collide_status``
+     - In ``collide``, a write of 1 to that bit that takes effect 2, 1 or 0 edges before the edge
+       that samples the strobe leaves the bit set, and one 1 or 2 edges after it leaves the bit
+       clear. A write of 0x3F to ``IRQ_STATUS`` in the strobe's edge, after a good PPDU, leaves
+       only bit 5.
+   * - ``collide_timing``
+     - Each timed transfer of ``collide`` took its planned number of edges without ``PSLVERR``
+   * - ``events_clear``
+     - In ``events_clear``, ``EVENT[0]`` reads 1 after a ``COUNT_CLEAR`` whose access cycle is the
+       cycle before the detection cycle (two cycles before ``rx_start``) and 0 after one in that
+       cycle or the next. ``EVENT[1]`` reads 1 after a clear in the cycle before the ``rx_end`` of a
+       good PPDU and 0 after one in the ``rx_end`` cycle or the next. A read of ``EVENT[1]`` in the
+       ``rx_end`` cycle returns 0 and one in the next cycle 1.
+   * - ``duty``
+     - In ``duty``, each duty counter against the enabled cycles that ``doc/ctl.rst`` (Duty
+       counters) gives for one PPDU, with a read at access cycle r after a clear at access cycle c
+       counting cycles c + 1 to r - 1. In listen alone agc, ring and det count every cycle and the
+       others none. For each PPDU, with D two cycles before ``rx_start``, S two cycles before
+       ``rxv_sig_valid`` (or before ``rx_end`` for a PPDU refused at its SIG) and Q two cycles after
+       ``rx_end``: agc and ring count every cycle, and det every cycle but D + 1 to E, where E must
+       lie within 2 samples of the true end. sync, fft and chest count D to Q (D to S + 2 when
+       refused), mpdu S + 1 to Q, and ldpc S + 1 to Q for LDPC and nothing for BCC. eq and demap
+       read alike, and so do dint and vit. Because the SIG window's first cycle shows at no port,
+       dint equals eq for BCC and is Q - S below it for LDPC, and sig is Q - S - 2 below eq, or one
+       above it when refused. A refused PPDU counts no mpdu or ldpc cycle.
+   * - ``drain_rate``
+     - After ``tready`` rises from a low run of 256 cycles or more, beats leave in consecutive
+       cycles at least until every word of the PPDUs whose ``rx_end`` came 3 cycles or more
+       before the rise has left. Skipped, with a note, after a reset or when a PPDU ended for
+       carrier loss or overflow, whose MPDU lengths are open.
+   * - ``meet_config``
+     - In ``config``, the gain index of every chain holds its value at ``rx_start`` until 64 cycles
+       before the computed end of the PPDU that met the writes, and is 58 at the ``rx_start`` of
+       the last PPDU
+   * - ``pilot_read``
+     - In ``pilot_read``, every traveling-pilot word of the case's width reads its booted value,
+       with no wait state in listen and at most one during the PPDU
    * - ``watchdog``
      - The test ends within its cycle budget
    * - ``file``
@@ -528,6 +593,40 @@ Scenarios
    ``CTRL.RX_EN`` with ``CTRL.AGC_EN``. With ``+agc_start=enable``, the gain loop is turned off
    64 sample periods before the play, which holds the manual index, and the start sets
    ``CTRL.AGC_EN``. ``+play_levels`` plays the same case at other levels of the noise.
+``collide``
+   Provokes the status collisions of the register specification with chain-1 strobes that come
+   without a chain-0 strobe, which only the testbench can place to the edge (access-point build
+   only). Each strobe comes 3 to 7 cycles after a chain-0 strobe, and each timed transfer starts
+   after the same edge as the strobe. ``IRQ_ENABLE`` holds bit 5 only. The scenario reads
+   ``ERR_STATUS`` and ``IRQ_STATUS`` in the strobe's edge and one edge later, writes 1 to the bit
+   at offsets of -2 to 2 edges from the strobe after another strobe has set it, plays the case
+   with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the edge of a strobe
+   after that PPDU, and clears both registers before the event counters are read.
+
+``config``
+   Plays a case of four PPDUs (``config_meet``) with both filters off and the manual gain index
+   64. Right after the ``rx_start`` of PPDU 0 it sets ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` and
+   writes a manual gain of 58, each read back at once. PPDU 0, whose ID and receiver address are
+   foreign, must still be received. PPDU 1 (foreign ID) and PPDU 2 (foreign address) are then
+   expected filtered, and PPDU 3 is received at the new gain.
+
+``pilot_read``
+   Reads every booted traveling-pilot word of the case's width in listen, then reads them in turn
+   from the ``rx_start`` to the ``rx_end`` of a traveling-pilot PPDU and counts the reads that had
+   wait states. A read of ``BUILD`` gives the length of a transfer without wait states.
+
+``events_clear``
+   Plays a case of one PPDU six times. The first play gives the cycles of ``rx_start`` and
+   ``rx_end`` from the start of the play, and each later play must repeat them (``collide_timing``).
+   The later plays write ``COUNT_CLEAR`` with access cycles of -1, 0 and 1 from the detection cycle
+   and from the ``rx_end`` cycle, and read ``EVENT[1]`` in the ``rx_end`` cycle and the one after.
+   A last clear in listen starts the final event check afresh.
+
+``duty``
+   Clears the counters in listen and reads all thirteen duty counters 1,000 cycles later, then
+   plays the case once and, for each PPDU, clears them in listen before its detection and reads
+   them once ``STATUS`` shows the receiver idle after its ``rx_end``. Each read and clear is
+   timed by the edge that ends its access cycle. The case's PPDUs must end good or unsupported.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an
@@ -951,13 +1050,26 @@ Limits
   ``quality`` line. Elsewhere they are checked for being known.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
-* The duty counters are read only by ``reg_read_back``, which does not check their values,
-  and the collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are not
-  provoked. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* The ``duty`` scenario checks eq, demap, dint, vit and sig only against one another, because
+  the first cycle of the SIG window shows at no port. Its window for det rests on the computed
+  end lying within 2 samples of the true end, which the interface specification states for
+  PPDUs whose data decoded, and is applied to unsupported PPDUs too.
+  The collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are provoked only
+  with the chain error, whose cause the testbench places to the edge, and not with the PPDU
+  events. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* ``smoothing_selective`` shows that the receiver does not smooth while either smoothing bit is
+  clear. A PPDU with both bits set on that channel is not played, because its bytes after
+  smoothing cannot be predicted. On ``smoothing_mix`` smoothing is allowed but changes too little
+  for the ``rxv_snr`` tolerance to tell whether it was applied.
 * No port shows a codeword report, so ``meet=count_clear`` places its clears from reads of a
-  reference play. Whether a read in the cycle of a report already shows it is not specified,
-  so a clear at offset -1 may be either in the report's cycle or one before, and its outcome
-  is printed, not checked.
+  reference play. A read in the cycle of a report does not show it, so the first read that does
+  has its access cycle one after the report, and a clear at offset -1 meets the report and must
+  lose it.
+* The ``ldpc`` line of a PPDU cut by carrier loss gives as its fewest codewords those whose last
+  data symbol ends 770 cycles or more before the earliest ``rx_end`` that the cut allows. The
+  rule of ``doc/ldpc.rst`` that no codeword with bits in a symbol after the ``rx_end`` counts is
+  not checked, and neither is the bound of a PPDU that overflows before its computed end, which
+  stays the whole range from 0 to the codewords of the PPDU.
 * ``meet=reset`` places the reset near the decoder's start on the first codeword from the
   first beat of a reference play. The start itself shows at no port.
 * The APB master writes with every ``pstrb`` bit set. Partial writes are tested in

@@ -29,6 +29,7 @@ module tb_top;
   logic [ADC_W-1:0]  adc_i         [TB_CHAINS];
   logic [ADC_W-1:0]  adc_q         [TB_CHAINS];
   logic [GAIN_W-1:0] gain_index    [TB_CHAINS];
+  logic              lone_strobe = 1'b0;
 
   // Stream, register port and events
   logic                   m_axis_tvalid;
@@ -147,6 +148,7 @@ module tb_top;
   int pad_noise;
   int drain_cycles;
   int reset_line;
+  int chan_between;
   bit finished;
   bit reset_on_stream;
   bit irq_checks;
@@ -187,7 +189,7 @@ module tb_top;
       .adc0_i(adc_i[0]),
       .adc0_q(adc_q[0]),
       .gain0_index(dut_gain_index[0]),
-      .adc1_valid(adc_valid[1]),
+      .adc1_valid(adc_valid[1] | lone_strobe),
       .adc1_i(adc_i[1]),
       .adc1_q(adc_q[1]),
       .gain1_index(dut_gain_index[1]),
@@ -436,7 +438,7 @@ module tb_top;
   function automatic void sample_pilots(exp_ppdu ppdu, bit traveling);
     int patterns = 0;
     foreach (write_addr[i]) begin
-      if (write_addr[i] == int'(TBL_TP_COUNT) + 4 * bw_code(ppdu.bw_mhz)) patterns = write_data[i] & 32'h3F;
+      if (write_addr[i] == int'(TBL_TP_COUNT) + 4 * table_index(ppdu.bw_mhz)) patterns = write_data[i] & 32'h3F;
     end
     u_cover.sample_pilots(traveling && patterns > 0 && ppdu.n_sym > patterns, ppdu.n_sym > 127);
   endfunction
@@ -660,8 +662,20 @@ module tb_top;
     for (int play = 0; play < repeat_count; play++) begin
       play_case(play);
       wait_play_done();
+      if (chan_between >= 0 && play + 1 < repeat_count) change_width_between();
     end
     drain();
+  endtask
+
+  // Set another width for 64 sample lines between two plays, then the case's own again
+  task automatic change_width_between();
+    logic [APB_DATA_W-1:0] own = '0;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) own = cfg_data[i];
+    u_apb.write(REG_CHAN, APB_DATA_W'(chan_between), "config_write");
+    note($sformatf("CHAN set to %0d between plays", chan_between));
+    wait_lines(64);
+    u_apb.write(REG_CHAN, own, "config_write");
+    note($sformatf("CHAN set back to %0d", own));
   endtask
 
   task automatic scenario_overflow();
@@ -669,6 +683,7 @@ module tb_top;
     u_scoreboard.overflow_scenario = 1'b1;
     u_scoreboard.stream_stalled = 1'b1;
     u_sink.hold = 1'b1;
+    if (irq_checks) u_apb.write(REG_IRQ_ENABLE, 32'h3F, "irq");
     note($sformatf("stream held for %0d plays", repeat_count));
     for (int play = 0; play < repeat_count; play++) begin
       play_case(play);
@@ -1176,9 +1191,9 @@ module tb_top;
 
   // COUNT_CLEAR written at edges around each codeword report. Three plays find the edge of the
   // first read that shows each report, and the following plays clear at offsets d from it.
-  // Write and read take effect at the same edge of their transfer, so d = 0 or -1 puts the
-  // clear in the cycle of the report, depending on whether a read taken in that cycle already
-  // shows the count. The offsets 0 and below -1 have one outcome in either case.
+  // Write and read take effect at the same edge of their transfer. A read in the report's
+  // cycle does not show it yet, so the first read that does comes one cycle after the report,
+  // and d = -1 puts the clear in the report's cycle, which loses the count.
   task automatic meet_count_clear();
     longint found[3][$];
     longint scanned[$];
@@ -1244,9 +1259,9 @@ module tb_top;
           check(final_counts[0] == 1, "meet_count_clear",
                 $sformatf("play %0d report %0d: clear %0d edges before its first read lost the count", 3 + sweep,
                           k, -offset));
-        end else if (offset >= 0) begin
+        end else begin
           check(final_counts[0] == 0, "meet_count_clear",
-                $sformatf("play %0d report %0d: clear %0d edges after its first read kept the count", 3 + sweep,
+                $sformatf("play %0d report %0d: clear at offset %0d from its first read kept the count", 3 + sweep,
                           k, offset));
         end
         note($sformatf("play %0d report %0d: clear at offset %0d from its first read leaves %0d codewords, %0d iterations",
@@ -1493,12 +1508,16 @@ module tb_top;
   task automatic check_interrupts(exp_ppdu ppdu);
     logic [APB_DATA_W-1:0] data;
     logic [IRQ_BITS-1:0] expected;
+    reason_e reason = ppdu.reason;
+
+    // An overflow that the overflow scenario allowed in place of the case's reason
+    if (u_scoreboard.overflow_scenario && ppdu.seen_reason == REASON_OVERFLOW) reason = REASON_OVERFLOW;
     expected = '0;
     expected[IRQ_RX_START] = 1'b1;
-    expected[IRQ_SIG_VALID] = ppdu.reason != REASON_SIG_CRC;
+    expected[IRQ_SIG_VALID] = reason != REASON_SIG_CRC;
     expected[IRQ_RX_END] = 1'b1;
-    expected[IRQ_RX_ERROR] = ppdu.reason != REASON_GOOD;
-    expected[IRQ_OVERFLOW] = ppdu.reason == REASON_OVERFLOW;
+    expected[IRQ_RX_ERROR] = reason != REASON_GOOD;
+    expected[IRQ_OVERFLOW] = reason == REASON_OVERFLOW;
     repeat (2) @(posedge clk);
     check(irq === 1'b1, "irq", $sformatf("PPDU %0d: irq %b after rx_end with every interrupt enabled", ppdu.index, irq));
     u_apb.read(REG_IRQ_STATUS, data, "irq");
@@ -1593,6 +1612,587 @@ module tb_top;
           $sformatf("STATUS 0x%08x not idle after clearing RX_EN", data));
   endtask
 
+  // Test-plan rows: smoothing, front state after an early end, status collisions, chain-1
+  // strobes, configuration written during a PPDU, pilot-table reads and duty counters
+  string front_after_end;
+  logic [APB_DATA_W-1:0] ctrl_set_bits;
+  logic [APB_DATA_W-1:0] ctrl_clear_bits;
+  int lone_strobes;
+
+  // Set and clear CTRL bits of the case's configuration
+  function automatic void apply_ctrl_plusargs();
+    if (!$value$plusargs("ctrl_set=%h", ctrl_set_bits)) ctrl_set_bits = '0;
+    if (!$value$plusargs("ctrl_clear=%h", ctrl_clear_bits)) ctrl_clear_bits = '0;
+    if (!$value$plusargs("front_after_end=%s", front_after_end)) front_after_end = "";
+    if (!$value$plusargs("lone_strobes=%d", lone_strobes)) lone_strobes = 0;
+    if (ctrl_set_bits == 0 && ctrl_clear_bits == 0) return;
+    foreach (cfg_addr[i]) begin
+      if (cfg_addr[i] == REG_CTRL) cfg_data[i] = (cfg_data[i] | ctrl_set_bits) & ~ctrl_clear_bits;
+    end
+    note($sformatf("CTRL bits 0x%02x set and 0x%02x cleared in the case's configuration", ctrl_set_bits,
+                   ctrl_clear_bits));
+  endfunction
+
+  // rxv_smoothing against the SIG smoothing bit of the case
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rxv_sig_valid === 1'b1 && u_scoreboard.open_ppdu >= 0) begin
+      automatic exp_ppdu ppdu = u_scoreboard.ppdus[u_scoreboard.open_ppdu];
+      automatic bit wanted = ppdu.smoothing ^ corrupt("sig_smoothing");
+      check(rxv_smoothing === wanted, "sig_smoothing",
+            $sformatf("PPDU %0d of play %0d: rxv_smoothing %b, SIG bit %b", ppdu.index, ppdu.play,
+                      rxv_smoothing, wanted));
+    end
+  end
+
+  // Front state after the rx_end of each PPDU that +front_after_end names: S asleep to the
+  // computed end, L back in listen
+  always @(posedge clk) begin
+    if (front_after_end != "" && rst_n === 1'b1 && rx_end === 1'b1) begin
+      fork
+        begin
+          @(posedge clk);
+          if (u_scoreboard.last_closed >= 0) check_front_after_end(u_scoreboard.ppdus[u_scoreboard.last_closed]);
+        end
+      join_none
+    end
+  end
+
+  task automatic check_front_after_end(exp_ppdu ppdu);
+    logic [APB_DATA_W-1:0] data;
+    byte wanted;
+    if (ppdu.index >= front_after_end.len()) return;
+    wanted = front_after_end[ppdu.index];
+    if (wanted == "-") return;
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    u_apb.read(REG_STATUS, data, "front_after_end");
+    if (corrupt("front_after_end")) wanted = (wanted == "S") ? "L" : "S";
+    if (wanted == "S") begin
+      check(cycle < ppdu.end_cycle - LISTEN_LIMIT_CYCLES, "front_after_end",
+            $sformatf("PPDU %0d: STATUS read only %0d cycles before the computed end", ppdu.index,
+                      ppdu.end_cycle - cycle));
+      check(data[1:0] === 2'd3 && data[5] === 1'b1 && data[6] === 1'b0, "front_after_end",
+            $sformatf("PPDU %0d of play %0d: STATUS 0x%08x after its rx_end, expected SLEEP with cca_busy",
+                      ppdu.index, ppdu.play, data));
+    end else begin
+      check(data[1:0] === 2'd0 && data[6] === 1'b0, "front_after_end",
+            $sformatf("PPDU %0d of play %0d: STATUS 0x%08x after its rx_end, expected LISTEN", ppdu.index,
+                      ppdu.play, data));
+    end
+    note($sformatf("PPDU %0d of play %0d: STATUS 0x%08x %0d cycles after its rx_end, %0d before its computed end",
+                   ppdu.index, ppdu.play, data, LISTEN_LIMIT_CYCLES + 4, ppdu.end_cycle - cycle));
+  endtask
+
+  // Wait for a chain-0 strobe and two more edges, so that the next strobes of chain 0 are at
+  // least 13 edges away at 2 MHz
+  task automatic wait_quiet_edge();
+    @(posedge clk iff adc_valid[0] === 1'b1);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Drive a chain-1 strobe without chain 0 in the given cycle from now, the first being the one
+  // that ends at the next edge
+  task automatic drive_lone_strobe(int edges);
+    repeat (edges - 1) @(posedge clk);
+    lone_strobe <= 1'b1;
+    @(posedge clk);
+    lone_strobe <= 1'b0;
+  endtask
+
+  // Drive a lone strobe in cycle 4 from a quiet edge, which sets the chain error bits in update
+  // cycle 5, and a transfer whose access cycle is 5 + offset. A transfer started after an edge
+  // has its setup phase in the second cycle and its access phase in the third.
+  task automatic strobe_and_access(int offset, bit write, logic [APB_ADDR_W-1:0] address,
+                                   logic [APB_DATA_W-1:0] value, output logic [APB_DATA_W-1:0] data);
+    logic error;
+    bit timed_out;
+    longint started;
+    wait_quiet_edge();
+    started = cycle;
+    check(!u_apb.busy, "collide_timing", "APB busy at the timed transfer");
+    fork
+      drive_lone_strobe(4);
+      begin
+        repeat (offset + 2) @(posedge clk);
+        u_apb.access(write, address, value, data, error, timed_out);
+      end
+    join
+    check(!timed_out && error === 1'b0 && cycle - started == ((offset + 5 > 4) ? offset + 5 : 4), "collide_timing",
+          $sformatf("transfer to 0x%03x at offset %0d: %0d edges, PSLVERR %b", address, offset,
+                    cycle - started, error));
+  endtask
+
+  // Set the chain error bits with a lone strobe and wait until they show
+  task automatic set_chain_error();
+    logic [APB_DATA_W-1:0] data;
+    wait_quiet_edge();
+    drive_lone_strobe(1);
+    repeat (2) @(posedge clk);
+    u_apb.read(REG_ERR_STATUS, data, "lone_strobe");
+    check(data[0] === 1'b1, "lone_strobe", $sformatf("ERR_STATUS 0x%08x after a lone chain-1 strobe", data));
+  endtask
+
+  // Status bits set by a lone strobe in the same edge as a read or a write-1-to-clear
+  task automatic scenario_collide();
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] status[2] = '{REG_ERR_STATUS, REG_IRQ_STATUS};
+    logic [APB_DATA_W-1:0] mask[2] = '{32'h1, 32'h1 << IRQ_CHAIN_ERROR};
+    string names[2] = '{"ERR_STATUS", "IRQ_STATUS"};
+    bit expected;
+    if (CHAINS < 2) begin
+      check(0, "scenario", "the station build has no chain 1");
+      return;
+    end
+    u_apb.write(REG_IRQ_ENABLE, 32'h1 << IRQ_CHAIN_ERROR, "collide");
+
+    // A read whose access cycle is the update cycle misses the bit, and the next one shows it
+    foreach (status[r]) begin
+      for (int offset = 0; offset <= 1; offset++) begin
+        u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
+        u_apb.write(REG_IRQ_STATUS, 32'h3F, "collide");
+        strobe_and_access(offset, 1'b0, status[r], '0, data);
+        expected = (offset >= 1) ^ corrupt("lone_strobe");
+        check((data & mask[r]) == (expected ? mask[r] : 0), "lone_strobe",
+              $sformatf("%s 0x%08x in a read %0d cycles after the update cycle", names[r], data, offset));
+        u_apb.read(status[r], data, "lone_strobe");
+        check((data & mask[r]) == mask[r] && irq === 1'b1, "lone_strobe",
+              $sformatf("%s 0x%08x and irq %b after a lone strobe", names[r], data, irq));
+        note($sformatf("%s read %0d cycles after the update cycle of a lone strobe", names[r], offset));
+      end
+    end
+
+    // Write 1 to the bit in the cycles around the update cycle of a strobe that sets it again
+    foreach (status[r]) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        set_chain_error();
+        strobe_and_access(offset, 1'b1, status[r], mask[r], data);
+        repeat (2) @(posedge clk);
+        u_apb.read(status[r], data, "collide_status");
+        expected = (offset <= 0) ^ corrupt("collide_status");
+        check((data & mask[r]) == (expected ? mask[r] : 0), "collide_status",
+              $sformatf("%s 0x%08x after a write of 0x%02x %0d cycles after the update cycle, expected the bit %s",
+                        names[r], data, mask[r], offset, expected ? "set" : "clear"));
+        note($sformatf("%s 0x%08x after a write %0d cycles after the update cycle", names[r], data, offset));
+      end
+    end
+
+    // Lone strobes during a PPDU are dropped, and the PPDU is received
+    u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
+    u_apb.write(REG_IRQ_STATUS, 32'h3F, "collide");
+    play_case(0);
+    wait_sig_valid();
+    for (int k = 0; k < 32; k++) begin
+      wait_quiet_edge();
+      drive_lone_strobe(3);
+    end
+    note("32 lone chain-1 strobes driven in the data field");
+    wait_ppdu_end(meet_ppdu(0, 0));
+    repeat (4) @(posedge clk);
+    u_apb.read(REG_ERR_STATUS, data, "lone_strobe");
+    check(data === 32'h1, "lone_strobe", $sformatf("ERR_STATUS 0x%08x after the PPDU", data));
+
+    // The write that meets the update clears the bits that hardware does not set
+    u_apb.read(REG_IRQ_STATUS, data, "collide_status");
+    check(data[IRQ_BITS-1:0] === 6'h27, "collide_status", $sformatf("IRQ_STATUS 0x%08x after the PPDU", data));
+    strobe_and_access(0, 1'b1, REG_IRQ_STATUS, 32'h3F, data);
+    repeat (2) @(posedge clk);
+    u_apb.read(REG_IRQ_STATUS, data, "collide_status");
+    check(data === (32'h1 << IRQ_CHAIN_ERROR ^ 32'(corrupt("collide_status"))), "collide_status",
+          $sformatf("IRQ_STATUS 0x%08x after writing 0x3F in the update cycle, expected only bit %0d",
+                    data, IRQ_CHAIN_ERROR));
+
+    // Leave ERR_STATUS clear for the event counter check
+    u_apb.write(REG_ERR_STATUS, 32'h1, "collide");
+    u_apb.write(REG_IRQ_STATUS, 32'h3F, "collide");
+    wait_play_done();
+    drain();
+  endtask
+
+  // Expect a PPDU of the case to be filtered with nothing delivered
+  function automatic void expect_filtered(int index);
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    ppdu.reason = REASON_FILTERED;
+    for (int k = 0; k < ppdu.mpdu_count; k++) u_scoreboard.mpdus[ppdu.mpdu_first+k].aborted = 1'b1;
+    note($sformatf("PPDU %0d of play %0d now expected filtered", ppdu.index, ppdu.play));
+  endfunction
+
+  // Gain index of every chain held while a PPDU is in progress
+  task automatic watch_gain(int index, logic [GAIN_W-1:0] held);
+    exp_ppdu ppdu = u_scoreboard.ppdus[index];
+    bit moved = 1'b0;
+    while (cycle < ppdu.end_cycle - LISTEN_LIMIT_CYCLES) begin
+      @(posedge clk);
+      for (int chain = 0; chain < CHAINS; chain++) moved |= gain_index[chain] !== held;
+    end
+    check(!moved ^ corrupt("meet_config"), "meet_config",
+          $sformatf("PPDU %0d: gain index moved from %0d before its computed end", ppdu.index, held));
+  endtask
+
+  // Filters and manual gain written right after the rx_start of PPDU 0, which keeps the
+  // configuration it found at detection. PPDUs 1 and 2 follow the filters, PPDU 3 the gain.
+  task automatic scenario_config();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1 << CTRL_ID_FILTER | 32'h1 << CTRL_RA_FILTER;
+    logic [APB_DATA_W-1:0] agc = reset_values[REG_AGC_CFG] & ~32'h007F_0000 | 32'd58 << 16;
+    logic [GAIN_W-1:0] held;
+    if (case_ppdus.size() != 4) begin
+      check(0, "scenario", "the config scenario needs a case of four PPDUs");
+      return;
+    end
+    play_case(0);
+    wait_rx_start();
+    held = gain_index[0];
+    meet_write(REG_CTRL, ctrl, meet_ppdu(0, 0), "ID and RA filters on after rx_start");
+    meet_write(REG_AGC_CFG, agc, meet_ppdu(0, 0), "manual gain 58 after rx_start");
+    expect_filtered(meet_ppdu(0, 1));
+    expect_filtered(meet_ppdu(0, 2));
+    watch_gain(meet_ppdu(0, 0), held);
+    while (!u_scoreboard.ppdus[meet_ppdu(0, 3)].started && cycle < max_cycles) @(posedge clk);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      check(gain_index[chain] === 7'd58, "meet_config",
+            $sformatf("gain%0d_index %0d at the rx_start of PPDU 3, expected 58", chain, gain_index[chain]));
+    end
+    note($sformatf("gain index %0d during PPDU 0, %0d at PPDU 3", held, gain_index[0]));
+    wait_play_done();
+    drain();
+  endtask
+
+  // Read every pilot word of the case's width, in listen and while the equalizer reads the table
+  task automatic scenario_pilot_read();
+    int addresses[$];
+    int words[$];
+    int base = int'(TBL_TP_PILOTS) + 32'h200 * channel_width;
+    int index = meet_ppdu(0, 0);
+    int reads = 0;
+    int waited = 0;
+    int most = 0;
+    int baseline;
+    int elapsed;
+    logic [APB_DATA_W-1:0] data;
+    foreach (write_addr[i]) begin
+      if (write_addr[i] >= base && write_addr[i] < base + 32'h200) begin
+        addresses.push_back(write_addr[i]);
+        words.push_back(write_data[i]);
+      end
+    end
+    if (addresses.size() == 0) begin
+      check(0, "pilot_read", "no pilot words booted for the case's width");
+      return;
+    end
+
+    // Time a register read, which has no wait state, then every pilot word in listen
+    timed_read(REG_BUILD, data, baseline);
+    foreach (addresses[i]) begin
+      timed_read(addresses[i][APB_ADDR_W-1:0], data, elapsed);
+      check(data === words[i] && elapsed == baseline, "pilot_read",
+            $sformatf("listen: pilot word 0x%03x reads 0x%08x in %0d edges, booted 0x%08x, %0d edges without wait",
+                      addresses[i], data, elapsed, words[i], baseline));
+    end
+
+    // Read them in turn from the rx_start to the rx_end of a traveling-pilot PPDU
+    play_case(0);
+    wait_rx_start();
+    while (!u_scoreboard.ppdus[index].ended && cycle < max_cycles) begin
+      automatic int k = reads % addresses.size();
+      yield_to_probe();
+      timed_read(addresses[k][APB_ADDR_W-1:0], data, elapsed);
+      check(data === (words[k] ^ 32'(corrupt("pilot_read"))) && elapsed <= baseline + 1, "pilot_read",
+            $sformatf("pilot word 0x%03x reads 0x%08x during the PPDU in %0d edges, booted 0x%08x, at most %0d edges",
+                      addresses[k], data, elapsed, words[k], baseline + 1));
+      reads++;
+      if (elapsed > baseline) waited++;
+      if (elapsed - baseline > most) most = elapsed - baseline;
+    end
+    check(reads > 0, "pilot_read", "no pilot-table read during the PPDU");
+    note($sformatf("%0d pilot-table reads during the PPDU, %0d with wait states, at most %0d", reads, waited, most));
+    wait_play_done();
+    drain();
+  endtask
+
+  // Start a transfer whose access cycle ends at the edge where cycle reads the given value
+  task automatic access_ending_at(longint finish_at, bit write, logic [APB_ADDR_W-1:0] address,
+                                  logic [APB_DATA_W-1:0] value, output logic [APB_DATA_W-1:0] data);
+    logic error;
+    bit timed_out;
+    longint started;
+    while (cycle < finish_at - 3) @(posedge clk);
+    started = cycle;
+    check(started == finish_at - 3 - corrupt("collide_timing") && !u_apb.busy, "collide_timing",
+          $sformatf("transfer to 0x%03x due to start at %0d found cycle %0d, APB busy %b", address, finish_at - 3,
+                    started, u_apb.busy));
+    u_apb.access(write, address, value, data, error, timed_out);
+    check(!timed_out && error === 1'b0 && cycle == finish_at, "collide_timing",
+          $sformatf("transfer to 0x%03x ended at %0d, due at %0d, PSLVERR %b", address, cycle, finish_at, error));
+  endtask
+
+  // COUNT_CLEAR and reads in the update cycles of event counter 0 (the detection cycle, two
+  // cycles before rx_start) and of the good rx_end event (the cycle of rx_end). A reference play
+  // gives both cycles, and every later play must show its pulses at the same offsets.
+  task automatic scenario_events_clear();
+    // Offsets from the update cycle of each play's transfers, or 99 for none
+    int detection_clears[5] = '{-1, 0, 1, 99, 99};
+    int end_clears[5] = '{99, 99, -1, 0, 1};
+    int end_reads[5] = '{0, 1, 99, 99, 99};
+    longint origin;
+    longint start_offset;
+    longint end_offset;
+    logic [APB_DATA_W-1:0] data;
+    int index;
+    int wanted;
+
+    // Reference play
+    play_case(0);
+    origin = cycle;
+    index = meet_ppdu(0, 0);
+    wait_ppdu_end(index);
+    start_offset = u_scoreboard.ppdus[index].rx_start_cycle - origin;
+    end_offset = u_scoreboard.ppdus[index].rx_end_cycle - origin;
+    note($sformatf("reference play: rx_start %0d and rx_end %0d cycles after the play began", start_offset,
+                   end_offset));
+    wait_play_done();
+
+    foreach (detection_clears[k]) begin
+      automatic int play = k + 1;
+      automatic longint detection;
+      automatic longint ended;
+      play_case(play);
+      origin = cycle;
+      index = meet_ppdu(play, 0);
+      detection = origin + start_offset - 2;
+      ended = origin + end_offset;
+
+      // Clear in the cycles around the detection, then read event counter 0
+      if (detection_clears[k] != 99) begin
+        access_ending_at(detection + detection_clears[k], 1'b1, REG_COUNT_CLEAR, 32'h1, data);
+        u_scoreboard.last_clear_cycle = cycle;
+        while (cycle < detection + 200) @(posedge clk);
+        u_apb.read(REG_EVENT_BASE, data, "events_clear");
+        wanted = (detection_clears[k] < 0) ^ corrupt("events_clear");
+        check(data === 32'(wanted), "events_clear",
+              $sformatf("play %0d: EVENT[0] %0d after a clear %0d cycles from the detection cycle, expected %0d",
+                        play, data, detection_clears[k], wanted));
+        note($sformatf("play %0d: EVENT[0] %0d after a clear %0d cycles from the detection cycle", play, data,
+                       detection_clears[k]));
+      end
+
+      // Clear or read in the cycles around the rx_end, then read event counter 1
+      if (end_clears[k] != 99) begin
+        access_ending_at(ended + end_clears[k], 1'b1, REG_COUNT_CLEAR, 32'h1, data);
+        u_scoreboard.last_clear_cycle = cycle;
+        repeat (8) @(posedge clk);
+        u_apb.read(REG_EVENT_BASE + 12'h4, data, "events_clear");
+        wanted = (end_clears[k] < 0) ^ corrupt("events_clear");
+        check(data === 32'(wanted), "events_clear",
+              $sformatf("play %0d: EVENT[1] %0d after a clear %0d cycles from the rx_end, expected %0d", play,
+                        data, end_clears[k], wanted));
+        note($sformatf("play %0d: EVENT[1] %0d after a clear %0d cycles from the rx_end", play, data,
+                       end_clears[k]));
+      end else begin
+        access_ending_at(ended + end_reads[k], 1'b0, REG_EVENT_BASE + 12'h4, '0, data);
+        wanted = (end_reads[k] > 0) ^ corrupt("events_clear");
+        check(data === 32'(wanted), "events_clear",
+              $sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end, expected %0d", play, data,
+                        end_reads[k], wanted));
+        note($sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end", play, data, end_reads[k]));
+      end
+      check(u_scoreboard.ppdus[index].rx_start_cycle == detection + 2
+            && u_scoreboard.ppdus[index].rx_end_cycle == ended, "collide_timing",
+            $sformatf("play %0d: rx_start and rx_end at %0d and %0d, expected at %0d and %0d from the reference",
+                      play, u_scoreboard.ppdus[index].rx_start_cycle - origin,
+                      u_scoreboard.ppdus[index].rx_end_cycle - origin, start_offset, end_offset));
+      wait_play_done();
+    end
+
+    // Clear once more in the quiet, so that the final event check starts from there
+    repeat (LISTEN_LIMIT_CYCLES) @(posedge clk);
+    u_apb.write(REG_COUNT_CLEAR, 32'h1, "events_clear");
+    u_scoreboard.last_clear_cycle = cycle;
+    drain();
+  endtask
+
+  // Words that leave back to back once tready rises after a stall of 256 cycles or more. Every
+  // word of a PPDU whose rx_end came 3 cycles or more before the release can leave, so at least
+  // those not yet taken must leave without a gap.
+  longint low_since = -1;
+  bit drain_counting;
+  int drain_beats;
+  int drain_waiting;
+  int unsigned stalled_beats;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      low_since = -1;
+      drain_counting = 1'b0;
+    end else if (m_axis_tready !== 1'b1) begin
+      if (low_since < 0) low_since = cycle;
+      stalled_beats = u_sink.beats;
+      if (drain_counting) finish_drain("tready fell");
+    end else begin
+      if (low_since >= 0 && cycle - low_since >= 256) begin
+        drain_waiting = waiting_words(cycle - 3);
+        drain_beats = 0;
+        drain_counting = drain_waiting >= 0;
+        if (drain_waiting < 0) note("drain rate not checked after this stall: a PPDU ended early or overflowed");
+      end
+      low_since = -1;
+      if (drain_counting) begin
+        if (m_axis_tvalid === 1'b1) drain_beats++;
+        else finish_drain("tvalid fell");
+      end
+    end
+  end
+
+  function automatic void finish_drain(string why);
+    int wanted = drain_waiting + corrupt("drain_rate");
+    drain_counting = 1'b0;
+    check(drain_beats >= wanted, "drain_rate",
+          $sformatf("%0d beats back to back after the release until %s, %0d words of ended PPDUs were waiting",
+                    drain_beats, why, wanted));
+    note($sformatf("%0d beats back to back after the release, %0d words of ended PPDUs were waiting", drain_beats,
+                   drain_waiting));
+  endfunction
+
+  // Words of the MPDUs of every PPDU that ended good by the given cycle, less the beats taken
+  // before the stall ended, or -1 after a reset or when a PPDU ended in a way that leaves its
+  // MPDU lengths open
+  function automatic int waiting_words(longint by_cycle);
+    int words = 0;
+    if (u_scoreboard.last_reset_cycle > 0) return -1;
+    foreach (u_scoreboard.ppdus[i]) begin
+      automatic exp_ppdu ppdu = u_scoreboard.ppdus[i];
+      if (!ppdu.ended || ppdu.rx_end_cycle > by_cycle || ppdu.rx_end_cycle < u_scoreboard.last_reset_cycle) continue;
+      if (ppdu.seen_reason inside {REASON_CARRIER_LOST, REASON_OVERFLOW}) return -1;
+      if (ppdu.seen_reason != REASON_GOOD) continue;
+      for (int k = 0; k < ppdu.mpdu_count; k++) begin
+        words += (u_scoreboard.mpdus[ppdu.mpdu_first+k].data.size() + 3) / 4;
+      end
+    end
+    return words - int'(stalled_beats);
+  endfunction
+
+  // Duty counters against the enabled cycles that the controller guide gives for one PPDU
+  // (doc/ctl.rst, Duty counters), from its detection D (rx_start - 2), SIG report S
+  // (rxv_sig_valid - 2, or rx_end - 2 for a PPDU refused at its SIG), last DRAIN cycle Q
+  // (rx_end + 2) and E, the cycle after the strobe of the sample at the computed end. The first
+  // cycle W of the SIG window shows at no port, so eq, demap, dint, vit and sig are checked
+  // against one another. A read with access cycle r after a clear with access cycle c counts
+  // the enabled cycles from c + 1 to r - 1.
+  localparam int UNIT_AGC = 0, UNIT_RING = 1, UNIT_DET = 2, UNIT_SYNC = 3, UNIT_FFT = 4, UNIT_CHEST = 5,
+                 UNIT_EQ = 6, UNIT_DEMAP = 7, UNIT_DINT = 8, UNIT_VIT = 9, UNIT_SIG = 10, UNIT_MPDU = 11,
+                 UNIT_LDPC = 12;
+  longint sig_valid_at[int];
+
+  // Keep the cycle of each PPDU's rxv_sig_valid
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rxv_sig_valid === 1'b1 && u_scoreboard.open_ppdu >= 0) sig_valid_at[u_scoreboard.open_ppdu] = cycle;
+  end
+
+  // Clear the counters and give the edge that ends the access cycle
+  task automatic clear_counters(output longint cleared);
+    u_apb.write(REG_COUNT_CLEAR, 32'h1, "duty");
+    cleared = cycle;
+    u_scoreboard.last_clear_cycle = cycle;
+  endtask
+
+  // Read every duty counter and give the edge that ends each access cycle
+  task automatic read_duty(output logic [APB_DATA_W-1:0] values[NUM_UNITS], output longint read_at[NUM_UNITS]);
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      u_apb.read(APB_ADDR_W'(REG_DUTY_BASE + 4 * unit), values[unit], "duty");
+      read_at[unit] = cycle;
+    end
+  endtask
+
+  function automatic void check_duty(string where, int unit, logic [APB_DATA_W-1:0] value, longint wanted);
+    wanted += corrupt("duty");
+    check(value == wanted, "duty", $sformatf("%s: DUTY[%0d] %0d, expected %0d", where, unit, value, wanted));
+  endfunction
+
+  task automatic scenario_duty();
+    logic [APB_DATA_W-1:0] values[NUM_UNITS];
+    logic [APB_DATA_W-1:0] data;
+    longint read_at[NUM_UNITS];
+    longint cleared;
+    string where;
+
+    // Listen alone: agc, ring and det on, every other unit off
+    clear_counters(cleared);
+    repeat (1000) @(posedge clk);
+    read_duty(values, read_at);
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      check_duty("listen", unit, values[unit], (unit <= UNIT_DET) ? read_at[unit] - cleared - 1 : 0);
+    end
+    note($sformatf("listen: DUTY[0] %0d over %0d cycles", values[0], read_at[0] - cleared - 1));
+
+    // One clear before each PPDU of the play and the reads once the receiver is idle again
+    play_case(0);
+    foreach (case_ppdus[i]) begin
+      automatic int index = meet_ppdu(0, i);
+      automatic exp_ppdu ppdu = u_scoreboard.ppdus[index];
+      automatic longint detection;
+      automatic longint report;
+      automatic longint drained;
+      automatic longint away;
+      automatic int slack = 2 * cycles_per_sample;
+      automatic bit entered = ppdu.reason != REASON_UNSUPPORTED;
+      automatic bit ldpc = ppdu.ldpc_given && ppdu.ldpc_codewords_max > 0;
+      where = $sformatf("PPDU %0d (%s%s)", i, ldpc ? "LDPC " : "", reason_name(ppdu.reason));
+      clear_counters(cleared);
+      wait_ppdu_end(index);
+      data = '0;
+      while (data[4] !== 1'b1 && cycle < max_cycles) begin
+        yield_to_probe();
+        u_apb.read(REG_STATUS, data, "duty");
+      end
+      read_duty(values, read_at);
+      if (!(ppdu.reason inside {REASON_GOOD, REASON_UNSUPPORTED}) || !sig_valid_at.exists(index)
+          || ppdu.rx_start_cycle - 2 <= cleared) begin
+        check(0, "duty", $sformatf("%s: outcome, SIG report or clear before the detection not as the scenario needs",
+                                   where));
+        continue;
+      end
+      detection = ppdu.rx_start_cycle - 2;
+      report = entered ? sig_valid_at[index] - 2 : ppdu.rx_end_cycle - 2;
+      drained = ppdu.rx_end_cycle + 2;
+
+      // agc and ring count every cycle, det every cycle but D + 1 to E
+      check_duty(where, UNIT_AGC, values[UNIT_AGC], read_at[UNIT_AGC] - cleared - 1);
+      check_duty(where, UNIT_RING, values[UNIT_RING], read_at[UNIT_RING] - cleared - 1);
+      away = (read_at[UNIT_DET] - cleared - 1) - values[UNIT_DET];
+      check(detection + away >= ppdu.end_cycle - slack && detection + away <= ppdu.end_cycle + slack + 4, "duty",
+            $sformatf("%s: det off for %0d cycles after the detection, up to %0d cycles from the true end, expected within %0d",
+                      where, away, detection + away - ppdu.end_cycle, slack));
+
+      // sync, fft and chest from D to Q, or to S + 2 for a PPDU refused at its SIG
+      for (int unit = UNIT_SYNC; unit <= UNIT_CHEST; unit++) begin
+        check_duty(where, unit, values[unit], (entered ? drained : report + 2) - detection + 1);
+      end
+
+      // eq and demap from W, dint and vit alike, sig two cycles more than the SIG window
+      check_duty(where, UNIT_DEMAP, values[UNIT_DEMAP], values[UNIT_EQ]);
+      check_duty(where, UNIT_VIT, values[UNIT_VIT], values[UNIT_DINT]);
+      if (!entered) begin
+        check_duty(where, UNIT_DINT, values[UNIT_DINT], values[UNIT_EQ]);
+        check_duty(where, UNIT_SIG, values[UNIT_SIG], values[UNIT_EQ] + 1);
+        check_duty(where, UNIT_MPDU, values[UNIT_MPDU], 0);
+        check_duty(where, UNIT_LDPC, values[UNIT_LDPC], 0);
+      end else begin
+        check_duty(where, UNIT_DINT, values[UNIT_DINT], ldpc ? values[UNIT_EQ] - (drained - report) : values[UNIT_EQ]);
+        check_duty(where, UNIT_SIG, values[UNIT_SIG], values[UNIT_EQ] - (drained - report) + 2);
+        check_duty(where, UNIT_MPDU, values[UNIT_MPDU], drained - report);
+        check_duty(where, UNIT_LDPC, values[UNIT_LDPC], ldpc ? drained - report : 0);
+      end
+      note($sformatf("%s: over %0d cycles DUTY %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, det off %0d",
+                     where, read_at[0] - cleared - 1, values[0], values[1], values[2], values[3], values[4], values[5],
+                     values[6], values[7], values[8], values[9], values[10], values[11], values[12], away));
+    end
+    wait_play_done();
+    drain();
+  endtask
+
+  task automatic timed_read(logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
+                            output int elapsed);
+    longint started = cycle;
+    u_apb.read(address, data, "pilot_read");
+    elapsed = int'(cycle - started);
+  endtask
+
   // Main sequence
   initial begin
     string path;
@@ -1616,6 +2216,7 @@ module tb_top;
     if (!$value$plusargs("pad_noise=%d", pad_noise)) pad_noise = 0;
     if (!$value$plusargs("drain_cycles=%d", drain_cycles)) drain_cycles = 40_000;
     if (!$value$plusargs("reset_line=%d", reset_line)) reset_line = -1;
+    if (!$value$plusargs("chan_between=%d", chan_between)) chan_between = -1;
     if (!$value$plusargs("break_check=%s", break_name)) break_name = "";
     echo_mode = $test$plusargs("echo");
     reset_on_stream = $test$plusargs("reset_on_stream");
@@ -1668,7 +2269,7 @@ module tb_top;
     void'(read_samples({case_stem, ".smp"}));
     void'(read_expected({case_stem, ".exp"}));
     channel_width = 0;
-    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 3;
+    foreach (cfg_addr[i]) if (cfg_addr[i] == REG_CHAN) channel_width = cfg_data[i] & 7;
 
     // Run the gain loop in place of the manual gain when asked
     if ($test$plusargs("gain_loop")) begin
@@ -1683,13 +2284,15 @@ module tb_top;
         if (cfg_addr[i] == REG_CTRL) cfg_data[i] = (disable_line >= 0) ? cfg_data[i] | 32'h1 : cfg_data[i] & ~32'h1;
       end
     end
+    apply_ctrl_plusargs();
     cycles_per_sample = cycles_per_sample_of(channel_width);
     u_gain.configure();
 
     // Let the first PPDU be missed when its STF starts less than 4 L samples after the enable,
     // which the detector does not promise to find (L = 16 samples at 2 MHz)
     if (enable_line >= 0 && case_ppdus.size() > 0) begin
-      u_scoreboard.optional_first = case_ppdus[0].start_line - enable_line < 4 * (16 << channel_width);
+      u_scoreboard.optional_first = case_ppdus[0].start_line - enable_line
+                                    < 4 * ((channel_width == 4) ? 8 : 16 << channel_width);
     end
     note($sformatf("%0d table writes, %0d configuration writes, %0d sample lines of %0d chains, %0d PPDUs, %0d MPDUs, %0d cycles per sample",
                    write_addr.size(), cfg_addr.size(), sample_re[0].size(), file_chains, case_ppdus.size(),
@@ -1701,7 +2304,8 @@ module tb_top;
     u_sink.open_pcap({out_dir, "/", test_name, ".pcap"});
 
     // Check the scenario name
-    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "agc_start"};
+    scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "agc_start",
+                                      "collide", "config", "pilot_read", "events_clear", "duty"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -1719,6 +2323,11 @@ module tb_top;
         "reset": scenario_reset();
         "meet": scenario_meet();
         "agc_start": scenario_agc_start();
+        "collide": scenario_collide();
+        "config": scenario_config();
+        "pilot_read": scenario_pilot_read();
+        "events_clear": scenario_events_clear();
+        "duty": scenario_duty();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
@@ -1731,6 +2340,7 @@ module tb_top;
     case (width)
       0: return CYCLES_PER_SAMPLE_2MHZ;
       1: return CYCLES_PER_SAMPLE_4MHZ;
+      4: return CYCLES_PER_SAMPLE_1MHZ;
       default: return CYCLES_PER_SAMPLE_8MHZ;
     endcase
   endfunction

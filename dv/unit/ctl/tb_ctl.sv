@@ -29,6 +29,7 @@ module tb_ctl;
   kd_ldpc_status_if ldpc_status ();
   kd_event_if sig_event ();
   kd_event_if mpdu_event ();
+  kd_event_if chest_event ();
   kd_table_if tables ();
 
   kd_cfg_t cfg;
@@ -77,6 +78,7 @@ module tb_ctl;
       .ldpc_status(ldpc_status),
       .sig_event(sig_event),
       .mpdu_event(mpdu_event),
+      .chest_event(chest_event),
       .tables(tables),
       .cfg(cfg),
       .rx_start(rx_start),
@@ -139,11 +141,13 @@ module tb_ctl;
   // Play ADC strobes on both chains
   int   sample_phase = 0;
   logic orphan_request = 1'b0;
+  logic orphan_pulse = 1'b0;
 
   always @(negedge clk) begin
     sample_phase <= (sample_phase == CYCLES_PER_SAMPLE - 1) ? 0 : sample_phase + 1;
-    adc_valid[0] <= sample_stream && (sample_phase == 0);
-    adc_valid[1] <= (sample_stream && (sample_phase == 0)) || (orphan_request && sample_phase == 2);
+    adc_valid[0] <= sample_stream && (sample_phase == 0) && !orphan_pulse;
+    adc_valid[1] <= (sample_stream && (sample_phase == 0)) || (orphan_request && sample_phase == 2) ||
+        orphan_pulse;
     adc_re[0] <= 12'($urandom);
     adc_im[0] <= 12'($urandom);
     adc_re[1] <= 12'($urandom);
@@ -244,6 +248,7 @@ module tb_ctl;
 
   // Register port
   int wait_states;
+  int access_cycle;
 
   task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
                               input logic [31:0] data, input logic [3:0] strobe,
@@ -265,6 +270,7 @@ module tb_ctl;
       wait_states++;
       @(negedge clk);
     end
+    access_cycle = cycle;
     read_data = apb.prdata;
     error = apb.pslverr;
     @(negedge clk);
@@ -346,6 +352,9 @@ module tb_ctl;
     mpdu_event.valid = 1'b0;
     mpdu_event.tag = '0;
     mpdu_event.event_code = EV_DONE;
+    chest_event.valid = 1'b0;
+    chest_event.tag = '0;
+    chest_event.event_code = EV_UNSUPPORTED;
     agc.energy_busy = 1'b0;
     agc.settled = 1'b1;
     agc.rssi = -8'sd40;
@@ -429,6 +438,8 @@ module tb_ctl;
   endtask
 
   // Report a SIG result
+  kd_fmt_e sig_format = FMT_SHORT;
+
   task automatic finish_sig(input logic crc_ok, input logic supported, input logic id_match,
                             input logic end_valid, input int end_samples,
                             input logic [ID_W-1:0] id = 9'd90, input logic with_event = 1'b0,
@@ -444,6 +455,7 @@ module tb_ctl;
     sig_result.end_valid = end_valid;
     sig_result.end_index = tb_index + 24'(end_samples);
     sig_result.fields = '0;
+    sig_result.fields.fmt = sig_format;
     sig_result.fields.id = id;
     sig_result.fields.mcs = 4'd3;
     sig_result.fields.length = 9'd100;
@@ -525,6 +537,11 @@ module tb_ctl;
           "%s: LISTEN %0d cycles after the computed end", name, listen_wait));
   endtask
 
+  function automatic logic [APB_ADDR_W-1:0] layout_address(input int format, input int field);
+    return (format == SIG_LAYOUT_1M) ? TBL_SIG_LAYOUT_1M + 12'(4 * field) :
+        TBL_SIG_LAYOUT + 12'(128 * format + 4 * field);
+  endfunction
+
   // Test bodies
   task automatic test_reset_values();
     $display("tb_ctl: reset values");
@@ -546,16 +563,18 @@ module tb_ctl;
     read_expect(REG_RXV2, 32'h0, "RXV2");
     read_expect(REG_ERR_STATUS, 32'h0, "ERR_STATUS");
     read_expect(REG_COUNT_CLEAR, 32'h0, "COUNT_CLEAR");
-    read_expect(REG_LDPC_CFG, 32'h0005_080B, "LDPC_CFG");
+    read_expect(REG_LDPC_CFG, 32'h0B05_080B, "LDPC_CFG");
+    read_expect(REG_RXV3, 32'h0, "RXV3");
     read_expect(REG_LDPC_CODEWORDS, 32'h0, "LDPC_CODEWORDS");
     read_expect(REG_LDPC_FAILED, 32'h0, "LDPC_FAILED");
     read_expect(REG_LDPC_ITERATIONS, 32'h0, "LDPC_ITERATIONS");
     for (int format = 0; format < SIG_FORMATS; format++) begin
       for (int field = 0; field < SIG_FIELDS; field++) begin
-        read_expect(TBL_SIG_LAYOUT + 12'(128 * format + 4 * field), 32'h0, "SIG layout");
+        read_expect(layout_address(format, field), 32'h0, "SIG layout");
       end
     end
     read_expect(TBL_SIG_CRC, 32'h0, "CRC");
+    read_expect(TBL_SIG_CRC_1M, 32'h0, "1 MHz CRC");
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       read_expect(REG_DUTY_BASE + 12'(4 * unit), 32'h0, $sformatf("duty counter %0d", unit));
     end
@@ -572,7 +591,7 @@ module tb_ctl;
               cfg.ed_threshold_db == 7'd40 && cfg.manual_gain == 7'd64 &&
               cfg.carrier_margin_db == 8'd2 && !cfg.ldpc_enable &&
               cfg.ldpc_iteration_cap[0] == 5'd11 && cfg.ldpc_iteration_cap[1] == 5'd8 &&
-              cfg.ldpc_iteration_cap[2] == 5'd5,
+              cfg.ldpc_iteration_cap[2] == 5'd5 && cfg.ldpc_iteration_cap[3] == 5'd11,
         "cfg carries the reset values");
     check(!irq && !rx_start && !rx_end && !cca_busy, "outputs quiet after reset");
   endtask
@@ -588,6 +607,9 @@ module tb_ctl;
     write_ok(REG_CHAN, 32'h0000_0002);
     read_expect(REG_CHAN, 32'h2, "CHAN");
     check(cfg.bw == BW_8MHZ, "cfg.bw follows CHAN in LISTEN");
+    write_ok(REG_CHAN, 32'hFFFF_FFFC);
+    read_expect(REG_CHAN, 32'h4, "CHAN at 1 MHz");
+    check(cfg.bw == BW_1MHZ, "cfg.bw at 1 MHz");
     write_ok(REG_CHAN, 32'h0000_0000);
     write_ok(REG_ID_MATCH0, 32'hFFFF_F5A5);
     read_expect(REG_ID_MATCH0, 32'h0000_05A5, "ID_MATCH0");
@@ -623,43 +645,52 @@ module tb_ctl;
 
     // Iteration caps, a cap of 0 taken as 1
     write_ok(REG_LDPC_CFG, 32'hFFFF_FFFF);
-    read_expect(REG_LDPC_CFG, 32'h001F_1F1F, "LDPC_CFG with every bit written");
+    read_expect(REG_LDPC_CFG, 32'h1F1F_1F1F, "LDPC_CFG with every bit written");
     check(cfg.ldpc_iteration_cap[0] == 5'd31 && cfg.ldpc_iteration_cap[1] == 5'd31 &&
-              cfg.ldpc_iteration_cap[2] == 5'd31, "cfg caps at 31");
+              cfg.ldpc_iteration_cap[2] == 5'd31 && cfg.ldpc_iteration_cap[3] == 5'd31,
+          "cfg caps at 31");
     write_ok(REG_LDPC_CFG, 32'h0000_0000);
     read_expect(REG_LDPC_CFG, 32'h0, "LDPC_CFG reads 0 back");
     check(cfg.ldpc_iteration_cap[0] == 5'd1 && cfg.ldpc_iteration_cap[1] == 5'd1 &&
-              cfg.ldpc_iteration_cap[2] == 5'd1, "cfg takes a cap of 0 as 1");
-    write_ok(REG_LDPC_CFG, 32'h0003_0A07);
+              cfg.ldpc_iteration_cap[2] == 5'd1 && cfg.ldpc_iteration_cap[3] == 5'd1,
+          "cfg takes a cap of 0 as 1");
+    write_ok(REG_LDPC_CFG, 32'h0C03_0A07);
     check(cfg.ldpc_iteration_cap[0] == 5'd7 && cfg.ldpc_iteration_cap[1] == 5'd10 &&
-              cfg.ldpc_iteration_cap[2] == 5'd3, "cfg caps by width");
+              cfg.ldpc_iteration_cap[2] == 5'd3 && cfg.ldpc_iteration_cap[3] == 5'd12,
+          "cfg caps by width");
     apb_transfer(1'b1, REG_LDPC_CFG, 32'h0011_0000, 4'b0100, data, error);
     check(!error, "strobed LDPC_CFG write accepted");
-    read_expect(REG_LDPC_CFG, 32'h0011_0A07, "LDPC_CFG after a lane-2 write");
-    write_ok(REG_LDPC_CFG, 32'h0005_080B);
+    read_expect(REG_LDPC_CFG, 32'h0C11_0A07, "LDPC_CFG after a lane-2 write");
+    apb_transfer(1'b1, REG_LDPC_CFG, 32'h0900_0000, 4'b1000, data, error);
+    read_expect(REG_LDPC_CFG, 32'h0911_0A07, "LDPC_CFG after a lane-3 write");
+    check(cfg.ldpc_iteration_cap[3] == 5'd9, "1 MHz cap from lane 3");
+    write_ok(REG_LDPC_CFG, 32'h0B05_080B);
   endtask
 
   task automatic test_errors();
     logic [31:0] data;
     logic error;
     $display("tb_ctl: PSLVERR cases");
-    apb_read(12'h05C, data, error);
-    check(error, "unmapped 0x05C read gives PSLVERR");
+    apb_read(12'h060, data, error);
+    check(error, "unmapped 0x060 read gives PSLVERR");
     apb_read(12'h3FC, data, error);
     check(error, "unmapped 0x3FC read gives PSLVERR");
     apb_read(12'h006, data, error);
     check(error, "unaligned read gives PSLVERR");
-    apb_read(12'h448, data, error);
-    check(error, "SIG layout field 18 gives PSLVERR");
-    apb_read(12'h504, data, error);
-    check(error, "0x504 gives PSLVERR");
-    apb_read(12'h60C, data, error);
-    check(error, "pilot count of width 3 gives PSLVERR");
-    apb_read(12'hE00, data, error);
-    check(error, "pilot table of width 3 gives PSLVERR");
+    apb_read(12'h44C, data, error);
+    check(error, "SIG layout field 19 gives PSLVERR");
+    apb_read(12'h508, data, error);
+    check(error, "0x508 gives PSLVERR");
+    apb_read(12'h57C, data, error);
+    check(error, "0x57C gives PSLVERR");
+    apb_read(12'h5CC, data, error);
+    check(error, "1 MHz layout field 19 gives PSLVERR");
+    apb_read(12'h610, data, error);
+    check(error, "pilot count of width 4 gives PSLVERR");
     apb_read(REG_EVENT_BASE + 12'(4 * NUM_EVENT_COUNTERS), data, error);
     check(error, "address past the event counters gives PSLVERR");
-    write_error(12'h05C, 32'h1, "unmapped");
+    write_error(12'h060, 32'h1, "unmapped");
+    write_error(REG_RXV3, 32'h1, "RXV3 is read-only");
     write_error(REG_LDPC_CODEWORDS, 32'h1, "LDPC_CODEWORDS is read-only");
     write_error(REG_LDPC_FAILED, 32'h1, "LDPC_FAILED is read-only");
     write_error(REG_LDPC_ITERATIONS, 32'h1, "LDPC_ITERATIONS is read-only");
@@ -672,6 +703,9 @@ module tb_ctl;
     write_error(REG_DUTY_BASE, 32'h1, "duty counter is read-only");
     write_error(REG_EVENT_BASE + 12'h4, 32'h1, "event counter is read-only");
     write_error(REG_CHAN, 32'h3, "16 MHz is not in the build");
+    for (int value = 5; value < 8; value++) begin
+      write_error(REG_CHAN, 32'(value), "CHAN value above 1 MHz");
+    end
     read_expect(REG_CHAN, 32'h0, "CHAN after a refused width");
     read_expect(REG_BUILD, BUILD_EXPECTED, "BUILD after a refused write");
 
@@ -712,8 +746,28 @@ module tb_ctl;
     read_expect(TBL_TP_COUNT + 12'h4, 32'h13, "pilot count 4 MHz");
     check(tables.tp_count[0] == 6'd14 && tables.tp_count[2] == 6'd30, "counts on the table port");
 
+    // 1 MHz layout, CRC and pilot count
+    write_ok(TBL_SIG_LAYOUT_1M + 12'(4 * FIELD_MCS), 32'h0000_0407);
+    write_ok(TBL_SIG_LAYOUT_1M + 12'(4 * FIELD_RESERVED), 32'h0000_0106);
+    read_expect(TBL_SIG_LAYOUT_1M + 12'(4 * FIELD_MCS), 32'h0000_0407, "1 MHz layout MCS");
+    read_expect(TBL_SIG_LAYOUT + 12'(4 * FIELD_MCS), 32'h0, "short layout untouched");
+    check(tables.sig_layout[SIG_LAYOUT_1M][FIELD_MCS].offset == 6'd7 &&
+              tables.sig_layout[SIG_LAYOUT_1M][FIELD_RESERVED].width == 4'd1,
+          "1 MHz layout on the table port");
+    write_ok(TBL_SIG_CRC_1M, 32'h1AF0_F030);
+    read_expect(TBL_SIG_CRC_1M, 32'h1AF0_F030, "1 MHz CRC");
+    read_expect(TBL_SIG_CRC, 32'h26FF_FF07, "CRC kept");
+    write_ok(REG_CHAN, 32'h4);
+    check(tables.crc.covered_bits == 6'd26 && tables.crc.polynomial == 8'h30,
+          "1 MHz CRC on the table port at 1 MHz");
+    write_ok(REG_CHAN, 32'h0);
+    check(tables.crc.covered_bits == 6'd38, "48-bit SIG CRC on the table port at 2 MHz");
+    write_ok(TBL_TP_COUNT + 12'hC, 32'h0000_000D);
+    read_expect(TBL_TP_COUNT + 12'hC, 32'hD, "pilot count 1 MHz");
+    check(tables.tp_count[3] == 6'd13, "1 MHz count on the table port");
+
     // Fill a few pilot patterns
-    for (int width = 0; width < 3; width++) begin
+    for (int width = 0; width < TP_WIDTHS; width++) begin
       for (int pattern = 0; pattern < 32; pattern += 13) begin
         for (int pair = 0; pair < 4; pair++) begin
           write_ok(TBL_TP_PILOTS + 12'(width * 12'h200 + pattern * 16 + pair * 4), {
@@ -725,7 +779,7 @@ module tb_ctl;
         end
       end
     end
-    for (int width = 0; width < 3; width++) begin
+    for (int width = 0; width < TP_WIDTHS; width++) begin
       for (int pattern = 0; pattern < 32; pattern += 13) begin
         for (int pair = 0; pair < 4; pair++) begin
           read_expect(TBL_TP_PILOTS + 12'(width * 12'h200 + pattern * 16 + pair * 4), {
@@ -755,10 +809,10 @@ module tb_ctl;
     end_count = ends;
     detect_ppdu();
     start_sig();
-    for (int width = 0; width < 3; width++) begin
+    for (int width = 0; width < TP_WIDTHS; width++) begin
       @(negedge clk);
       tables.tp_read = 1'b1;
-      tables.tp_bw = kd_bw_e'(width);
+      tables.tp_bw = (width == 3) ? BW_1MHZ : kd_bw_e'(width);
       tables.tp_pattern = 5'd13;
       @(negedge clk);
       tables.tp_read = 1'b0;
@@ -770,23 +824,40 @@ module tb_ctl;
       end
     end
 
-    // Hold PREADY low while the equalizer reads
+    // Take the RAM from the equalizer's repeated reads, which keep their data
     expected = {7'd0, 9'(100 + 52 + 3), 7'd0, 9'(-(100 + 52 + 2))};
     fork
       begin
         @(negedge clk);
         tables.tp_read = 1'b1;
-        tables.tp_bw = BW_2MHZ;
-        tables.tp_pattern = 5'd0;
-        next_cycle(4);
+        tables.tp_bw = BW_4MHZ;
+        tables.tp_pattern = 5'd13;
+        next_cycle(40);
         tables.tp_read = 1'b0;
       end
       begin
+        repeat (2) @(negedge clk);
+        for (int read = 0; read < 39; read++) begin
+          sample_point();
+          for (int pilot = 0; pilot < 8; pilot++) begin
+            check(
+                tables.tp_pilot[pilot] == ((pilot % 2 == 1) ? 9'(100 + 52 + pilot) :
+                                             9'(-(100 + 52 + pilot))),
+                $sformatf("equalizer read %0d pilot %0d during a transfer", read, pilot));
+          end
+          @(negedge clk);
+        end
+      end
+      begin
         read_expect(TBL_TP_PILOTS + 12'h200 + 12'(13 * 16) + 12'h4, expected, "pilot read");
+        check(wait_states == 1, $sformatf(
+              "pilot read waited %0d cycles for the equalizer's first read", wait_states));
+        next_cycle(3);
+        read_expect(TBL_TP_PILOTS + 12'h200 + 12'(13 * 16) + 12'h4, expected, "pilot read");
+        check(wait_states == 0, $sformatf(
+              "pilot read waited %0d cycles for repeated equalizer reads", wait_states));
       end
     join
-    check(wait_states >= 2, $sformatf("pilot read waited %0d cycles for the equalizer", wait_states
-          ));
     read_expect(TBL_TP_PILOTS + 12'h200 + 12'(13 * 16) + 12'h4, expected, "pilot read");
     check(wait_states == 0, "pilot read without collision has no wait state");
     write_error(TBL_TP_PILOTS, 32'h0, "pilot write during a PPDU");
@@ -1636,7 +1707,7 @@ module tb_ctl;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     read_expect(REG_LDPC_CODEWORDS, 32'h0, "LDPC_CODEWORDS after reset");
-    read_expect(REG_LDPC_CFG, 32'h0005_080B, "LDPC_CFG after reset");
+    read_expect(REG_LDPC_CFG, 32'h0B05_080B, "LDPC_CFG after reset");
     read_expect(REG_CTRL, 32'h10, "LDPC disabled after reset");
     check(!unit_port[UNIT_LDPC].enable && !cfg.ldpc_enable, "LDPC decoder off after reset");
     starts = 0;
@@ -1654,6 +1725,424 @@ module tb_ctl;
     set_shared_busy(1'b0);
     unit_busy[UNIT_LDPC] = 1'b0;
     wait_back_idle(100);
+    write_ok(REG_CTRL, 32'h0000_0011);
+  endtask
+
+  // Hardware updates that meet a register transfer. Each stimulus thread lands its cause so that
+  // the cause cycle is the access cycle plus the offset.
+  task automatic orphan_in(input int negedges);
+    repeat (negedges) @(negedge clk);
+    #1;
+    orphan_pulse = 1'b1;
+    @(negedge clk);
+    #1;
+    orphan_pulse = 1'b0;
+  endtask
+
+  task automatic detect_in(input int negedges);
+    repeat (negedges) @(negedge clk);
+    #1;
+    detection.detect  = 1'b1;
+    detection.stf_end = tb_index + 24'd16;
+    @(negedge clk);
+    #1;
+    detection.detect = 1'b0;
+  endtask
+
+  task automatic codeword_in(input int negedges);
+    repeat (negedges) @(negedge clk);
+    #1;
+    ldpc_status.codeword_done = 1'b1;
+    ldpc_status.parity_ok = 1'b0;
+    ldpc_status.iterations = 5'd5;
+    @(negedge clk);
+    #1;
+    ldpc_status.codeword_done = 1'b0;
+  endtask
+
+  // Write a status register while its bit is set by a chain-1 strobe without chain 0
+  task automatic status_meet(input logic [APB_ADDR_W-1:0] address, input logic [31:0] bit_mask,
+                             input int offset);
+    logic [31:0] data;
+    logic error;
+    int write_cycle;
+    int cause_cycle;
+    logic expected;
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    write_ok(REG_ERR_STATUS, 32'h7);
+    #1;
+    fork
+      begin
+        @(negedge clk);
+        apb_write(address, bit_mask, error);
+        write_cycle = access_cycle;
+      end
+      begin
+        orphan_in(1 + offset);
+      end
+      begin
+        @(posedge dut.chain_error);
+        #1;
+        cause_cycle = cycle;
+      end
+    join
+    next_cycle(3);
+    expected = offset >= 0;
+    apb_read(address, data, error);
+    check(cause_cycle - write_cycle == offset, $sformatf(
+          "0x%03h: cause %0d cycles from the write, aimed at %0d", address,
+          cause_cycle - write_cycle, offset));
+    check(!error && ((data & bit_mask) != 0) == expected, $sformatf(
+          "0x%03h cleared with its cause %0d cycles from the write reads 0x%08h", address,
+          offset, data));
+  endtask
+
+  task automatic test_status_meets();
+    int end_count;
+    logic [31:0] data;
+    logic error;
+    int write_cycle;
+    int end_cycle;
+    $display("tb_ctl: status bits set while written");
+    for (int offset = -1; offset <= 1; offset++) begin
+      status_meet(REG_IRQ_STATUS, 32'h20, offset);
+      status_meet(REG_ERR_STATUS, 32'h1, offset);
+    end
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    write_ok(REG_ERR_STATUS, 32'h7);
+
+    // An rx_end in the access cycle of the clear of its bits
+    write_ok(REG_CTRL, 32'h0000_0011);
+    detect_ppdu();
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    end_count = ends;
+    #1;
+    fork
+      begin
+        @(negedge clk);
+        apb_write(REG_IRQ_STATUS, 32'h0C, error);
+        write_cycle = access_cycle;
+      end
+      begin
+        finish_sig(1'b0, 1'b0, 1'b0, 1'b0, 0);
+      end
+      begin
+        @(posedge rx_end);
+        #1;
+        end_cycle = cycle;
+      end
+    join
+    check(end_cycle == write_cycle, $sformatf("rx_end %0d cycles from the clear, aimed at 0",
+                                              end_cycle - write_cycle));
+    read_expect(REG_IRQ_STATUS, 32'h0C, "rx_end bits set in the cycle of their clear");
+    check(ends == end_count + 1 && last_reason == END_SIG_CRC, "SIG CRC ends the meet PPDU");
+    write_ok(REG_IRQ_STATUS, 32'h3F);
+    write_ok(REG_CTRL, 32'h0000_0010);
+  endtask
+
+  task automatic test_count_meets();
+    logic [31:0] data;
+    logic error;
+    int clear_cycle;
+    int read_cycle;
+    int cause_cycle;
+    int end_count;
+    $display("tb_ctl: counters cleared or read while they count");
+
+    // Duty of an always-enabled unit: the cycle of the clear is not counted
+    write_ok(REG_CTRL, 32'h0000_0011);
+    for (int gap = 0; gap < 3; gap++) begin
+      write_ok(REG_COUNT_CLEAR, 32'h1);
+      clear_cycle = access_cycle;
+      next_cycle(gap);
+      apb_read(REG_DUTY_BASE + 12'(4 * UNIT_AGC), data, error);
+      read_cycle = access_cycle;
+      check(!error && data == 32'(read_cycle - clear_cycle - 1), $sformatf(
+            "agc duty %0d read %0d cycles after the clear", data, read_cycle - clear_cycle));
+    end
+
+    // Detections counted in event counter 0
+    for (int offset = -1; offset <= 1; offset++) begin
+      end_count = ends;
+      #1;
+      fork
+        begin
+          @(negedge clk);
+          apb_write(REG_COUNT_CLEAR, 32'h1, error);
+          clear_cycle = access_cycle;
+        end
+        begin
+          detect_in(3 + offset);
+        end
+        begin
+          @(posedge dut.detect_accept);
+          cause_cycle = cycle;
+        end
+      join
+      expected_tag = expected_tag + 1'b1;
+      check(cause_cycle - clear_cycle == offset, $sformatf(
+            "detection %0d cycles from the clear, aimed at %0d", cause_cycle - clear_cycle,
+            offset));
+      read_expect(REG_EVENT_BASE, (offset > 0) ? 32'd1 : 32'd0, $sformatf(
+                  "detections after a clear %0d cycles from the detection", -offset));
+      finish_sig(1'b0, 1'b0, 1'b0, 1'b0, 0);
+      wait_ends(end_count + 1, 20);
+      next_cycle(10);
+    end
+    write_ok(REG_CTRL, 32'h0000_0010);
+
+    // LDPC codeword reports against a read of each counter
+    write_ok(REG_COUNT_CLEAR, 32'h1);
+    for (int offset = -1; offset <= 0; offset++) begin
+      for (int index = 0; index < 3; index++) begin
+        logic [APB_ADDR_W-1:0] address;
+        logic [31:0] previous;
+        logic [31:0] step;
+        address = (index == 0) ? REG_LDPC_CODEWORDS :
+            (index == 1) ? REG_LDPC_FAILED : REG_LDPC_ITERATIONS;
+        step = (index == 2) ? 32'd5 : 32'd1;
+        apb_read(address, previous, error);
+        #1;
+        fork
+          begin
+            @(negedge clk);
+            apb_read(address, data, error);
+            read_cycle = access_cycle;
+          end
+          begin
+            codeword_in(3 + offset);
+          end
+          begin
+            @(posedge ldpc_status.codeword_done);
+            cause_cycle = cycle;
+          end
+        join
+        check(cause_cycle - read_cycle == offset, $sformatf(
+              "report %0d cycles from the read, aimed at %0d", cause_cycle - read_cycle, offset));
+        check(!error && data == previous + ((offset < 0) ? step : 32'd0), $sformatf(
+              "0x%03h read %0d cycles after a report gives %0d from %0d", address, -offset, data,
+              previous));
+        read_expect(address, previous + step, "LDPC counter after the report");
+      end
+    end
+
+    // LDPC codeword reports against a clear
+    for (int offset = -1; offset <= 1; offset++) begin
+      #1;
+      fork
+        begin
+          @(negedge clk);
+          apb_write(REG_COUNT_CLEAR, 32'h1, error);
+          clear_cycle = access_cycle;
+        end
+        begin
+          codeword_in(3 + offset);
+        end
+        begin
+          @(posedge ldpc_status.codeword_done);
+          cause_cycle = cycle;
+        end
+      join
+      check(cause_cycle - clear_cycle == offset, $sformatf(
+            "report %0d cycles from the clear, aimed at %0d", cause_cycle - clear_cycle, offset));
+      read_expect(REG_LDPC_CODEWORDS, (offset > 0) ? 32'd1 : 32'd0, $sformatf(
+                  "codewords after a clear %0d cycles from the report", -offset));
+      read_expect(REG_LDPC_FAILED, (offset > 0) ? 32'd1 : 32'd0, $sformatf(
+                  "failed codewords after a clear %0d cycles from the report", -offset));
+      read_expect(REG_LDPC_ITERATIONS, (offset > 0) ? 32'd5 : 32'd0, $sformatf(
+                  "iterations after a clear %0d cycles from the report", -offset));
+    end
+    write_ok(REG_COUNT_CLEAR, 32'h1);
+  endtask
+
+  // Configuration written during a PPDU holds for its back end past the computed end
+  task automatic test_back_config();
+    logic [TAG_W-1:0] tag;
+    int end_count;
+    $display("tb_ctl: configuration written during a PPDU");
+    write_ok(REG_CTRL, 32'h0000_0035);
+    write_ok(REG_MAC_LO, 32'h4433_2211);
+    write_ok(REG_MAC_HI, 32'h0000_6655);
+    write_ok(REG_LDPC_CFG, 32'h0003_0405);
+    end_count = ends;
+    ldpc_ppdu(30, tag);
+    write_ok(REG_CTRL, 32'h0000_0011);
+    write_ok(REG_MAC_LO, 32'h0);
+    write_ok(REG_MAC_HI, 32'h0);
+    write_ok(REG_LDPC_CFG, 32'h0005_080B);
+    check_listen_bound("configuration meet");
+    next_cycle(2);
+    check(dut.front_state == FRONT_LISTEN && dut.back_state == BACK_DRAIN,
+          "front in LISTEN while the back end drains");
+    check(cfg.ra_filter_enable && cfg.mac_address == 48'h6655_4433_2211 &&
+              cfg.ldpc_iteration_cap[0] == 5'd5 && cfg.ldpc_iteration_cap[1] == 5'd4 &&
+              cfg.ldpc_iteration_cap[2] == 5'd3,
+          "back end keeps the address filter and caps sampled at detection");
+    check(!cfg.ldpc_enable && !cfg.id_filter_enable, "front fields follow the registers in LISTEN");
+    pulse_mpdu_event(EV_DONE, tag);
+    wait_ends(end_count + 1, 20);
+    set_shared_busy(1'b0);
+    unit_busy[UNIT_LDPC] = 1'b0;
+    wait_back_idle(100);
+    next_cycle();
+    check(!cfg.ra_filter_enable && cfg.mac_address == 48'h0 &&
+              cfg.ldpc_iteration_cap[0] == 5'd11, "configuration follows the registers in IDLE");
+  endtask
+
+  // Issue one window burst of the front PPDU
+  task automatic issue_window(input kd_sym_e sym, input logic [TAG_W-1:0] tag);
+    @(negedge clk);
+    sync_status.window_issue = 1'b1;
+    sync_status.window_tag.sym = sym;
+    sync_status.window_tag.tag = tag;
+    sync_status.sig_start = (sym == SYM_SIG1);
+    @(negedge clk);
+    sync_status.window_issue = 1'b0;
+    sync_status.sig_start = 1'b0;
+  endtask
+
+  // Hold the given units busy for a while after a burst starts, then count the enabled cycles
+  task automatic run_burst(input kd_sym_e sym, input logic [TAG_W-1:0] tag, input int work,
+                           output int enabled);
+    int start_cycles;
+    start_cycles = enable_cycles[sym == SYM_SIG1 || is_sig_symbol(sym) ? UNIT_VIT : UNIT_CHEST];
+    issue_window(sym, tag);
+    next_cycle(10);
+    if (is_sig_symbol(sym)) begin
+      unit_busy[UNIT_EQ]  = 1'b1;
+      unit_busy[UNIT_VIT] = 1'b1;
+    end else begin
+      unit_busy[UNIT_CHEST] = 1'b1;
+    end
+    next_cycle(work);
+    unit_busy[UNIT_EQ] = 1'b0;
+    unit_busy[UNIT_VIT] = 1'b0;
+    unit_busy[UNIT_CHEST] = 1'b0;
+    next_cycle(60);
+    enabled = enable_cycles[is_sig_symbol(sym) ? UNIT_VIT : UNIT_CHEST] - start_cycles;
+  endtask
+
+  // A 1 MHz preamble runs the estimator per LTF1 burst and the SIG units per SIG burst
+  task automatic test_narrow();
+    logic [TAG_W-1:0] tag;
+    int enabled;
+    int end_count;
+    int start_count;
+    int sig_count;
+    $display("tb_ctl: 1 MHz preamble, bursts and the width check");
+    write_ok(REG_CHAN, 32'h4);
+    write_ok(REG_CTRL, 32'h0000_0011);
+    end_count = ends;
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(2);
+    check(cfg.bw == BW_1MHZ && unit_port[UNIT_SYNC].enable && unit_port[UNIT_FFT].enable,
+          "sync and FFT run through the 1 MHz preamble");
+    check(!unit_port[UNIT_CHEST].enable, "estimator off between LTF1 bursts");
+
+    // LTF1 bursts, one of another PPDU's tag
+    issue_window(SYM_LTF1A, tag + 1'b1);
+    next_cycle(3);
+    check(!unit_port[UNIT_CHEST].enable, "estimator off for another PPDU's window");
+    for (int window = 0; window < 4; window++) begin
+      run_burst(kd_sym_e'((window < 2) ? window : 8 + window - 2), tag, 20 + 30 * window,
+                enabled);
+      check(enabled >= 30 + 30 * window && enabled <= 80 + 30 * window, $sformatf(
+            "estimator enabled %0d cycles for LTF1 window %0d", enabled, window));
+      check(!unit_port[UNIT_CHEST].enable && !unit_port[UNIT_EQ].enable,
+            "estimator and equalizer off after the LTF1 burst");
+    end
+
+    // SIG bursts inside the SIG window
+    for (int window = 0; window < SIG_SYMBOLS_1M; window++) begin
+      run_burst((window < 2) ? kd_sym_e'(SYM_SIG1 + window) : kd_sym_e'(SYM_SIG3 + window - 2),
+                tag, 40, enabled);
+      check(enabled >= 40 && enabled <= 100, $sformatf(
+            "decoder enabled %0d cycles for SIG window %0d", enabled, window));
+      check(dut.sig_window && !unit_port[UNIT_VIT].enable && !unit_port[UNIT_EQ].enable &&
+                !unit_port[UNIT_SIG].enable && !unit_port[UNIT_CHEST].enable,
+            "SIG units off between SIG bursts");
+    end
+    issue_window(SYM_SIG6, tag);
+    next_cycle(2);
+    check(unit_port[UNIT_EQ].enable && unit_port[UNIT_DEMAP].enable &&
+              unit_port[UNIT_DINT].enable && unit_port[UNIT_VIT].enable &&
+              unit_port[UNIT_SIG].enable && unit_port[UNIT_CHEST].enable,
+          "every SIG unit and the estimator on in a SIG burst");
+    next_cycle(60);
+    check(!unit_port[UNIT_CHEST].enable, "estimator off after the last SIG burst");
+    sig_count = sig_valids;
+    sig_format = FMT_1M;
+    fork
+      finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 40);
+      begin
+        @(posedge sig_result.done);
+        #1;
+        check(unit_port[UNIT_CHEST].enable, "estimator enabled in the cycle of a good SIG report");
+      end
+    join
+    sig_format = FMT_SHORT;
+    next_cycle(1);
+    check(dut.front_state == FRONT_DATA && unit_port[UNIT_CHEST].enable &&
+              unit_port[UNIT_VIT].enable && unit_port[UNIT_MPDU].enable,
+          "data of a 1 MHz PPDU runs every unit");
+    pulse_mpdu_event(EV_DONE, tag);
+    wait_ends(end_count + 1, 40);
+    check(last_reason == END_GOOD && sig_valids == sig_count + 1, "1 MHz PPDU ends good");
+    read_expect(REG_RXV3, 32'h2, "RXV3 reports S1G_1M");
+    check_listen_bound("1 MHz");
+    set_back_busy(1'b0);
+    wait_back_idle(100);
+
+    // The width check ends a PPDU at once, and only for its own tag
+    end_count = ends;
+    start_count = starts;
+    sig_count = sig_valids;
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(4);
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag + 1'b1;
+    chest_event.event_code = EV_UNSUPPORTED;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    next_cycle(2);
+    check(dut.front_state == FRONT_PREAMBLE, "width check of another tag ignored");
+    clear_flush_counts();
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    sample_point();
+    check(dut.front_state == FRONT_LISTEN, "width check returns to LISTEN at once");
+    wait_ends(end_count + 1, 20);
+    check(ends == end_count + 1 && last_reason == END_UNSUPPORTED && starts == start_count + 1,
+          "width check ends the PPDU unsupported");
+    check(sig_valids == sig_count && !cca_busy, "no SIG report and cca_busy released");
+    next_cycle(4);
+    check(flush_count[UNIT_SYNC] == 1 && flush_count[UNIT_FFT] == 1 &&
+              flush_count[UNIT_CHEST] == 1 && flush_count[UNIT_SIG] == 1,
+          "width check flushes the front units");
+    check(dut.det_enable, "detector enabled again after the width check");
+
+    // The same at 2 MHz, where every preamble unit runs throughout
+    write_ok(REG_CHAN, 32'h0);
+    end_count = ends;
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(2);
+    check(unit_port[UNIT_CHEST].enable, "estimator on through a 2 MHz preamble");
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    wait_ends(end_count + 1, 20);
+    check(last_reason == END_UNSUPPORTED && dut.front_state == FRONT_LISTEN,
+          "width check at 2 MHz ends the PPDU unsupported");
+    next_cycle(10);
     write_ok(REG_CTRL, 32'h0000_0011);
   endtask
 
@@ -1676,6 +2165,8 @@ module tb_ctl;
     test_tables();
     test_table_reads();
     test_status_and_counters();
+    test_status_meets();
+    test_count_meets();
     test_good();
     test_sig_crc();
     test_offset_enable();
@@ -1695,6 +2186,8 @@ module tb_ctl;
     test_bcc_leaves_ldpc_off();
     test_ldpc_terminal();
     test_ldpc_switch();
+    test_back_config();
+    test_narrow();
     test_reset_mid_ppdu();
     test_ldpc_reset();
 
