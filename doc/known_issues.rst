@@ -51,70 +51,9 @@ Failing tests
        lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
        within the testbench's 256 cycles, and the controller's checker then stopped the run
        (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
-   * - ``top/registers``
-     - The testbench still expects the ``LDPC_CFG`` reset of three widths, 0x0005080B. With the
-       1 MHz cap in bits [28:24] the reset is 0x0B05080B (``doc/registers.rst``), and
-       ``reg_reset`` fails on that register alone.
-   * - ``top/sta_registers``
-     - The same as ``top/registers`` in the station build.
-   * - ``top/reg_read_back``
-     - The same reset check, and ``reg_read_back`` expects 0x001F1F1F from a write of ones to
-       ``LDPC_CFG``, which now reads 0x1F1F1F1F.
-   * - ``top/sta_reg_read_back``
-     - The same as ``top/reg_read_back`` in the station build.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.
-   * - ``top/rx_en_stop_bcc``
-     - ``CTRL.RX_EN`` is cleared 200 cycles after ``rxv_sig_valid`` of a 2 MHz MCS 0 BCC PPDU of
-       100 bytes (``mcs0_clean``) and again in its decode tail. Both PPDUs end good with their
-       MPDU, but from their computed end on ``cca_busy`` stays high with the receiver stopped,
-       also while the case is played once more with the receiver off, and ``STATUS`` reads 0x30
-       (idle with bit 5 set) 64 cycles after each ``rx_end`` and in the middle of the PPDU played
-       while stopped, against the 0x10 that ``doc/interface.rst`` (Clear channel assessment)
-       requires. ``stopped_cca``, ``stopped_status``, ``cca_bound`` and ``cca_release`` fail. The
-       cause is that of ``top/ldpc_rx_en_meet`` above, whose fix is not yet merged.
-   * - ``top/sta_rx_en_stop_bcc``
-     - The same test in the station build, which fails on the same checks.
-   * - ``top/start_enable_w2``
-     - The gain loop is started 100 us before the STF of a PPDU at 10 dB SNR (``start_w2``),
-       the start bound of ``doc/agc.rst`` (Start), in five plays with the noise at 0, 25, 50, 75
-       and 100 dB at the antenna. The release RTL has no start rule, and the PPDUs over noise of
-       50 and 75 dB are never detected (``missed_detection``, then ``mpdu_order`` and
-       ``mpdu_missing`` for their MPDUs). The start rule is specified, and its RTL is not yet
-       merged.
-   * - ``top/start_reset_w4``
-     - As ``top/start_enable_w2``, at 4 MHz, after reset: the PPDU over noise of 100 dB is never
-       detected.
-   * - ``top/start_enable_w8``
-     - As ``top/start_enable_w2``, at 8 MHz, ``CTRL.AGC_EN`` set: the PPDU over noise of 75 dB is never
-       detected.
-   * - ``top/sta_start_enable_w2``
-     - As ``top/start_enable_w2``, at 2 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDUs over noise of 50 and 75 dB are never
-       detected.
-   * - ``top/sta_start_enable_w4``
-     - As ``top/start_enable_w2``, at 4 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDUs over noise of 50, 75 and 100 dB are never
-       detected.
-   * - ``top/sta_start_reset_w4``
-     - As ``top/start_enable_w2``, at 4 MHz in the station build, after reset: the PPDU over noise of 100 dB is never
-       detected.
-   * - ``sim4/start_enable_w2``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/start_reset_w4``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/start_enable_w8``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/sta_start_enable_w2``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/sta_start_enable_w4``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/sta_start_reset_w4``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/rx_en_stop_bcc``
-     - The same test in the four-state simulator, which fails on the same checks at the same
-       cycles.
-   * - ``sim4/sta_rx_en_stop_bcc``
-     - The same for the station build.
    * - ``top/w1_sweep``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_sweep``
