@@ -15,31 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/reset_sens_mcs0_ppdu0``
-     - PPDU 0 of the two-chain BCC stimulus of ``make sensitivity`` at 2 MHz MCS 0
-       (4.02 dB per chain, noise 50.0 dB at the ADC at the reset index 64) is never
-       detected with the gain loop on. The noise lies within 2.5 dB of the gain target of
-       51 dB, where the listen rules of ``doc/agc.rst`` lower it only by the back-off of
-       1 dB per millisecond. The first STF window attacks chain 0 by 6 dB and chain 1 by
-       4 dB, which puts the STF back at the level of the noise before it, and at the
-       STF's last sample the power rise is 1.0 dB against the 3 dB of ``DET_CFG.RISE``,
-       with a normalized correlation of 0.77. With the manual gain index 64 the same
-       file is received.
-   * - ``top/ldpc_rx_en_meet``
-     - ``CTRL.RX_EN`` is cleared during an 8 MHz MCS 9 LDPC A-MPDU, 200 cycles after
-       ``rxv_sig_valid`` and again in the decode tail. The PPDU ends good with every MPDU and
-       ``STATUS`` reads idle 64 cycles after its ``rx_end`` (0x30), but ``cca_busy`` and
-       ``STATUS`` bit 5 stay high after the computed end, with only noise or nothing at the
-       antenna, and fall within 256 cycles once ``CTRL.RX_EN`` is set again. ``cca_bound``
-       and ``cca_release`` therefore fail twice each. ``doc/interface.rst`` (Clear channel
-       assessment) requires ``cca_busy`` low while the receiver is stopped. In the RTL,
-       ``kd_agc`` holds its energy-detect result while its enable is low, ``kd_ctl`` drops
-       that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
-       ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
-       PPDU, which no test plays. Release 1.1 does not carry a fix.
-   * - ``sim4/ldpc_rx_en_meet``
-     - The same test in the four-state simulator, which fails on the same four checks at
-       the same cycles.
 
 Missed targets and checks not run
 ---------------------------------
@@ -221,6 +196,20 @@ Weaknesses found by reasoning or by probes
        the two-chain configuration only, and the station build's gain loop is
        run by the top-level tests only. The creep of the noise level was
        measured over 1 s, not over months.
+   * - Gain loop start
+     - The start rule steers whatever the antenna holds during its 12 windows
+       toward 18 dB below the target, so an STF that arrives before the bound
+       of ``doc/agc.rst`` (Start) is pulled down with the noise and can be
+       missed. Its last steps rest on the mean of four windows, so the level
+       it leaves is random. ``unit/agc`` plays one seed per noise level and
+       width (ten levels, 32 to 35 dB at the ADC away from the ends of the
+       gain range). A model of the rule with the bench's quantizer left up
+       to 0.07 % of 3,000 starts per noise level outside the listen band with
+       the 4-sample windows of 1 MHz, and none with 8 samples or more
+       (calculated, not simulated in RTL). Clearing and setting
+       ``CTRL.RX_EN`` does not restart it, so noise that rose near the target
+       while the receiver was off is lowered again only by the back-off of
+       1 dB per millisecond.
    * - Detector
      - An STF that starts less than 4 L samples after an enable or a reset
        can be missed or reported about one period late, as ``doc/det.rst``
