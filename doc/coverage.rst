@@ -214,34 +214,34 @@ most LDPC activity, took 169.9 s and 165.4 s of CPU time with the cover module a
 Holes of the gain loop
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The gain loop (``kd_agc``) is the only unit under 90 % of its lines (82.9 % in the run above),
-although its unit bench now passes and writes its database. The table below was written for an
-earlier run and was not rebuilt for the run above, so some of its lines may now be reached.
+The gain loop (``kd_agc``) was the only unit under 90 % of its lines in the run above (82.9 %).
+Its unit bench now flushes the unit during acquisition, clips one sample of a window below the
+target in the start and in listen, steps the noise across the whole gain range, and drives the
+RSSI, the noise floor and the symbol power to their limits. The decibel table of
+``kd_power_db`` and the clamps of the reports return through a result variable, so their arms
+are counted. The clamp of the unsigned reports at 255 dB is excluded, because no input reaches
+it (``dv/coverage/exclusions.txt``).
 
-.. list-table::
+The figure below was measured on the RTL of the gain loop's start rule with the runner and the
+coverage script's report on its databases alone. It is not the project figure, which
+``make coverage`` measures over every bench and test::
+
+   python3 dv/run_tests.py --coverage --build build/cov --jobs 1 --only '^unit/agc$'
+   mkdir -p build/covrep && ln -sfn ../cov build/covrep/run
+   python3 dv/coverage/run_coverage.py --build build/covrep --report-only
+
+The report then fails on the covergroups and databases of the benches that did not run, which is
+expected for a partial run, and prints the unit figures.
+
+.. list-table:: ``kd_agc`` coverage from ``unit/agc`` alone
    :header-rows: 1
 
-   * - Lines
-     - What is not reached
-     - Stimulus that would reach it
-   * - ``kd_agc_chain.sv`` 149-155, 192-195, 303-306, 338-339
-     - The flush of the window, half-window, acquisition and settled state, and the settle
-       count restarted by a gain change
-     - The loop enabled, a gain step, and the unit flush asserted while the loop runs (from
-       the bench, or by clearing ``CTRL.RX_EN`` in mid-PPDU with the loop on)
-   * - ``kd_agc_chain.sv`` 289-290, 320-325, branches at 134, 307 and 340
-     - The acquisition step, every gain update of the loop (clamped at 0, clamped at its
-       maximum, and in range), and the saturation counter
-     - A level step with the loop on, to a level beyond the gain range in either direction,
-       with clipped samples
-   * - ``kd_power_db.sv`` 19-31
-     - The decibel fraction table
-     - None. Every item is a ``return``, so Verilator never counts it, although every power
-       report runs it.
-   * - ``kd_agc.sv`` 235-236, 246-247, branches at 115, 237 and 248
-     - RSSI and symbol power clamping, and a later chain stronger than the first in a symbol
-     - Levels above 127 dB or below 0 dB at the clamp, and a two-chain case with chain 1 the
-       stronger. The clamp arms are ``return`` arms and would not count even then.
+   * - Unit
+     - Lines
+     - Branches
+   * - agc
+     - 210/210 (100 %)
+     - 102/102 (100 %)
 
 Other holes
 ~~~~~~~~~~~

@@ -73,9 +73,12 @@ Missed targets and checks not run
        and ``CTRL.LDPC_EN`` written during a PPDU and a pilot-table read while
        the equalizer reads it.
    * - Coverage of the gain loop
-     - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
-       RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
-       expression and state-machine coverage are not collected.
+     - ``kd_agc`` reached 82.9 % of its lines in the last ``make coverage``
+       run, below the 90 % that the whole RTL is held to. With the new unit
+       cases ``unit/agc`` alone reaches every line and branch
+       (``doc/coverage.rst``, Holes of the gain loop), but ``make coverage``
+       has not been run again. Toggle, expression and state-machine coverage
+       are not collected.
    * - Tools of the CI machine
      - ``.ci/run`` installs its Debian and Python packages. The simulators, the
        proof tools, slang and the vendor tools come with the machine image and
