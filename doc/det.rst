@@ -14,8 +14,9 @@ sample per cycle.
 Correlation and power
 ---------------------
 
-The lag L is one STF period, T_u/4. The correlation window is 9 L samples, the whole overlap of
-the STF with itself delayed by L.
+The lag L is one STF period, T_u/4, which is 8 us at every width. The correlation window is the
+whole overlap of the STF with itself delayed by L: 9 L samples for the ten periods of the STF at 2,
+4 and 8 MHz, and 19 L samples for the twenty periods of the 1 MHz STF (160 us).
 
 .. list-table::
    :header-rows: 1
@@ -23,31 +24,43 @@ the STF with itself delayed by L.
    * - Width (``cfg.bw``)
      - L (samples)
      - Window (samples)
+     - Block (samples)
      - Cycles per sample
+   * - 1 MHz
+     - 8
+     - 152
+     - 16
+     - 32
    * - 2 MHz
      - 16
      - 144
      - 16
+     - 16
    * - 4 MHz
      - 32
      - 288
+     - 32
      - 8
    * - 8 MHz
      - 64
      - 576
+     - 64
      - 4
 
-A width above the build's maximum is treated as the maximum. For each sample n the detector keeps
-these running sums over both chains:
+A width that the build does not receive (16 MHz, and 8 MHz in the station build) is treated as
+the build's widest. Both builds receive 1 MHz. For each sample n the detector keeps
+these running sums over both chains, with W the window:
 
-* C(n), the sum over k from n - 9L + 1 to n of x[k] conj(x[k - L]),
+* C(n), the sum over k from n - W + 1 to n of x[k] conj(x[k - L]),
 * P(n), the sum of \|x[k]\|^2 over the same k,
-* E(n), the early power, the sum of \|x[k]\|^2 over three blocks of L samples. Blocks are aligned to
-  multiples of L, and with b the block of sample n, the early blocks are b - 13 to b - 11. At the
-  STF's last sample they lie within the 4 L samples before the STF.
+* E(n), the early power, the sum of \|x[k]\|^2 over three blocks. A block is one period, and two
+  periods (16 us) at 1 MHz, so that the early blocks keep their place in time. Blocks are aligned
+  to multiples of their length, and with b the block of sample n, the early blocks are b - 13 to
+  b - 11. At the STF's last sample they lie within the 4 blocks before the STF (64 us at 1 MHz,
+  32 us at the other widths).
 
 The running sums add the newest product and subtract the one that leaves the window, so the ring
-is read at lags 0, L, 9 L and 10 L, which is four words per four samples.
+is read at lags 0, L, W and W + L, which is four words per four samples.
 
 Peak qualification
 ------------------
@@ -56,7 +69,9 @@ A sample qualifies when all of these hold:
 
 * the window is complete (``ready``),
 * 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of \|C\|/P,
-* 10 log10(P / 9) - 10 log10(E / 3) >= ``cfg.det_rise_db``, evaluated in quarter decibels.
+* 10 log10(P) - 10 log10(E) - R >= ``cfg.det_rise_db``, evaluated in quarter decibels, where R
+  is the ratio of the window to the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz
+  (152 against 48 samples, 5.01 dB).
 
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
@@ -69,6 +84,13 @@ sample that passes the rise check then reports the peak, a sample with a larger 
 new peak, and a sample that fails the correlation test ends the search without a report. After a
 report the detector waits for a sample that fails the correlation test before it searches again.
 A noise-free STF puts the peak on its last sample.
+
+The magnitude of C is the same whether the STF repeats or changes sign after L samples, so
+detection works for both. Public sources leave open which of the two the 1 MHz STF does. The model
+takes its tones at -12, -8, -4, 4, 8 and 12, which repeat every 8 samples, and both builds follow
+it. For an STF that changes sign, the angle of C carries an extra pi, and the parameter
+``STF_1MHZ_ANTIPERIODIC`` of ``kd_det`` (0 in both builds) adds half a turn to the coarse CFO at
+1 MHz. The CFO range stays +/-62.5 kHz with either setting, because the lag is 8 us.
 
 The wait matters when a PPDU ends shortly before the next STF. The early blocks lie 1 L to 4 L
 before the STF, so at the end of an STF that starts less than about 3 L after the end of a PPDU
@@ -117,10 +139,10 @@ and ``ready`` and then rebuilds them from the ring, oldest word first, until it 
 the newest complete word:
 
 * If it has been ready before and the width has not changed, it starts at the beginning of a
-  block before the newest complete word, 13 blocks back at 2 and 4 MHz and 8 blocks back at
+  block before the newest complete word, 13 blocks back at 1, 2 and 4 MHz and 8 blocks back at
   8 MHz. The ring holds this history because it is written in every state. Only the newest
   samples are read for the first 4 blocks, both the newest and the lagged samples for the next
-  9 blocks, and all four taps from then on.
+  9 blocks (152 samples at 1 MHz), and all four taps from then on.
 
   The depth is the largest that keeps every tap read inside the ring. The oldest read is that of
   tap 3 (10 blocks back) when the subtraction starts, 13 blocks into the rebuild, and by then the
@@ -134,12 +156,12 @@ the newest complete word:
 
 * Otherwise (after reset, a width change or a time with the receiver off) the ring history is
   not trusted, and the detector starts at the next block boundary, so ``ready`` comes 13 blocks
-  (13 L samples) after the first sample.
+  (13 L samples, 216 samples at 1 MHz) after the first sample.
 
 The ring takes no sample while the receiver is off, so the words that a rebuild with history
 would read are older than they seem. The detector therefore drops its history in every cycle with
 ``cfg.rx_enable`` low, whether or not it is enabled itself. After the receiver is switched on, an
-STF whose first sample comes 4 L samples or more after the enable is detected, because its early
+STF whose first sample comes 4 blocks or more after the enable is detected, because its early
 blocks and its window then hold only samples written since. An earlier STF can be missed, or
 reported too late for the synchronizer to use it.
 
@@ -161,22 +183,27 @@ checker asserts that no complete window is seen without it.
    :header-rows: 1
 
    * - Case
+     - 1 MHz
      - 2 MHz
      - 4 MHz
      - 8 MHz
    * - Entry to listen with history, cycles to ``ready``
+     - 430
      - 414
      - 816
      - 1,620
    * - After reset, cycles to ``ready``
+     - 7,534
      - 3,646
      - 3,622
      - 3,434
    * - Receiver switched on, cycles to ``ready``
+     - 7,374
      - 3,566
      - 3,582
      - 3,590
    * - ``detect`` after the end of the STF, samples
+     - 8 to 14
      - 17 to 20
      - 35
      - 71
@@ -239,6 +266,56 @@ not be reported. The ``tb_det`` case ``tone_reset_2mhz`` plays 600 samples of qu
 leave quiet blocks in the power history, then resets both detectors and plays a tone at -20 dBFS
 from the first sample after the reset. The rise margin is set to 1 dB for this case, because a
 quiet block in the early power would show a rise of 1.8 dB. No detection is allowed.
+
+1 MHz
+-----
+
+The ``tb_det`` generator builds its 1 MHz STF from the tone set that the model uses, not from
+the model's transmitter, and a second set with the same values on tones -10, -6, -2, 2, 6 and 10,
+which changes sign every 8 samples. A third access-point instance, built with
+``STF_1MHZ_ANTIPERIODIC`` set, runs the cases with that second set. Each case plays two chains
+and the station instance takes chain 0.
+
+.. list-table:: 1 MHz cases of ``tb_det`` (``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Measured
+   * - ``stf_1mhz``
+     - +40 kHz, 10 dB, a flush three periods into the STF
+     - ``stf_end`` error 0, CFO error -56 Hz (station -140 Hz)
+   * - ``stf_1mhz_low_snr``
+     - -30 kHz, 3 dB
+     - -1 and 0 samples, 594 and 278 Hz
+   * - ``stf_1mhz_edge_cfo``
+     - -60 kHz, 15 dB
+     - -1 and -1 samples, -15 and 20 Hz
+   * - ``stf_1mhz_mcs10``
+     - +25 kHz, 0 dB after the STF, STF boosted by 3 dB
+     - 0 and -4 samples, -365 and -1,025 Hz
+   * - ``dstf_1mhz``
+     - +10 kHz, 20 dB, five more periods four symbols later
+     - one detection, 0 and -1 samples
+   * - ``stf_1mhz_antiperiodic``
+     - the second tone set, +35 kHz, 10 dB
+     - 0 samples at every instance, CFO error -46 Hz with the parameter set, -62.5 kHz without
+   * - ``stf_1mhz_antiperiodic_low_snr``
+     - the second tone set, -45 kHz, 3 dB after a 3 dB boost
+     - 0 samples, -399 Hz with the parameter set
+   * - ``replay_1mhz``
+     - a PPDU with two STFs, then an STF 800 samples later
+     - 0 and -1 samples, the second within 1 of the first
+   * - ``receiver_off_1mhz``
+     - the receiver off for 50 periods, an STF 64 samples (4 blocks) after the enable
+     - ``stf_end`` 3 samples late, outside the +2 of the check (listed in ``doc/known_issues.rst``)
+   * - ``noise_1mhz``
+     - 100 ms of noise at -15 dBFS
+     - no detection
+
+With the window of 152 samples the chance that noise passes the threshold is about exp(-152 t^2),
+far below the 2 MHz figure, so the false-detection target holds at 1 MHz with the reset
+threshold.
 
 Known limits
 ------------

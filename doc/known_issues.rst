@@ -15,6 +15,14 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``unit/det:receiver_off_1mhz``
+     - The 1 MHz STF that follows 64 samples after the receiver is switched on
+       (20 dB SNR, then random OFDM) is reported with ``stf_end`` 3 samples
+       late, and the bench allows L/4, which is 2 samples at 1 MHz. The peak
+       moved to a sample after the STF, where the first product with the
+       OFDM that follows raised \|C\|. The other nine 1 MHz cases report
+       -4 to 0. Reporting earlier at 1 MHz would change ``stf_end`` for the
+       synchronizer, so it was not done without it.
 
 Missed targets and checks not run
 ---------------------------------
@@ -214,9 +222,17 @@ Weaknesses found by reasoning or by probes
        while the receiver was off is lowered again only by the back-off of
        1 dB per millisecond.
    * - Detector
-     - An STF that starts less than 4 L samples after an enable or a reset
-       can be missed or reported about one period late, as ``doc/det.rst``
-       states.
+     - An STF that starts less than 4 blocks (4 L samples, 8 L at 1 MHz)
+       after an enable or a reset can be missed or reported about one period
+       late, as ``doc/det.rst`` states. Public sources leave open whether the
+       1 MHz STF repeats or changes sign every 8 samples. Both builds take the
+       model's reading (it repeats); with the other reading the coarse CFO
+       at 1 MHz is off by 62.5 kHz until ``STF_1MHZ_ANTIPERIODIC`` is set,
+       which ``unit/det`` checks on an instance of its own. The 1 MHz stimulus
+       of ``unit/det`` and ``unit/agc`` comes from the benches' own generators
+       built from the tone set, not from the model's transmitter, and the
+       burst test of ``unit/agc`` runs at 2 MHz only. The rise check at 1 MHz
+       takes 5.0 dB for the window's 5.01 dB against the early blocks.
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose

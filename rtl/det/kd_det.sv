@@ -5,7 +5,8 @@ module kd_det
 #(
     parameter int unsigned CHAINS = 2,
     parameter kd_bw_e MAX_BW = BW_8MHZ,
-    parameter int unsigned RING_LOG2 = 10
+    parameter int unsigned RING_LOG2 = 10,
+    parameter bit STF_1MHZ_ANTIPERIODIC = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,6 +62,13 @@ module kd_det
   localparam int unsigned REBUILD_BLOCKS_4MHZ = rebuild_blocks(5);
   localparam int unsigned REBUILD_BLOCKS_8MHZ = rebuild_blocks(6);
 
+  // Correlation windows in words: nine periods at 2 to 8 MHz, and at 1 MHz the 19 periods that the
+  // 20-period STF overlaps itself by
+  localparam int unsigned WINDOW_WORDS_1MHZ = 19 * 2;
+  localparam int unsigned WINDOW_WORDS_2MHZ = 9 * 4;
+  localparam int unsigned WINDOW_WORDS_4MHZ = 9 * 8;
+  localparam int unsigned WINDOW_WORDS_8MHZ = 9 * 16;
+
   typedef enum logic {
     DET_START = 1'b0,
     DET_RUN   = 1'b1
@@ -80,11 +88,15 @@ module kd_det
   kd_bw_e                           bw_held;
   logic                             history_known;
   logic         [   LAG_LOG2_W-1:0] lag_log2;
+  logic         [   LAG_LOG2_W-1:0] block_log2;
+  logic         [WORD_NUMBER_W-1:0] window_words;
+  logic                             long_window;
   logic         [WORD_NUMBER_W-1:0] rebuild_words;
   logic         [WORD_NUMBER_W-1:0] block_words_mask;
   logic         [WORD_NUMBER_W-1:0] tap_offset       [TAPS];
   logic         [    FETCHED_W-1:0] add_after;
   logic         [    FETCHED_W-1:0] subtract_after;
+  logic                             half_turn;
 
   // Word bookkeeping
   logic         [WORD_NUMBER_W-1:0] arrival_word;
@@ -133,7 +145,7 @@ module kd_det
   logic                             peak_detect;
 
   // Limit the width to the build
-  assign bw_limited = (cfg.bw > MAX_BW) ? MAX_BW : cfg.bw;
+  assign bw_limited = width_in_build(cfg.bw, MAX_BW) ? cfg.bw : MAX_BW;
 
   // Watch the enable on the free-running clock, because this flag must see the enable rise.
   // It, the history flag, the ready flag and the report pulse are the only registers that update
@@ -151,28 +163,46 @@ module kd_det
   // Derive the lag geometry from the held width
   always_comb begin
     case (bw_held)
+      BW_1MHZ: begin
+        lag_log2 = LAG_LOG2_W'(3);
+        block_log2 = LAG_LOG2_W'(4);
+        window_words = WORD_NUMBER_W'(WINDOW_WORDS_1MHZ);
+        rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_2MHZ) << 2;
+      end
       BW_2MHZ: begin
         lag_log2 = LAG_LOG2_W'(4);
+        block_log2 = LAG_LOG2_W'(4);
+        window_words = WORD_NUMBER_W'(WINDOW_WORDS_2MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_2MHZ) << 2;
       end
       BW_4MHZ: begin
         lag_log2 = LAG_LOG2_W'(5);
+        block_log2 = LAG_LOG2_W'(5);
+        window_words = WORD_NUMBER_W'(WINDOW_WORDS_4MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_4MHZ) << 3;
       end
       default: begin
         lag_log2 = LAG_LOG2_W'(6);
+        block_log2 = LAG_LOG2_W'(6);
+        window_words = WORD_NUMBER_W'(WINDOW_WORDS_8MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_8MHZ) << 4;
       end
     endcase
   end
 
-  assign block_words_mask = (WORD_NUMBER_W'(1) << (lag_log2 - 2)) - 1'b1;
+  // Take pi from the coarse CFO when the 1 MHz STF changes sign at the lag
+  assign half_turn = STF_1MHZ_ANTIPERIODIC && (bw_held == BW_1MHZ);
+  assign long_window = (bw_held == BW_1MHZ);
+
+  // Blocks of the power history are one period long, two at 1 MHz, so that the early blocks keep
+  // their place in time. The window starts four blocks into a rebuild.
+  assign block_words_mask = (WORD_NUMBER_W'(1) << (block_log2 - 2)) - 1'b1;
   assign tap_offset[0] = '0;
   assign tap_offset[1] = WORD_NUMBER_W'(1) << (lag_log2 - 2);
-  assign tap_offset[2] = WORD_NUMBER_W'(9) << (lag_log2 - 2);
-  assign tap_offset[3] = WORD_NUMBER_W'(10) << (lag_log2 - 2);
-  assign add_after = FETCHED_W'(1) << lag_log2;
-  assign subtract_after = FETCHED_W'(13) << (lag_log2 - 2);
+  assign tap_offset[2] = window_words;
+  assign tap_offset[3] = window_words + tap_offset[1];
+  assign add_after = FETCHED_W'(1) << block_log2;
+  assign subtract_after = add_after + FETCHED_W'(window_words);
 
   // Find the newest complete word
   assign arrival_word = samples.index[INDEX_W-1:2];
@@ -388,6 +418,8 @@ module kd_det
       .enable(unit.enable),
       .restart(restart),
       .lag_log2(lag_log2),
+      .half_turn(half_turn),
+      .long_window(long_window),
       .threshold(cfg.det_threshold),
       .rise_db(cfg.det_rise_db),
       .sum_valid(sum_valid),

@@ -13,6 +13,8 @@ module kd_det_peak
     input  logic                          enable,
     input  logic                          restart,
     input  logic        [ LAG_LOG2_W-1:0] lag_log2,
+    input  logic                          half_turn,
+    input  logic                          long_window,
     input  logic        [            7:0] threshold,
     input  logic        [            7:0] rise_db,
     input  logic                          sum_valid,
@@ -32,6 +34,8 @@ module kd_det_peak
   // Window lengths are 9 L for the correlation and 3 L for the early power, so the
   // rise check adds 10 log10(3) dB, in quarter decibels.
   localparam int unsigned RISE_OFFSET_QDB = 19;
+  // At 1 MHz the window of 19 periods against three blocks of two periods adds 5.0 dB
+  localparam int unsigned RISE_OFFSET_1MHZ_QDB = 20;
 
   localparam int unsigned MAG_W = CORR_W;
   localparam int unsigned SCALED_W = MAG_W + 8;
@@ -102,6 +106,7 @@ module kd_det_peak
   logic signed [    ANGLE_W-1:0] cordic_angle;
   logic                          angle_done;
   logic signed [    ANGLE_W-1:0] angle_held;
+  logic signed [    ANGLE_W-1:0] angle_periodic;
   logic        [ DIVIDEND_W-1:0] remainder;
   logic        [ DIVIDEND_W-1:0] divisor;
   logic        [ QUOTIENT_W-1:0] quotient;
@@ -138,7 +143,8 @@ module kd_det_peak
       .quarter_db(early_qdb)
   );
 
-  assign rise_needed = RISE_W'(early_qdb) + RISE_W'({rise_db, 2'b00}) + RISE_W'(RISE_OFFSET_QDB);
+  assign rise_needed = RISE_W'(early_qdb) + RISE_W'({rise_db, 2'b00})
+      + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB);
   assign correlated = sum_complete && (scaled_magnitude >= threshold_power);
   assign risen = RISE_W'(power_qdb) >= rise_needed;
 
@@ -291,6 +297,9 @@ module kd_det_peak
     end
   end
 
+  // Add half a turn for an STF that changes sign at the lag, so that the angle is the CFO's
+  assign angle_periodic = half_turn ? angle_held + ANGLE_W'(1 << (ANGLE_W - 1)) : angle_held;
+
   // Divide the peak by its window power, one quotient bit per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -344,7 +353,7 @@ module kd_det_peak
     if (enable && !restart && !detect && (state == PEAK_REPORT) && angle_done && divide_done) begin
       // Report L/8 early, because the LTF1 windows tolerate an early error far better
       stf_end <= peak_index + INDEX_W'(1) - early_bias;
-      coarse_cfo <= (CFO_W'(angle_held) <<< 8) >>> lag_log2;
+      coarse_cfo <= (CFO_W'(angle_periodic) <<< 8) >>> lag_log2;
       metric <= overflow ? 16'({QUOTIENT_W{1'b1}}) : 16'(quotient);
     end
   end

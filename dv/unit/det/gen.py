@@ -7,13 +7,40 @@ from pathlib import Path
 import numpy as np
 
 FULL_SCALE = 2047
-RATES = {0: 2e6, 1: 4e6, 2: 8e6}
-LAGS = {0: 16, 1: 32, 2: 64}
+# Width codes of the CHAN register: 0 to 2 are 2, 4 and 8 MHz, 4 is 1 MHz
+RATES = {0: 2e6, 1: 4e6, 2: 8e6, 4: 1e6}
+LAGS = {0: 16, 1: 32, 2: 64, 4: 8}
+FFT_SIZES = {0: 64, 1: 128, 2: 256, 4: 32}
+USED_TONES = {0: 26, 1: 52, 2: 104, 4: 13}
+STF_PERIODS = {0: 10, 1: 10, 2: 10, 4: 20}
 
 # Short training tones of the 20 MHz legacy preamble, subcarriers -26..26
 LEGACY_STF = np.zeros(53, dtype=complex)
 for offset, sign in zip(range(-24, 25, 4), [1, -1, 1, -1, -1, 1, 0, -1, -1, 1, 1, 1, 1]):
     LEGACY_STF[offset + 26] = sign * (1 + 1j)
+
+
+# The 1 MHz STF as the model reads it: tones -12, -8, -4, 4, 8 and 12, periodic at 8 samples.
+# The second set puts the same values on tones -10, -6, -2, 2, 6 and 10, which makes the STF
+# change sign every 8 samples, the other reading that public sources leave open.
+STF_1MHZ_TONES = {-12: 1 + 1j, -8: -1 - 1j, -4: 1 + 1j, 4: -1 - 1j, 8: -1 - 1j, 12: 1 + 1j}
+STF_1MHZ_ANTIPERIODIC_TONES = {k - 2 * (1 if k > 0 else -1): v for k, v in STF_1MHZ_TONES.items()}
+
+
+def stf_1mhz(antiperiodic):
+    """The 160-sample 1 MHz STF, without its MCS 10 boost."""
+    spectrum = np.zeros(32, dtype=complex)
+    for tone, value in (STF_1MHZ_ANTIPERIODIC_TONES if antiperiodic else STF_1MHZ_TONES).items():
+        spectrum[tone % 32] = value
+    symbol = np.fft.ifft(spectrum)
+    return np.tile(symbol, 5)
+
+
+def stf_field(bw, antiperiodic=False):
+    """The whole STF at the width's rate, scaled to unit power."""
+    if bw == 4:
+        return unit_power(stf_1mhz(antiperiodic))
+    return np.tile(unit_power(stf_period(bw)), STF_PERIODS[bw])
 
 
 def stf_period(bw):
@@ -33,8 +60,8 @@ def stf_period(bw):
 
 def ofdm_noise_like(rng, bw, n_symbols):
     """Random QPSK OFDM symbols with a quarter guard, as payload filler."""
-    n_fft = 64 << bw
-    used = 26 << bw
+    n_fft = FFT_SIZES[bw]
+    used = USED_TONES[bw]
     out = []
     for _ in range(n_symbols):
         spectrum = np.zeros(n_fft, dtype=complex)
@@ -68,19 +95,25 @@ def write_case(path, bw, chains, samples, expect, rise_db=3):
             f"{expect['cfo']} {expect['enable_at']} {rise_db} "
             f"{expect.get('reset_at', -1)} {expect.get('flush_at', -1)} "
             f"{expect.get('second_stf_end', -1)} {expect.get('off_at', -1)} "
-            f"{expect.get('on_at', -1)} {expect.get('angle_restart', 0)}\n"
+            f"{expect.get('on_at', -1)} {expect.get('angle_restart', 0)} "
+            f"{expect.get('antiperiodic', 0)}\n"
         )
         for n in range(samples.shape[1]):
             handle.write(" ".join(f"{re[c, n]} {im[c, n]}" for c in range(chains)) + "\n")
 
 
-def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead):
-    """Noise, an STF and OFDM filler; with dstf, periods of the STF follow four symbols later."""
+def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead, antiperiodic=False,
+               boost_db=0):
+    """Noise, an STF and OFDM filler; with dstf, periods of the STF follow four symbols later.
+
+    The SNR is that of the fields after the STF, and boost_db raises the STF above them, as the
+    MCS 10 STF at 1 MHz is raised by 3 dB.
+    """
     lag = LAGS[bw]
     rate = RATES[bw]
-    period = stf_period(bw)
-    period = unit_power(period)
-    parts = [np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 4))]
+    stf = stf_field(bw, antiperiodic) * 10 ** (boost_db / 20)
+    period = stf[:lag]
+    parts = [stf, unit_power(ofdm_noise_like(rng, bw, 4))]
     if dstf:
         parts += [np.tile(period, dstf), unit_power(ofdm_noise_like(rng, bw, 6))]
     else:
@@ -101,9 +134,10 @@ def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead):
         samples[chain] += signal * rotation
     expect = {
         "detections": 1,
-        "stf_end": lead + 10 * lag,
+        "stf_end": lead + stf.size,
         "cfo": int(round(cfo_hz / rate * 2**24)),
         "enable_at": -1,
+        "antiperiodic": int(antiperiodic),
     }
     if dstf:
         # Come back to listen two symbols after the STF, ahead of the D-STF
@@ -115,15 +149,15 @@ def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
     """A PPDU, noise, then a second STF: the detector rebuilds its history from the ring."""
     lag = LAGS[bw]
     rate = RATES[bw]
-    period = unit_power(stf_period(bw))
+    stf = stf_field(bw)
     # The PPDU carries a second periodic field, so that a stale tap read leaves a large residue
     first = np.concatenate([
-        np.tile(period, 10),
+        stf,
         unit_power(ofdm_noise_like(rng, bw, ppdu_symbols)),
-        np.tile(period, 10),
+        stf,
         unit_power(ofdm_noise_like(rng, bw, 2)),
     ])
-    second = np.concatenate([np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 2))])
+    second = np.concatenate([stf, unit_power(ofdm_noise_like(rng, bw, 2))])
     second_start = lead + first.size + gap
     n = second_start + second.size + 6 * lag * 5
     amplitude = FULL_SCALE * 10 ** (-15 / 20)
@@ -138,11 +172,11 @@ def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
         samples[chain] += signal * rotation
     expect = {
         "detections": 2,
-        "stf_end": lead + 10 * lag,
+        "stf_end": lead + stf.size,
         "cfo": int(round(cfo_hz / rate * 2**24)),
         # Back to listen at the end of the PPDU, as the receiver's control does
         "enable_at": lead + first.size,
-        "second_stf_end": second_start + 10 * lag,
+        "second_stf_end": second_start + stf.size,
     }
     return samples, expect
 
@@ -178,8 +212,7 @@ def receiver_off_case(rng, bw, chains, stf_delay):
     off_at = 60 * lag
     on_at = off_at + 50 * lag + 5
     stf_start = on_at + stf_delay
-    period = unit_power(stf_period(bw))
-    stf = np.concatenate([np.tile(period, 10), unit_power(ofdm_noise_like(rng, bw, 2))])
+    stf = np.concatenate([stf_field(bw), unit_power(ofdm_noise_like(rng, bw, 2))])
     n = stf_start + stf.size + 30 * lag
     samples = amplitude * 10 ** (-35 / 20) * complex_noise(rng, n, chains)
     strong = unit_power(ofdm_noise_like(rng, bw, 12))[:off_at + 20 * lag]
@@ -193,7 +226,7 @@ def receiver_off_case(rng, bw, chains, stf_delay):
         samples[chain] += signal * rotation
     expect = {
         "detections": 1,
-        "stf_end": stf_start + 10 * lag,
+        "stf_end": stf_start + STF_PERIODS[bw] * lag,
         "cfo": int(round(cfo_hz / rate * 2**24)),
         "enable_at": -1,
         "off_at": off_at,
@@ -296,6 +329,27 @@ def main():
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
 
+    # 1 MHz: the STF as the model reads it, the MCS 10 boost, and the anti-periodic reading
+    cases_1mhz = [
+        ("stf_1mhz", 40e3, 10, -20, 0, 400, False, 0),
+        ("stf_1mhz_low_snr", -30e3, 3, -20, 0, 300, False, 0),
+        ("stf_1mhz_edge_cfo", -60e3, 15, -20, 0, 350, False, 0),
+        ("stf_1mhz_mcs10", 25e3, 0, -20, 0, 320, False, 3),
+        ("dstf_1mhz", 10e3, 20, -15, 5, 300, False, 0),
+        ("stf_1mhz_antiperiodic", 35e3, 10, -20, 0, 380, True, 0),
+        ("stf_1mhz_antiperiodic_low_snr", -45e3, 3, -20, 0, 330, True, 3),
+    ]
+    rng_1mhz = np.random.default_rng(20261230)
+    for name, cfo, snr, level, dstf, lead, antiperiodic, boost in cases_1mhz:
+        samples, expect = burst_case(rng_1mhz, 4, chains, cfo, snr, level, dstf, lead, antiperiodic,
+                                     boost)
+        if name == "stf_1mhz":
+            # Flush three periods into the STF
+            expect["flush_at"] = lead + 3 * LAGS[4]
+        write_case(build / f"det_{name}.txt", 4, chains, samples, expect)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
     # A second PPDU after the detector came back to listen at the end of the first
     for name, bw, symbols in (("replay_8mhz", 2, 4), ("replay_4mhz", 1, 4), ("replay_2mhz", 0, 4)):
         samples, expect = replay_case(rng, bw, chains, 1200, symbols, 1600)
@@ -351,6 +405,28 @@ def main():
     )
     names.append("noise_2mhz")
     print(f"gen: det_noise_2mhz.txt, {n} samples")
+
+    # 1 MHz: a second PPDU after a return to listen, the receiver switched off and on, and
+    # 100 ms of noise at -15 dBFS
+    samples, expect = replay_case(rng_1mhz, 4, chains, 600, 4, 800)
+    write_case(build / "det_replay_1mhz.txt", 4, chains, samples, expect)
+    names.append("replay_1mhz")
+    print(f"gen: det_replay_1mhz.txt, {samples.shape[1]} samples")
+    samples, expect = receiver_off_case(rng_1mhz, 4, chains, 64)
+    write_case(build / "det_receiver_off_1mhz.txt", 4, chains, samples, expect)
+    names.append("receiver_off_1mhz")
+    print(f"gen: det_receiver_off_1mhz.txt, {samples.shape[1]} samples")
+    n = 100_000
+    samples = amplitude * complex_noise(rng_1mhz, n, chains)
+    write_case(
+        build / "det_noise_1mhz.txt",
+        4,
+        chains,
+        samples,
+        {"detections": 0, "stf_end": 0, "cfo": 0, "enable_at": -1},
+    )
+    names.append("noise_1mhz")
+    print(f"gen: det_noise_1mhz.txt, {n} samples")
 
     (build / "det_cases.txt").write_text("\n".join(names) + "\n")
 

@@ -112,6 +112,56 @@ module tb_det;
       .report(report_sta)
   );
 
+  // Access-point instance built for an STF that changes sign at the lag, 1 MHz cases only
+  kd_unit_if ring_unit_anti ();
+  kd_unit_if det_unit_anti ();
+  kd_ring_rd_if #(
+      .CHAINS(AP_CHAINS),
+      .WORD_ADDR_W(AP_RING_LOG2 - 2)
+  ) det_read_anti ();
+  kd_ring_rd_if #(
+      .CHAINS(AP_CHAINS),
+      .WORD_ADDR_W(AP_RING_LOG2 - 2)
+  ) cfo_read_anti ();
+  kd_ring_rd_if #(
+      .CHAINS(AP_CHAINS),
+      .WORD_ADDR_W(AP_RING_LOG2 - 2)
+  ) burst_read_anti ();
+  kd_det_if report_anti ();
+
+  kd_ring #(
+      .CHAINS(AP_CHAINS),
+      .RING_LOG2(AP_RING_LOG2)
+  ) u_ring_anti (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(ring_unit_anti),
+      .samples(samples),
+      .det_port(det_read_anti),
+      .cfo_port(cfo_read_anti),
+      .burst_port(burst_read_anti)
+  );
+
+  kd_det #(
+      .CHAINS(AP_CHAINS),
+      .MAX_BW(BW_8MHZ),
+      .RING_LOG2(AP_RING_LOG2),
+      .STF_1MHZ_ANTIPERIODIC(1'b1)
+  ) u_det_anti (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit(det_unit_anti),
+      .cfg(cfg),
+      .samples(samples),
+      .ring(det_read_anti),
+      .report(report_anti)
+  );
+
+  assign cfo_read_anti.request = 1'b0;
+  assign cfo_read_anti.word_address = '0;
+  assign burst_read_anti.request = 1'b0;
+  assign burst_read_anti.word_address = '0;
+
   // Idle ring readers
   assign cfo_read.request = 1'b0;
   assign cfo_read.word_address = '0;
@@ -158,6 +208,10 @@ module tb_det;
   logic [INDEX_W-1:0] first_stf_end_sta;
   logic signed [CFO_W-1:0] first_cfo_sta;
   logic sta_active;
+  logic anti_active;
+  int detections_anti;
+  logic [INDEX_W-1:0] first_stf_end_anti;
+  logic signed [CFO_W-1:0] first_cfo_anti;
 
   logic [INDEX_W-1:0] first_detect_index;
   int enable_cycle;
@@ -245,6 +299,14 @@ module tb_det;
       detections++;
       det_unit.enable <= 1'b0;
     end
+    if (rst_n && report_anti.detect) begin
+      if (detections_anti == 0) begin
+        first_stf_end_anti = report_anti.stf_end;
+        first_cfo_anti = report_anti.coarse_cfo;
+      end
+      detections_anti++;
+      det_unit_anti.enable <= 1'b0;
+    end
     if (rst_n && report_sta.detect) begin
       if (detections_sta == 0) begin
         first_stf_end_sta = report_sta.stf_end;
@@ -268,7 +330,7 @@ module tb_det;
 
   function automatic real cfo_hz(int bw, int value);
     real rate;
-    rate = (bw == 0) ? 2.0e6 : ((bw == 1) ? 4.0e6 : 8.0e6);
+    rate = (bw == 4) ? 1.0e6 : (bw == 0) ? 2.0e6 : ((bw == 1) ? 4.0e6 : 8.0e6);
     return real'(value) * rate / 16777216.0;
   endfunction
 
@@ -296,6 +358,7 @@ module tb_det;
     int error_samples;
     real error_hz;
     int code;
+    int antiperiodic;
 
     file = $fopen({build, "/det_", name, ".txt"}, "r");
     if (file == 0) begin
@@ -305,7 +368,7 @@ module tb_det;
     end
     code = $fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         bw,
         n,
         expect_detections,
@@ -318,13 +381,15 @@ module tb_det;
         second_stf_end,
         off_at,
         on_at,
-        angle_restart
+        angle_restart,
+        antiperiodic
     );
     failed_before = failed;
     cfg.det_rise_db = 8'(rise_db);
-    cycles_per_sample = (bw == 0) ? 16 : ((bw == 1) ? 8 : 4);
-    lag = 16 << bw;
-    sta_active = (bw <= 1);
+    cycles_per_sample = (bw == 4) ? 32 : (bw == 0) ? 16 : ((bw == 1) ? 8 : 4);
+    lag = (bw == 4) ? 8 : 16 << bw;
+    sta_active = (bw <= 1) || (bw == 4);
+    anti_active = (antiperiodic != 0);
     $display("tb_det: case %s, width code %0d, %0d samples, rise margin %0d dB", name, bw, n,
              rise_db);
 
@@ -338,8 +403,11 @@ module tb_det;
     ring_unit_sta.enable <= 1'b1;
     det_unit.enable <= 1'b1;
     det_unit_sta.enable <= sta_active;
+    ring_unit_anti.enable <= anti_active;
+    det_unit_anti.enable <= anti_active;
     detections = 0;
     detections_sta = 0;
+    detections_anti = 0;
     angle_armed = (angle_restart != 0);
     angle_restarted = 1'b0;
     angle_found_in_flight = 1'b0;
@@ -351,6 +419,7 @@ module tb_det;
       if (sample == enable_at) begin
         det_unit.enable <= 1'b1;
         det_unit_sta.enable <= sta_active;
+        det_unit_anti.enable <= anti_active;
       end
       if (sample == reset_at) begin
         $display("tb_det:   reset at sample %0d", sample);
@@ -365,6 +434,8 @@ module tb_det;
         ring_unit_sta.enable <= 1'b0;
         det_unit.enable <= 1'b0;
         det_unit_sta.enable <= 1'b0;
+        ring_unit_anti.enable <= 1'b0;
+        det_unit_anti.enable <= 1'b0;
       end
       if (sample == on_at) begin
         $display("tb_det:   receiver on at sample %0d", sample);
@@ -373,14 +444,18 @@ module tb_det;
         ring_unit_sta.enable <= 1'b1;
         det_unit.enable <= 1'b1;
         det_unit_sta.enable <= sta_active;
+        ring_unit_anti.enable <= anti_active;
+        det_unit_anti.enable <= anti_active;
       end
       if (sample == flush_at) begin
         $display("tb_det:   flush at sample %0d", sample);
         det_unit.flush <= 1'b1;
         det_unit_sta.flush <= 1'b1;
+        det_unit_anti.flush <= 1'b1;
         @(posedge clk);
         det_unit.flush <= 1'b0;
         det_unit_sta.flush <= 1'b0;
+        det_unit_anti.flush <= 1'b0;
       end
       @(posedge clk);
       samples.valid <= 1'b1;
@@ -413,8 +488,31 @@ module tb_det;
                (first_detect_index - (INDEX_BASE + INDEX_W'(expect_stf_end)))));
       check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
             "%s: stf_end error %0d within [-%0d, %0d]", name, error_samples, lag, lag / 4));
-      check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
-            "%s: coarse CFO error %0.0f Hz within 3 kHz", name, error_hz));
+      if (!anti_active) begin
+        check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
+              "%s: coarse CFO error %0.0f Hz within 3 kHz", name, error_hz));
+      end
+    end
+
+    // Check the instance built for the anti-periodic STF
+    if (anti_active) begin
+      check(detections_anti == expect_detections, $sformatf(
+            "%s (anti-periodic build): %0d detections, expected %0d",
+            name,
+            detections_anti,
+            expect_detections
+            ));
+      if (expect_detections > 0 && detections_anti > 0) begin
+        error_samples = int'($signed(first_stf_end_anti - (INDEX_BASE + INDEX_W'(expect_stf_end))));
+        error_hz = cfo_hz(bw, int'(first_cfo_anti) - expect_cfo);
+        $display(
+            "tb_det:   anti-periodic build stf_end error %0d samples, coarse CFO error %0.0f Hz",
+            error_samples, error_hz);
+        check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
+              "%s (anti-periodic build): stf_end error %0d", name, error_samples));
+        check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
+              "%s (anti-periodic build): coarse CFO error %0.0f Hz", name, error_hz));
+      end
     end
     if (second_stf_end >= 0 && detections > 1) begin
       first_error   = int'($signed(first_stf_end - (INDEX_BASE + INDEX_W'(expect_stf_end))));
@@ -443,8 +541,10 @@ module tb_det;
                  error_samples, error_hz);
         check(error_samples >= -lag && error_samples <= lag / 4, $sformatf(
               "%s (station): stf_end error %0d", name, error_samples));
-        check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
-              "%s (station): coarse CFO error %0.0f Hz", name, error_hz));
+        if (!anti_active) begin
+          check(error_hz >= -3000.0 && error_hz <= 3000.0, $sformatf(
+                "%s (station): coarse CFO error %0.0f Hz", name, error_hz));
+        end
       end
       if (second_stf_end >= 0 && detections_sta > 1) begin
         first_error   = int'($signed(first_stf_end_sta - (INDEX_BASE + INDEX_W'(expect_stf_end))));
@@ -551,6 +651,12 @@ module tb_det;
     det_unit_sta.enable = 1'b0;
     det_unit_sta.flush = 1'b0;
     det_unit_sta.tag = '0;
+    ring_unit_anti.enable = 1'b0;
+    ring_unit_anti.flush = 1'b0;
+    ring_unit_anti.tag = '0;
+    det_unit_anti.enable = 1'b0;
+    det_unit_anti.flush = 1'b0;
+    det_unit_anti.tag = '0;
     samples.valid = 1'b0;
     samples.index = '0;
     for (int chain = 0; chain < AP_CHAINS; chain++) begin
