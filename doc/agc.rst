@@ -31,6 +31,10 @@ L/4 samples so that the RF change has taken effect before the next window starts
      - Window (samples)
      - Skip after a change (samples)
      - Symbol (samples)
+   * - 1 MHz
+     - 4
+     - 2
+     - 40
    * - 2 MHz
      - 8
      - 4
@@ -181,7 +185,7 @@ first matching row applies:
 
 The first four windows take the level close to the aim in one or two steps from anywhere in the
 gain range. A single window of L/2 samples of noise reads its power with a spread of about
-1.6 dB at 2 MHz, so the last two steps use the mean of four windows. A clipped window also
+1.6 dB at 2 MHz and 2.3 dB at 1 MHz, so the last two steps use the mean of four windows. A clipped window also
 restarts that mean. Start steps never start acquisition, the back-off count stays clear, and
 ``freeze`` holds the start as it holds the loop. Antenna noise from 86 dB below to 51 dB above
 the target (-35 to 102 dB at the reset target) ends the start inside the listen band. Outside that
@@ -189,8 +193,8 @@ range the index ends at 0 or 127.
 
 The bounds below are counted from the first sample after the start begins. By the first bound the
 last start step has taken effect. An STF that starts at the second bound or later is detected as
-it is in listen, because the detector's early blocks (1 L to 4 L samples before the STF,
-``doc/det.rst``) then hold noise inside the band.
+it is in listen, because the detector's early blocks (up to 4 L samples before the STF, 8 L at
+1 MHz, ``doc/det.rst``) then hold noise inside the band.
 
 .. list-table:: Start bounds
    :header-rows: 1
@@ -198,6 +202,9 @@ it is in listen, because the detector's early blocks (1 L to 4 L samples before 
    * - Width
      - Noise in the listen band after
      - STF detected from
+   * - 1 MHz
+     - 76 samples (76 us)
+     - 140 samples (140 us)
    * - 2 MHz
      - 136 samples (68 us)
      - 200 samples (100 us)
@@ -217,16 +224,18 @@ on the same noise: antenna noise of -35, -10, 20, 50, 60, 80 and 102 dB after re
 95 dB with the loop switched on from the manual indices 64, 10 and 110. Each case takes the noise
 level at the ADC from the index at the first bound and requires it inside the listen band. It
 then plays a periodic STF 4 dB above the noise from the second bound and requires a power rise of
-at least 3 dB at the ADC from the three periods that end one period before the STF to its last
-nine periods, which is what the detector's rise check compares. Every level lay at 32 to 35 dB
-(16 to 19 dB below the target), except at -35 and 102 dB, where the index ended at 127 and 0 and
-the level at 28 and 38 dB. The rises were 3.99 to 6.33 dB. Before the start rule, noise at 50 dB
+at least 3 dB at the ADC from the three blocks that end one block before the STF to all of its
+periods but the first, which is what the detector's rise check compares (a block is one period,
+two at 1 MHz). Every level lay at 32 to 35 dB (16 to 19 dB below the target), and at 31 to 36 dB
+at 1 MHz, except at -35 and 102 dB, where the index ended at 127 and 0 and the level at 28 and
+38 dB. The rises were 4.06 to 8.41 dB. Before the start rule, noise at 50 dB
 and above stayed within 3 dB of the target and the rise was -1.53 to 2.99 dB.
 
 Settling
 --------
 
-The loop must settle within the first four of the ten STF repetitions. An STF is settled when
+The loop must settle within the first four STF periods (32 us at every width), which are four
+of the ten repetitions at 2 to 8 MHz and four of the twenty at 1 MHz. An STF is settled when
 the last gain change takes effect (32 cycles after the index changes) before the end of its
 fourth period, and the mean ADC power over the six periods that follow lies within +/-3 dB of
 ``cfg.agc_target_db``. The level is measured over whole periods because the power of an STF
@@ -261,6 +270,23 @@ than 2.5 dB above the target at the listen gain. A weaker STF is left at its lev
      - 20 dB noise to 90 dB STF
      - 468, 468 cycles
      - 51.01, 51.01 dB
+   * - 1 MHz
+     - 20 dB noise to 60 dB STF
+     - 580, 580 cycles
+     - 52.00, 52.05 dB
+   * - 1 MHz
+     - 20 dB noise to 85 dB STF
+     - 644, 644 cycles
+     - 52.01, 52.01 dB
+
+The STF of a 1 MHz MCS 10 PPDU is 3 dB above the fields that follow it. The loop settles on the
+STF, so those fields sit 3 dB below the target, and the RSSI, latched from the STF's windows,
+reads 3 dB above their power. The 3 dB come out of the headroom that the settling band leaves, so
+no field clips. The ``boost_1mhz`` case of ``tb_agc`` plays a 65 dB STF (59 dB on chain 1) and
+then the other fields 3 dB lower while frozen. It requires the last gain change to take effect
+within 32 us of the STF start (measured 516 and 132 cycles), the level of periods 5 to 10 within
+3 dB of the target (52.00 and 52.01 dB), an RSSI of 63 to 67 dB (63), symbol powers within
+1.5 dB of 62 dB (62.0) and no clipped sample after the STF.
 
 Reports
 -------
@@ -300,9 +326,9 @@ Reports
      - See above.
 
 The energy-detect window is separate from the loop window and runs during skips and while
-frozen. ``energy_busy`` therefore falls at most 164, 180 and 188 cycles (2, 4 and 8 MHz) after
-the strobe of the first sample that follows a signal. ``tb_agc`` (``make test``) measured 117,
-125 and 129 cycles.
+frozen. ``energy_busy`` therefore falls at most 132, 164, 180 and 188 cycles (1, 2, 4 and 8 MHz)
+after the strobe of the first sample that follows a signal. ``tb_agc`` (``make test``) measured
+101, 117, 125 and 129 cycles.
 
 Energy detect compares the measured power with the threshold, so it is exact to the 0.3 dB of the
 measurement. ``tb_agc`` holds a steady level of 45 dB at the manual gain and requires
@@ -355,6 +381,9 @@ windows.
    * - Width
      - 10 dB rise, floor within 1 dB after
      - 10 dB fall, floor within 1 dB after
+   * - 1 MHz
+     - 6.34 ms
+     - 0.70 ms
    * - 2 MHz
      - 6.20 ms
      - 0.68 ms

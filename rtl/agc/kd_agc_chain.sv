@@ -119,6 +119,13 @@ module kd_agc_chain
   // Select the window per width
   always_comb begin
     case (bw)
+      BW_1MHZ: begin
+        window_last = COUNT_W'(3);
+        settle_samples = COUNT_W'(2);
+        symbol_last = COUNT_W'(39);
+        window_qdb = DB_W'(24);
+        symbol_qdb = DB_W'(64);
+      end
       BW_2MHZ: begin
         window_last = COUNT_W'(7);
         settle_samples = COUNT_W'(4);

@@ -41,6 +41,7 @@ module kd_agc_check
   // Expect at least one settling time and one window between loop steps
   always_comb begin
     case (bw)
+      BW_1MHZ: loop_samples = COUNT_W'(6);
       BW_2MHZ: loop_samples = COUNT_W'(12);
       BW_4MHZ: loop_samples = COUNT_W'(24);
       default: loop_samples = COUNT_W'(48);

@@ -25,6 +25,7 @@ module tb_agc;
   int case_failed = 0;
   real noise_db = NOISE_DB;
   real start_levels[] = '{-35.0, -10.0, 20.0, 50.0, 60.0, 80.0, 102.0};
+  kd_bw_e widths[] = '{BW_1MHZ, BW_2MHZ, BW_4MHZ, BW_8MHZ};
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -126,19 +127,36 @@ module tb_agc;
   real adc_power_sum[CHAINS];
   int adc_power_count = 0;
 
+  // At 1 MHz the six STF tones at -12, -8, -4, 4, 8 and 12 of the 32-point FFT, which are the
+  // tones -3 to 3 of one 8-sample period
   function automatic void stf_value(int n, output real re, output real im);
     int tones[12] = '{-6, -5, -4, -3, -2, -1, 1, 2, 3, 4, 5, 6};
     int signs[12] = '{1, -1, 1, -1, -1, 1, -1, -1, 1, 1, 1, 1};
+    int tones_1mhz[6] = '{-3, -2, -1, 1, 2, 3};
+    int signs_1mhz[6] = '{1, -1, 1, -1, -1, 1};
+    int count;
+    count = (lag == 8) ? 6 : 12;
     re = 0.0;
     im = 0.0;
-    for (int k = 0; k < 12; k++) begin
+    for (int k = 0; k < count; k++) begin
       real phase;
-      phase = TWO_PI * real'(tones[k]) * real'(n % lag) / real'(lag);
-      re += real'(signs[k]) * ($cos(phase) - $sin(phase));
-      im += real'(signs[k]) * ($sin(phase) + $cos(phase));
+      real sign;
+      phase = TWO_PI * real'((lag == 8) ? tones_1mhz[k] : tones[k]) * real'(n % lag) / real'(lag);
+      sign  = real'((lag == 8) ? signs_1mhz[k] : signs[k]);
+      re += sign * ($cos(phase) - $sin(phase));
+      im += sign * ($sin(phase) + $cos(phase));
     end
-    re = re / $sqrt(24.0);
-    im = im / $sqrt(24.0);
+    re = re / $sqrt(2.0 * real'(count));
+    im = im / $sqrt(2.0 * real'(count));
+  endfunction
+
+  // STF period and sample spacing of a width
+  function automatic int lag_of(kd_bw_e bw);
+    return (bw == BW_1MHZ) ? 8 : 16 << bw;
+  endfunction
+
+  function automatic int cycles_of(kd_bw_e bw);
+    return (bw == BW_1MHZ) ? 32 : 16 >> bw;
   endfunction
 
   function automatic int clip12(real value);
@@ -205,8 +223,8 @@ module tb_agc;
     int  settle_deadline;
     real level;
     int  expected_reports;
-    lag = 16 << bw;
-    cycles_per_sample = 16 >> bw;
+    lag = lag_of(bw);
+    cycles_per_sample = cycles_of(bw);
     $display("tb_agc: width code %0d, step to %0.0f dB", bw, step_db);
 
     // Reset and listen to noise
@@ -422,8 +440,8 @@ module tb_agc;
     rst_n <= 1'b0;
     cfg.bw = bw;
     cfg.agc_enable = 1'b1;
-    lag = 16 << bw;
-    cycles_per_sample = 16 >> bw;
+    lag = lag_of(bw);
+    cycles_per_sample = cycles_of(bw);
     noise_db = level_db;
     status.freeze <= 1'b0;
     status.data_phase <= 1'b0;
@@ -584,12 +602,29 @@ module tb_agc;
     int  band_bound;
     int  stf_bound;
     int  lead;
+    int  block;
     real level;
     real early  [CHAINS];
     real rise   [CHAINS];
     restart(bw, level_db);
-    band_bound = (bw == BW_2MHZ) ? 136 : (bw == BW_4MHZ) ? 264 : 528;
-    stf_bound  = 200 << bw;
+    case (bw)
+      BW_1MHZ: begin
+        band_bound = 76;
+        stf_bound  = 140;
+      end
+      BW_2MHZ: begin
+        band_bound = 136;
+        stf_bound  = 200;
+      end
+      BW_4MHZ: begin
+        band_bound = 264;
+        stf_bound  = 400;
+      end
+      default: begin
+        band_bound = 528;
+        stf_bound  = 800;
+      end
+    endcase
     if (from_manual) begin
       cfg.agc_enable  = 1'b0;
       cfg.manual_gain = manual_gain;
@@ -616,20 +651,22 @@ module tb_agc;
             ));
     end
 
-    // STF 4 dB over the noise from the second bound, power rise as the detector sees it
-    lead = stf_bound - band_bound - 4 * lag;
+    // STF 4 dB over the noise from the second bound, power rise as the detector sees it. Its
+    // blocks are one period long, two at 1 MHz, and its window spans all periods but the first.
+    block = (bw == BW_1MHZ) ? 2 * lag : lag;
+    lead  = stf_bound - band_bound - 4 * block;
     if (lead > 0) play(lead);
     measure_start();
-    play(3 * lag);
+    play(3 * block);
     for (int chain = 0; chain < CHAINS; chain++)
       early[chain] = db(adc_power_sum[chain] / real'(adc_power_count));
-    play(lag);
+    play(block);
     signal_db[0] = level_db + 4.0;
     signal_db[1] = level_db + 4.0;
     signal_on = 1'b1;
     play(lag);
     measure_start();
-    play(9 * lag);
+    play(((bw == BW_1MHZ) ? 19 : 9) * lag);
     signal_on = 1'b0;
     for (int chain = 0; chain < CHAINS; chain++) begin
       rise[chain] = db(adc_power_sum[chain] / real'(adc_power_count)) - early[chain];
@@ -768,6 +805,65 @@ module tb_agc;
     status.freeze <= 1'b0;
     signal_on = 1'b0;
     noise_db  = NOISE_DB;
+  endtask
+
+  // A 1 MHz MCS 10 STF 3 dB above the fields that follow
+  task automatic run_boost();
+    int  step_cycle;
+    int  clipped_before;
+    real level;
+    $display("tb_agc: 1 MHz STF boosted by 3 dB");
+    restart(BW_1MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 65.0;
+    signal_db[1] = 59.0;
+    signal_on = 1'b1;
+    step_cycle = cycle;
+    play(4 * lag);
+    measure_start();
+    play(6 * lag);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      level = db(adc_power_sum[chain] / real'(adc_power_count));
+      check(last_change_cycle[chain] + RF_DELAY <= step_cycle + 4 * lag * cycles_per_sample,
+            $sformatf(
+            "chain %0d gain settled %0d cycles into the STF, limit 32 us (%0d cycles)",
+            chain,
+            last_change_cycle[chain] + RF_DELAY - step_cycle,
+            4 * lag * cycles_per_sample
+            ));
+      check(level >= TARGET_DB - 3.0 && level <= TARGET_DB + 3.0, $sformatf(
+            "chain %0d level %0.2f dB in STF periods 5 to 10, target %0.0f", chain, level, TARGET_DB
+            ));
+    end
+
+    // Detection at the end of the 20 periods, then the other fields 3 dB lower
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    check(status.rssi >= 63 && status.rssi <= 67, $sformatf(
+          "RSSI %0d dB from the boosted STF, expected 65", status.rssi));
+    signal_db[0]   = 62.0;
+    signal_db[1]   = 56.0;
+    clipped_before = clipped[0] + clipped[1];
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    symbol_db_sum  = 0.0;
+    play(8 * 5 * lag);
+    repeat (4) @(posedge clk);
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+    check(symbol_reports == 8 && symbol_db_sum / 8.0 >= 60.5 && symbol_db_sum / 8.0 <= 63.5,
+          $sformatf(
+          "%0d symbol reports at %0.1f dB after the boosted STF, expected 8 at 62 dB",
+          symbol_reports,
+          symbol_db_sum / 8.0
+          ));
+    check(clipped[0] + clipped[1] == clipped_before, $sformatf(
+          "%0d clipped samples in the fields after the boosted STF",
+          clipped[0] + clipped[1] - clipped_before
+          ));
+    signal_on = 1'b0;
   endtask
 
   // Hold a steady level 1 dB from the threshold on either side
@@ -926,6 +1022,8 @@ module tb_agc;
     run_width(BW_4MHZ, 55.0);
     run_width(BW_8MHZ, 75.0);
     run_width(BW_2MHZ, 90.0);
+    run_width(BW_1MHZ, 60.0);
+    run_width(BW_1MHZ, 85.0);
     run_data_end();
     run_burst_end();
 
@@ -934,6 +1032,7 @@ module tb_agc;
     end_case();
 
     begin_case("floor_rise");
+    run_floor_step(BW_1MHZ, 20.0, 30.0, 12.0);
     run_floor_step(BW_2MHZ, 20.0, 30.0, 12.0);
     run_floor_step(BW_4MHZ, 20.0, 30.0, 12.0);
     run_floor_step(BW_8MHZ, 20.0, 30.0, 12.0);
@@ -944,6 +1043,7 @@ module tb_agc;
     end_case();
 
     begin_case("floor_fall");
+    run_floor_step(BW_1MHZ, 30.0, 20.0, 1.0);
     run_floor_step(BW_2MHZ, 30.0, 20.0, 1.0);
     run_floor_step(BW_4MHZ, 30.0, 20.0, 1.0);
     run_floor_step(BW_8MHZ, 30.0, 20.0, 1.0);
@@ -967,17 +1067,21 @@ module tb_agc;
     end_case();
 
     begin_case("start_reset");
-    for (int bw = BW_2MHZ; bw <= BW_8MHZ; bw++) begin
-      foreach (start_levels[level]) run_start(kd_bw_e'(bw), start_levels[level], 1'b0, 7'd64);
+    foreach (widths[width]) begin
+      foreach (start_levels[level]) run_start(widths[width], start_levels[level], 1'b0, 7'd64);
     end
     end_case();
 
     begin_case("start_manual");
-    for (int bw = BW_2MHZ; bw <= BW_8MHZ; bw++) begin
-      run_start(kd_bw_e'(bw), 50.0, 1'b1, 7'd64);
-      run_start(kd_bw_e'(bw), 0.0, 1'b1, 7'd10);
-      run_start(kd_bw_e'(bw), 95.0, 1'b1, 7'd110);
+    foreach (widths[width]) begin
+      run_start(widths[width], 50.0, 1'b1, 7'd64);
+      run_start(widths[width], 0.0, 1'b1, 7'd10);
+      run_start(widths[width], 95.0, 1'b1, 7'd110);
     end
+    end_case();
+
+    begin_case("boost_1mhz");
+    run_boost();
     end_case();
 
     run_bursts();
