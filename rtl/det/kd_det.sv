@@ -62,8 +62,8 @@ module kd_det
   localparam int unsigned REBUILD_BLOCKS_4MHZ = rebuild_blocks(5);
   localparam int unsigned REBUILD_BLOCKS_8MHZ = rebuild_blocks(6);
 
-  // Correlation windows in words: nine periods at 2 to 8 MHz, and at 1 MHz the 19 periods that the
-  // 20-period STF overlaps itself by
+  // Span the whole overlap of the STF with itself, nine periods at 2 to 8 MHz and 19 periods of the
+  // 20-period STF at 1 MHz
   localparam int unsigned WINDOW_WORDS_1MHZ = 19 * 2;
   localparam int unsigned WINDOW_WORDS_2MHZ = 9 * 4;
   localparam int unsigned WINDOW_WORDS_4MHZ = 9 * 8;
@@ -194,8 +194,8 @@ module kd_det
   assign half_turn = STF_1MHZ_ANTIPERIODIC && (bw_held == BW_1MHZ);
   assign long_window = (bw_held == BW_1MHZ);
 
-  // Blocks of the power history are one period long, two at 1 MHz, so that the early blocks keep
-  // their place in time. The window starts four blocks into a rebuild.
+  // Make the blocks of the power history one period long, two at 1 MHz, so that the early blocks
+  // keep their place in time. The window starts four blocks into a rebuild.
   assign block_words_mask = (WORD_NUMBER_W'(1) << (block_log2 - 2)) - 1'b1;
   assign tap_offset[0] = '0;
   assign tap_offset[1] = WORD_NUMBER_W'(1) << (lag_log2 - 2);
