@@ -222,26 +222,36 @@ RSSI, the noise floor and the symbol power to their limits. The decibel table of
 are counted. The clamp of the unsigned reports at 255 dB is excluded, because no input reaches
 it (``dv/coverage/exclusions.txt``).
 
-The figure below was measured on the RTL of the gain loop's start rule with the runner and the
-coverage script's report on its databases alone. It is not the project figure, which
-``make coverage`` measures over every bench and test::
+The figures below were measured on the RTL of the gain loop's start rule (commit ``d55ccb3``,
+whose gain loop the top-level runs of ``0e8fbb5`` share), with the runner and the coverage
+script's report on their databases alone. They are not the project figure, which ``make
+coverage`` measures over every bench and test. The unit bench and five top-level tests that run
+the gain loop or stop the receiver were run with coverage, and their databases were linked into
+one run folder for the report::
 
    python3 dv/run_tests.py --coverage --build build/cov --jobs 1 --only '^unit/agc$'
-   mkdir -p build/covrep && ln -sfn ../cov build/covrep/run
+   python3 dv/run_tests.py --coverage --build build/covtop --jobs 2 \
+       --only '^top/(agc_mcs0_clean|agc_back_to_back|agc_w8_mcs9_sgi|reset_sens_mcs0_ppdu0|ldpc_rx_en_meet)$'
+   mkdir -p build/covrep/run/unit build/covrep/run/top
+   ln -s ../../../cov/unit/agc build/covrep/run/unit/agc
+   ln -s ../../../covtop/top/<test> build/covrep/run/top/<test>   # each of the five tests
    python3 dv/coverage/run_coverage.py --build build/covrep --report-only
 
 The report then fails on the covergroups and databases of the benches that did not run, which is
 expected for a partial run, and prints the unit figures.
 
-.. list-table:: ``kd_agc`` coverage from ``unit/agc`` alone
+.. list-table:: ``kd_agc`` coverage from a partial run
    :header-rows: 1
 
-   * - Unit
+   * - Databases
      - Lines
      - Branches
-   * - agc
+   * - ``unit/agc`` and the five top-level tests
      - 210/210 (100 %)
      - 102/102 (100 %)
+   * - The five top-level tests alone
+     - 181/210 (86.2 %)
+     - 98/102 (96.1 %)
 
 Other holes
 ~~~~~~~~~~~
