@@ -15,28 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/reset_sens_mcs0_ppdu0``
-     - PPDU 0 of the two-chain BCC stimulus of ``make sensitivity`` at 2 MHz MCS 0
-       (4.02 dB per chain, noise 50.0 dB at the ADC at the reset index 64) is never
-       detected with the gain loop on. The noise lies within 2.5 dB of the gain target of
-       51 dB, where the listen rules of ``doc/agc.rst`` lower it only by the back-off of
-       1 dB per millisecond. The first STF window attacks chain 0 by 6 dB and chain 1 by
-       4 dB, which puts the STF back at the level of the noise before it, and at the
-       STF's last sample the power rise is 1.0 dB against the 3 dB of ``DET_CFG.RISE``,
-       with a normalized correlation of 0.77. With the manual gain index 64 the same
-       file is received.
-   * - ``top/ldpc_rx_en_meet``
-     - ``CTRL.RX_EN`` is cleared during an 8 MHz MCS 9 LDPC A-MPDU, 200 cycles after
-       ``rxv_sig_valid`` and again in the decode tail. The PPDU ends good with every MPDU and
-       ``STATUS`` reads idle 64 cycles after its ``rx_end`` (0x30), but ``cca_busy`` and
-       ``STATUS`` bit 5 stay high after the computed end, with only noise or nothing at the
-       antenna, and fall within 256 cycles once ``CTRL.RX_EN`` is set again. ``cca_bound``
-       and ``cca_release`` therefore fail twice each. ``doc/interface.rst`` (Clear channel
-       assessment) requires ``cca_busy`` low while the receiver is stopped. In the RTL,
-       ``kd_agc`` holds its energy-detect result while its enable is low, ``kd_ctl`` drops
-       that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
-       ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
-       PPDU, which no test plays. Release 1.1 does not carry a fix.
    * - ``top/config_meet``, ``top/sta_config_meet``
      - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
        and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
@@ -62,9 +40,6 @@ Failing tests
        ``LDPC_CFG``, which now reads 0x1F1F1F1F.
    * - ``top/sta_reg_read_back``
      - The same as ``top/reg_read_back`` in the station build.
-   * - ``sim4/ldpc_rx_en_meet``
-     - The same test in the four-state simulator, which fails on the same four checks at
-       the same cycles.
    * - ``top/rx_en_stop_bcc``
      - ``CTRL.RX_EN`` is cleared 200 cycles after ``rxv_sig_valid`` of a 2 MHz MCS 0 BCC PPDU of
        100 bytes (``mcs0_clean``) and again in its decode tail. Both PPDUs end good with their
@@ -183,6 +158,14 @@ Failing tests
      - The same test in the four-state simulator.
    * - ``sim4/backpressure_random``
      - The same test in the four-state simulator.
+   * - ``unit/det:receiver_off_1mhz``
+     - The 1 MHz STF that follows 64 samples after the receiver is switched on
+       (20 dB SNR, then random OFDM) is reported with ``stf_end`` 3 samples
+       late, and the bench allows L/4, which is 2 samples at 1 MHz. The peak
+       moved to a sample after the STF, where the first product with the
+       OFDM that follows raised \|C\|. The other nine 1 MHz cases report
+       -4 to 0. Reporting earlier at 1 MHz would change ``stf_end`` for the
+       synchronizer, so it was not done without it.
 
 Missed targets and checks not run
 ---------------------------------
@@ -257,9 +240,12 @@ Missed targets and checks not run
        configured width, so the case generator computes their ends by the rule of
        ``doc/sig.rst`` on its own.
    * - Coverage of the gain loop
-     - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
-       RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
-       expression and state-machine coverage are not collected.
+     - ``kd_agc`` reached 82.9 % of its lines in the last ``make coverage``
+       run, below the 90 % that the whole RTL is held to. With the new unit
+       cases ``unit/agc`` alone reaches every line and branch
+       (``doc/coverage.rst``, Holes of the gain loop), but ``make coverage``
+       has not been run again. Toggle, expression and state-machine coverage
+       are not collected.
    * - Tools of the CI machine
      - ``.ci/run`` installs its Debian and Python packages. The simulators, the
        proof tools, slang and the vendor tools come with the machine image and
@@ -460,10 +446,32 @@ Weaknesses found by reasoning or by probes
        the two-chain configuration only, and the station build's gain loop is
        run by the top-level tests only. The creep of the noise level was
        measured over 1 s, not over months.
+   * - Gain loop start
+     - The start rule steers whatever the antenna holds during its 12 windows
+       toward 18 dB below the target, so an STF that arrives before the bound
+       of ``doc/agc.rst`` (Start) is pulled down with the noise and can be
+       missed. Its last steps rest on the mean of four windows, so the level
+       it leaves is random. ``unit/agc`` plays one seed per noise level and
+       width (ten levels, 32 to 35 dB at the ADC away from the ends of the
+       gain range). A model of the rule with the bench's quantizer left up
+       to 0.07 % of 3,000 starts per noise level outside the listen band with
+       the 4-sample windows of 1 MHz, and none with 8 samples or more
+       (calculated, not simulated in RTL). Clearing and setting
+       ``CTRL.RX_EN`` does not restart it, so noise that rose near the target
+       while the receiver was off is lowered again only by the back-off of
+       1 dB per millisecond.
    * - Detector
-     - An STF that starts less than 4 L samples after an enable or a reset
-       can be missed or reported about one period late, as ``doc/det.rst``
-       states.
+     - An STF that starts less than 4 blocks (4 L samples, 8 L at 1 MHz)
+       after an enable or a reset can be missed or reported about one period
+       late, as ``doc/det.rst`` states. Public sources leave open whether the
+       1 MHz STF repeats or changes sign every 8 samples. Both builds take the
+       model's reading (it repeats); with the other reading the coarse CFO
+       at 1 MHz is off by 62.5 kHz until ``STF_1MHZ_ANTIPERIODIC`` is set,
+       which ``unit/det`` checks on an instance of its own. The 1 MHz stimulus
+       of ``unit/det`` and ``unit/agc`` comes from the benches' own generators
+       built from the tone set, not from the model's transmitter, and the
+       burst test of ``unit/agc`` runs at 2 MHz only. The rise check at 1 MHz
+       takes 5.0 dB for the window's 5.01 dB against the early blocks.
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose
