@@ -26,9 +26,27 @@ fixed at that beat:
    * - SIG (``sig_mode`` high)
      - 48
      - 48, tail included, each beat with ``sig_mode``
+   * - SIG of a 1 MHz PPDU
+     - 36
+     - 36, tail included, each beat with ``sig_mode``
    * - Data
      - ``ctx.n_data_bits + 6``
      - ``ctx.n_data_bits``, tail excluded
+
+The 36-bit SIG of S1G_1M arrives as six symbols of six steps each, the 12
+combined LLRs that ``kd_demap`` makes of every 24-tone SIG symbol. Its first two
+symbols carry the tags ``SYM_SIG1`` and ``SYM_SIG2``, as at the other widths, so
+a SIG stream starts as a 48-step one. The first beat tagged ``SYM_SIG3`` to
+``SYM_SIG6`` shortens it to 36 steps. By then 12 steps have been taken, which
+completes no decision word, so no bit has left yet. The 36 steps end at state 0
+with the six tail bits, and the last beat of the 36 bits carries ``last``.
+
+A 1 MHz SIG is decoded in six bursts, and ``kd_ctl`` disables the SIG units
+between them. While a SIG stream waits for its next symbol, with the last beat
+taken carrying ``symbol_last`` and nothing in the add-compare-select, the
+traceback or the output register, ``unit.idle`` is high although the stream is
+still open. Every register holds its value while ``enable`` is low. The same
+holds between the two symbols of a 48-bit SIG, where nothing uses it.
 
 ``sig_result.ctx.n_data_bits`` must be valid when the first data beat is
 accepted. Steps that arrive after the end of a data stream (the pad of the
@@ -143,9 +161,16 @@ decoder side by side from the same streams. ``gen.py`` encodes random bits
 with the reference model, adds Gaussian noise to BPSK code bits, quantizes
 the LLRs to -31..31 and takes the expected bits from the model's
 ``viterbi_decisions`` over the terminated part of each stream. The streams
-cover SIG mode, data at rates 1/2, 2/3, 3/4 and 5/6, odd stream lengths, pad
+cover SIG mode at 48 and at 36 bits, data at rates 1/2, 2/3, 3/4 and 5/6, odd
+stream lengths, pad
 after the tail, random beat sizes, gaps and enable drops, a flush and a reset
-in mid-stream, and a beat in the first cycle after reset.
+in mid-stream, and a beat in the first cycle after reset. The four 36-bit SIG
+streams (at Eb/N0 of 8, 3 and 1 dB, one at full rate) are sent in six symbols
+with the 1 MHz tags and ``symbol_last`` on each symbol's last beat. The bench
+checks ``unit.idle`` 40 cycles after each of the first five symbols and then
+holds ``enable`` low for 200 cycles, as the controller does between bursts. A
+48-bit SIG and a data stream follow them, so that a short SIG leaves nothing
+behind.
 
 The bound checker (``kd_vit_check``) asserts that only the station build holds
 a group, that a group is never held while another waits, that the upper half

@@ -3,8 +3,8 @@
 // Shared constants: each build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kd_pkg.sv"
 
-// The decoder works from the PPDU context and needs neither the symbol boundary nor the symbol
-// tag that the deinterleaver sends with each beat (its checker reads the boundary)
+// The decoder reads the symbol boundary and the symbol type only to follow a 1 MHz SIG, and
+// neither the data index nor all the data beats' boundaries
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/kd_code_if.sv" -match "*symbol_last*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/kd_code_if.sv" -match "*'tag'*"
 

@@ -106,6 +106,8 @@ module kd_vit
   logic                           accept;
   logic                           take_steps;
   logic        [      STEP_W-1:0] new_end;
+  logic                           narrow_sig;
+  logic                           symbol_done;
   logic        [      STEP_W-1:0] effective_end;
   logic        [      STEP_W-1:0] effective_steps_in;
   logic        [STEP_COUNT_W-1:0] effective_hold;
@@ -141,6 +143,11 @@ module kd_vit
   assign take_steps = accept && (starting || (stream_state == STREAM_RUN));
   assign clear = unit.flush || (accept && starting);
 
+  // Shorten the SIG to 36 bits once a beat of the third 1 MHz SIG symbol or a later one arrives.
+  // The first two symbols carry the same tags at every width, and 12 steps decode no word.
+  assign narrow_sig = in.sig_mode && stream_sig && (stream_state == STREAM_RUN) &&
+      (in.tag.sym inside {SYM_SIG3, SYM_SIG4, SYM_SIG5, SYM_SIG6});
+
   // Clip the beat at the end of the coded stream
   always_comb begin
     if (in.sig_mode) begin
@@ -148,7 +155,7 @@ module kd_vit
     end else begin
       new_end = STEP_W'(sig_result.ctx.n_data_bits) + STEP_W'(TAIL_BITS);
     end
-    effective_end = starting ? new_end : end_steps;
+    effective_end = starting ? new_end : (narrow_sig ? STEP_W'(SIG_1M_BITS) : end_steps);
     effective_steps_in = starting ? '0 : steps_in;
     effective_hold = starting ? '0 : hold_count;
     effective_fresh = starting || fresh;
@@ -203,6 +210,10 @@ module kd_vit
           stream_tag <= in.tag.tag;
           end_steps <= new_end;
           out_total <= in.sig_mode ? new_end : new_end - STEP_W'(TAIL_BITS);
+        end
+        if (accept && narrow_sig) begin
+          end_steps <= STEP_W'(SIG_1M_BITS);
+          out_total <= STEP_W'(SIG_1M_BITS);
         end
         if (take_steps) begin
           steps_in <= effective_steps_in + STEP_W'(beat_steps);
@@ -461,8 +472,25 @@ module kd_vit
     end
   end
 
+  // Note a SIG stream that waits for its next symbol
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_done <= 1'b0;
+    end else if (unit.enable) begin
+      if (unit.flush) begin
+        symbol_done <= 1'b0;
+      end else if (accept) begin
+        symbol_done <= in.symbol_last;
+      end
+    end
+  end
+
+  // Report idle between the symbols of a SIG too, so that the SIG units of a 1 MHz preamble can be
+  // disabled until the next symbol. Every register holds its value meanwhile.
   assign out.valid = rst_n && unit.enable && out_valid;
-  assign unit.idle = ((stream_state == STREAM_IDLE) || (stream_state == STREAM_DISCARD)) &&
+  assign unit.idle = (((stream_state == STREAM_IDLE) || (stream_state == STREAM_DISCARD)) ||
+                      ((stream_state == STREAM_RUN) && stream_sig && symbol_done && !emit &&
+                       !final_pending)) &&
       !out_valid && !group_valid && !traceback_busy;
 
 endmodule

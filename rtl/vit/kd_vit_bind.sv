@@ -27,6 +27,7 @@ bind kd_vit kd_vit_check #(
     .decoded_words(decoded_words),
     .out_words(out_words),
     .clear(unit.enable && clear),
+    .narrow_sig(narrow_sig),
     .hold_group(hold_group),
     .group_upper(group_index[0]),
     .write_address(write_address),

@@ -38,6 +38,7 @@ module kd_vit_check
 
     // Group holding register
     input logic                   clear,
+    input logic                   narrow_sig,
     input logic                   hold_group,
     input logic                   group_upper,
     input logic [RING_ADDR_W-1:0] write_address,
@@ -69,6 +70,8 @@ module kd_vit_check
       if (accept && starting) begin
         stream_bits   <= '0;
         expected_bits <= stream_sig ? COUNT_W'(SIG_BITS) : COUNT_W'(ctx_data_bits);
+      end else if (accept && narrow_sig) begin
+        expected_bits <= COUNT_W'(SIG_1M_BITS);
       end
       if (out_valid) begin
         stream_bits <= out_last ? '0 : stream_bits + COUNT_W'(out_count);
@@ -112,7 +115,8 @@ module kd_vit_check
 
   a_sig_stream_bits :
   assert property (disable iff (!rst_n || flush)
-                   out_valid && out_last && out_sig_mode |-> expected_bits == COUNT_W'(SIG_BITS));
+                   out_valid && out_last && out_sig_mode |->
+                   expected_bits inside {COUNT_W'(SIG_BITS), COUNT_W'(SIG_1M_BITS)});
 
   // Survivor words are read after they are written and before they are reused
   a_read_after_write :

@@ -13,6 +13,8 @@ SEED = 20240611
 LLR_GAIN = 8.0
 LLR_LIMIT = 31
 SIG_STEPS = 48
+SIG_1M_STEPS = 36
+SIG_1M = 2
 TAIL_STEPS = 6
 RATES = {0: (1, 2), 1: (2, 3), 2: (3, 4), 3: (5, 6)}
 
@@ -69,8 +71,8 @@ def main():
     def add(name, sig, n_data_bits, rate_code, snr_db, exact, pad=0, n_end=None,
             pace=PACE_RANDOM, abort=ABORT_NONE, abort_at=0):
         if sig:
-            n_end = SIG_STEPS
-            n_out = SIG_STEPS
+            n_end = SIG_1M_STEPS if sig == SIG_1M else SIG_STEPS
+            n_out = n_end
         else:
             if n_end is None:
                 n_end = n_data_bits + TAIL_STEPS
@@ -107,6 +109,14 @@ def main():
             pad=12, pace=PACE_FULL)
     for count in range(3):
         add(f"sig_full_rate_{count}", True, 0, 0, SNR_HIGH, True, pace=PACE_FULL)
+
+    # 36-bit SIG of 1 MHz, six symbols of six steps, then the 48-bit SIG and data after it
+    add("sig_1m_high", SIG_1M, 0, 0, SNR_HIGH, True, pace=PACE_FULL)
+    add("sig_1m_mid", SIG_1M, 0, 0, SNR_MID, True)
+    add("sig_after_1m", True, 0, 0, SNR_HIGH, True)
+    add("sig_1m_low", SIG_1M, 0, 0, SNR_LOW, False)
+    add("data_after_1m", False, 8 + 8 * 20, 0, SNR_HIGH, True, pad=3)
+    add("sig_1m_full_rate", SIG_1M, 0, 0, SNR_MID, True, pace=PACE_FULL)
 
     with open(build / "vit_streams.txt", "w") as handle:
         handle.write(f"{len(streams)}\n")

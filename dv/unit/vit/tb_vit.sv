@@ -204,6 +204,14 @@ module tb_vit_lane
     if (last_cycle - end_cycle > max_flush) max_flush = last_cycle - end_cycle;
   endtask
 
+  // Tag the symbols of a SIG, six of them at 1 MHz
+  function automatic kd_sym_e narrow_symbol(int sig, int symbol);
+    if (sig == 0) return SYM_DATA;
+    if (sig == 1 || symbol == 0) return SYM_SIG1;
+    if (symbol == 1) return SYM_SIG2;
+    return kd_sym_e'(int'(SYM_SIG3) + symbol - 2);
+  endfunction
+
   initial begin
     int file;
     int index;
@@ -223,6 +231,8 @@ module tb_vit_lane
     int first_cycle;
     int stream_stalls;
     logic aborted;
+    int symbol_steps;
+    int symbol_end;
 
     passed = 0;
     failed = 0;
@@ -296,7 +306,7 @@ module tb_vit_lane
       current_out = n_out;
       current_exact = exact;
       current_tag = tag;
-      current_sig = sig[0];
+      current_sig = (sig != 0);
       received = 0;
       stream_closed = 1'b0;
       stream_open = 1'b1;
@@ -315,6 +325,11 @@ module tb_vit_lane
         end
         count = (pace == 0) ? STEPS : 1 + draw(STEPS);
         if (count > n_steps - position) count = n_steps - position;
+
+        // Keep each beat of a 1 MHz SIG inside its symbol
+        symbol_steps = SIG_1M_BITS / SIG_SYMBOLS_1M;
+        symbol_end   = (position / symbol_steps + 1) * symbol_steps;
+        if (sig == 2 && count > symbol_end - position) count = symbol_end - position;
         if (pace != 0) begin
           repeat (draw(
               4
@@ -327,8 +342,13 @@ module tb_vit_lane
         end
         code.valid <= 1'b1;
         code.count <= 3'(count);
-        code.sig_mode <= sig[0];
-        code.tag <= '{sym: sig ? SYM_SIG1 : SYM_DATA, data_index: '0, tag: TAG_W'(tag)};
+        code.sig_mode <= (sig != 0);
+        code.symbol_last <= (sig == 2) && (position + count == symbol_end);
+        code.tag <= '{
+            sym: narrow_symbol(sig, position / symbol_steps),
+            data_index: '0,
+            tag: TAG_W'(tag)
+        };
         for (int step = 0; step < STEPS; step++) begin
           code.llr_a[step] <= (step < count) ? LLR_W'(llr_a[position+step]) : LLR_W'(0);
           code.llr_b[step] <= (step < count) ? LLR_W'(llr_b[position+step]) : LLR_W'(0);
@@ -345,8 +365,22 @@ module tb_vit_lane
         end
         if (position < n_end && position + count >= n_end) end_cycle = cycle;
         position += count;
+
+        // Disable the decoder between 1 MHz SIG symbols once it reports idle
+        if (sig == 2 && position == symbol_end && position < n_steps) begin
+          code.valid <= 1'b0;
+          code.symbol_last <= 1'b0;
+          repeat (40) @(posedge clk);
+          check(unit.idle, $sformatf(
+                "stream %0d idle after SIG symbol %0d", index, position / symbol_steps));
+          unit.enable <= 1'b0;
+          repeat (200) @(posedge clk);
+          unit.enable <= 1'b1;
+          @(posedge clk);
+        end
       end
       code.valid <= 1'b0;
+      code.symbol_last <= 1'b0;
       if (pace == 0 && !aborted) begin
         full_rate_steps += n_steps;
         full_rate_cycles += cycle - first_cycle;
