@@ -66,6 +66,34 @@ which is twice the max-log LLR in natural units (for BPSK on a unit point with
    * - Register stages
      - 2 (metrics and weight, then LLRs)
 
+Repetition
+----------
+
+MCS 10 data and every SIG symbol of a 1 MHz PPDU carry each 12-bit block of
+coded bits twice, the copy XORed with the mask s = 1 0 0 0 0 1 0 1 0 1 1 1
+(s\ :sub:`0` first). For BPSK at 1 MHz the equalizer delivers the 24 tones of a
+symbol in code order, because the first permutation of the 8-column
+interleaver is the column order and the second is the identity. LDPC tones
+arrive in codeword order after the LDPC tone mapping. Tone i of a repeated
+symbol therefore carries coded bit i in both cases, and the demapper combines
+the copies before the tones split between the two decoders:
+
+    LLR'(i) = h(LLR(i) + (1 - 2 s\ :sub:`i`) LLR(12 + i)),  i = 0..11
+
+where h(x) = (x + 1) >> 1 for x > 0 and x >> 1 otherwise, with an arithmetic
+shift. The first 12 LLRs of the symbol are kept in a 12-entry register and
+send no beat. Each of the last 12 tones sends one beat with ``count`` 1 and the
+combined LLR, on ``out`` or ``ldpc_out`` by the PPDU's coding, and the 24th
+carries the symbol's ``symbol_last``. The widths, and why the sum never
+saturates, are given in the deinterleaver's document.
+
+A SIG tone is repeated when ``cfg.bw`` is the 1 MHz value. A data tone is
+repeated when its PPDU's context has ``bw`` 1 MHz and MCS 10, read by tag as
+the coding is. A tone counter runs over the 24 tones of a repeated symbol and
+restarts at ``symbol_last``, at a tone that is not repeated, and at a flush, so
+a repeated symbol must arrive whole. ``unit.idle`` is low while the counter
+is not at 0.
+
 Output ports
 ------------
 
@@ -115,6 +143,9 @@ while both stages hold a tone that its port has not taken. A stall on
 ``ldpc_out`` therefore reaches the equalizer as one on ``out`` does. Both
 ``valid`` outputs are gated with ``unit.enable``. A ``flush`` clears both
 stages, so a beat that is stalled when the flush comes is dropped.
+
+``cfg`` is the configuration that ``kd_ctl`` sampled at the PPDU's detection.
+The demapper reads only its ``bw``.
 
 The demapper is checked by the chain bench described in the deinterleaver's
 document: every LLR is compared with an independent integer model of the

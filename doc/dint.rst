@@ -33,10 +33,54 @@ Parameters
      - 26
      - 9
      - ``ctx.rate``
+   * - Data, 1 MHz
+     - 8
+     - 3
+     - ``ctx.rate``
 
 ``N_BPSCS`` is the tone's ``count``. The width and rate are taken from
 ``sig_result.ctx`` at the first tone of every group, so the context must be
 valid before the first data tone.
+
+At 1 MHz the interleaver has 8 columns and ``3 N_BPSCS`` rows
+(``N_CBPS = 24 N_BPSCS``), and the second permutation is the same as at the
+other widths, so the unit handles it with the 1 MHz ``N_COL`` and no other
+change. The model's ``phy.interleave_map`` gives the same map for 8 columns.
+
+Repetition
+----------
+
+MCS 10 data and every SIG symbol of a 1 MHz PPDU reach the deinterleaver
+already combined. For BPSK at 1 MHz the equalizer's column order is the code
+order, so ``kd_demap`` adds the two copies of each 12-bit block ahead of the
+split between the two decoders (see the demapper's document). A repeated
+symbol therefore arrives as 12 tones of one LLR each, and a SIG symbol of
+12 tones instead of 48. A group closes after ``N_COL`` tones or at the tone with
+``symbol_last``, and the reader takes the number of tones written, so the
+12 tones pass as one SIG group, or as a data group of 8 and one of 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Range
+   * - Demapper LLR of one copy
+     - 6 bits
+     - -31..31
+   * - Sum of the two copies, inside ``kd_demap``
+     - 7 bits
+     - -62..62
+   * - Combined LLR on ``out`` and ``ldpc_out``, halved
+     - 6 bits
+     - -31..31
+
+The sum is halved with rounding away from zero, so it never saturates and a
+sum of +1 or -1 keeps its sign. One copy saturates only where its own LLR is
+31 or more, which is far above the SNR at which MCS 10 works. The halving
+costs half an LSB of resolution against a 7-bit path. It scales every LLR of a
+stream alike, which the Viterbi decoder does not see. Because the LLR ports
+are 6 bits wide, a wider sum would need another interface.
 
 Operation
 ---------
@@ -106,3 +150,11 @@ idle three cycles later. A reset with tones still offered follows (every port
 must stay quiet), and the checked run presents its first tone in the first
 cycle after that reset. Run the bench in the four-state simulator as well,
 because the flush-cycle case of the stability assertions shows only there.
+
+Each chain also carries 1 MHz PPDUs: the access-point chain MCS 0, 1, 3, 5, 7,
+8 and two at MCS 10, the station chain MCS 2, 4, 6, 7 and two at MCS 10, with
+2 and 4 MHz PPDUs between them. Each has the 36-bit SIG in six repeated
+symbols, sent with ``cfg.bw`` at the 1 MHz value. ``gen.py`` repeats each block
+with the model's ``phy.repeat_block``, interleaves with ``phy.interleave_map``
+for 8 columns, and writes the halved sums as the demapper beats and the steps
+that it expects.

@@ -5,6 +5,7 @@ module kd_demap
 (
     input logic clk,
     input logic rst_n,
+    input kd_cfg_t cfg,
     kd_unit_if.unit unit,
     kd_sig_if.sink sig_result,
     kd_eq_if.dst in,
@@ -20,6 +21,12 @@ module kd_demap
   localparam int unsigned LLR_PRODUCT_W = METRIC_W + BIT_WEIGHT_W + 1;
   localparam int signed LLR_LIMIT = 31;
   localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned BLOCK = 12;
+  localparam int unsigned POSITION_W = $clog2(2 * BLOCK);
+  localparam int unsigned SUM_W = LLR_W + 1;
+
+  // Pattern of the repeated block, bit i applies to coded bit i
+  localparam logic [BLOCK-1:0] REPEAT_MASK = 12'b1110_1010_0001;
 
   // LLR = spacing * metric * csi * scale / 2^35, which is twice the max-log LLR
   localparam int unsigned WEIGHT_SHIFT = 15;
@@ -50,6 +57,8 @@ module kd_demap
   logic                              metric_symbol_last;
   kd_sym_tag_t                       metric_tag;
   logic                              metric_ldpc;
+  logic                              metric_repeat;
+  logic        [     POSITION_W-1:0] metric_position;
 
   // Output stage
   logic                              out_valid;
@@ -75,18 +84,34 @@ module kd_demap
   logic signed [  LLR_PRODUCT_W-1:0] llr_product        [MAX_BPSCS];
   logic signed [          LLR_W-1:0] llr_value          [MAX_BPSCS];
 
+  // Repetition combiner
+  logic        [           TAGS-1:0] tag_repeat;
+  logic                              tone_repeat;
+  logic                              in_repeat;
+  logic        [     POSITION_W-1:0] position;
+  logic signed [          LLR_W-1:0] first_copy         [    BLOCK];
+  logic                              hold_copy;
+  logic signed [          LLR_W-1:0] combined;
+
   // Stall on the port that holds the tone
   assign out_ready = out_ldpc ? ldpc_out.ready : out.ready;
   assign advance_out = metric_valid && (!out_valid || out_ready);
   assign in.ready = rst_n && unit.enable && !unit.flush && (!metric_valid || advance_out);
   assign accept = in.valid && in.ready;
 
+  // Repeat the blocks of MCS 10
+  function automatic logic ctx_repeat(kd_bw_e bw, logic [MCS_W-1:0] mcs);
+    return (bw == BW_1MHZ) && (mcs == MCS_W'(10));
+  endfunction
+
   // Keep the coding of every PPDU tag that the context has carried
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_ldpc <= '0;
+      tag_ldpc   <= '0;
+      tag_repeat <= '0;
     end else if (unit.enable) begin
-      tag_ldpc[sig_result.ctx.tag] <= sig_result.ctx.ldpc;
+      tag_ldpc[sig_result.ctx.tag]   <= sig_result.ctx.ldpc;
+      tag_repeat[sig_result.ctx.tag] <= ctx_repeat(sig_result.ctx.bw, sig_result.ctx.mcs);
     end
   end
 
@@ -97,6 +122,29 @@ module kd_demap
 
   // Send data tones of an LDPC PPDU to the LDPC decoder
   assign in_ldpc = !in.sig_mode && tone_ldpc;
+
+  // Combine the two copies of MCS 10 data and of every 1 MHz SIG symbol
+  assign tone_repeat = (in.tag.tag == sig_result.ctx.tag) ? ctx_repeat(
+      sig_result.ctx.bw, sig_result.ctx.mcs
+  ) : tag_repeat[in.tag.tag];
+  assign in_repeat = in.sig_mode ? (cfg.bw == BW_1MHZ) : tone_repeat;
+
+  // Count the tones of a repeated symbol
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      position <= '0;
+    end else if (unit.enable) begin
+      if (unit.flush) begin
+        position <= '0;
+      end else if (accept) begin
+        if (!in_repeat || in.symbol_last || position == POSITION_W'(2 * BLOCK - 1)) begin
+          position <= '0;
+        end else begin
+          position <= position + 1'b1;
+        end
+      end
+    end
+  end
 
   // Pick the constellation, SIG tones are BPSK
   always_comb begin
@@ -219,6 +267,8 @@ module kd_demap
       metric_symbol_last <= in.symbol_last;
       metric_tag <= in.tag;
       metric_ldpc <= in_ldpc;
+      metric_repeat <= in_repeat;
+      metric_position <= position;
     end
   end
 
@@ -241,6 +291,40 @@ module kd_demap
     end
   end
 
+  // Keep the first copy, then add the second with the pattern undone. The sum is halved with
+  // rounding away from zero, so it never saturates and a sum of 1 keeps its sign.
+  assign hold_copy = metric_repeat && (metric_position < POSITION_W'(BLOCK));
+
+  always_comb begin
+    logic [POSITION_W-1:0] copy_index;
+    logic signed [SUM_W-1:0] first;
+    logic signed [SUM_W-1:0] second;
+    logic signed [SUM_W-1:0] sum;
+    copy_index = metric_position - POSITION_W'(BLOCK);
+    first = '0;
+    second = SUM_W'(llr_value[0]);
+    for (int index = 0; index < BLOCK; index++) begin
+      if (copy_index == POSITION_W'(index)) begin
+        first = SUM_W'(first_copy[index]);
+        if (REPEAT_MASK[index]) begin
+          second = -SUM_W'(llr_value[0]);
+        end
+      end
+    end
+    sum = first + second;
+    combined = LLR_W'((sum + SUM_W'(sum > 0)) >>> 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit.enable && advance_out && hold_copy) begin
+      for (int index = 0; index < BLOCK; index++) begin
+        if (metric_position == POSITION_W'(index)) begin
+          first_copy[index] <= llr_value[0];
+        end
+      end
+    end
+  end
+
   // Register the tone
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,7 +333,7 @@ module kd_demap
       if (unit.flush) begin
         out_valid <= 1'b0;
       end else if (advance_out) begin
-        out_valid <= 1'b1;
+        out_valid <= !hold_copy;
       end else if (out_ready) begin
         out_valid <= 1'b0;
       end
@@ -257,8 +341,11 @@ module kd_demap
   end
 
   always_ff @(posedge clk) begin
-    if (unit.enable && advance_out) begin
+    if (unit.enable && advance_out && !hold_copy) begin
       out_llr <= llr_value;
+      if (metric_repeat) begin
+        out_llr[0] <= combined;
+      end
       out_count <= metric_count;
       out_sig_mode <= metric_sig_mode;
       out_symbol_last <= metric_symbol_last;
@@ -269,7 +356,7 @@ module kd_demap
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_ldpc <= 1'b0;
-    end else if (unit.enable && advance_out) begin
+    end else if (unit.enable && advance_out && !hold_copy) begin
       out_ldpc <= metric_ldpc;
     end
   end
@@ -289,6 +376,10 @@ module kd_demap
   assign ldpc_out.symbol_last = out_symbol_last;
   assign ldpc_out.tag = out_tag;
 
-  assign unit.idle = !metric_valid && !out_valid;
+  assign unit.idle = !metric_valid && !out_valid && (position == '0);
+
+  // Only the width of the configuration is used
+  logic unused_cfg;
+  assign unused_cfg = ^cfg;
 
 endmodule

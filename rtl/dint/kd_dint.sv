@@ -236,6 +236,7 @@ module kd_dint
             half_full[write_half] <= 1'b1;
             half_group[write_half] <= current_group;
             half_group[write_half].symbol_last <= in.symbol_last;
+            half_group[write_half].columns <= write_column + 1'b1;
             write_half <= !write_half;
             write_column <= '0;
             rotation <= '0;

@@ -14,6 +14,7 @@ bind kd_dint kd_dint_check #(
     .in_ready(in.ready),
     .in_count(in.count),
     .in_symbol_last(in.symbol_last),
+    .in_sig_mode(in.sig_mode),
     .out_valid(out.valid),
     .out_ready(out.ready),
     .out_count(out.count),

@@ -18,6 +18,7 @@ module kd_dint_check
     input logic       in_ready,
     input logic [3:0] in_count,
     input logic       in_symbol_last,
+    input logic       in_sig_mode,
 
     // Code output
     input logic                     out_valid,
@@ -72,10 +73,13 @@ module kd_dint_check
   a_write_free_half :
   assert property (in_valid && in_ready |-> !write_half_full);
 
-  // A symbol ends on the last column of a group
+  // A symbol ends on the last column of a group, except a combined 1 MHz symbol of 12 BPSK tones,
+  // which closes a SIG group after 12 tones and a data group after 4
   a_symbol_ends_group :
   assert property (in_valid && in_ready && in_symbol_last && write_column != '0 |->
-                   write_column == group_columns - 1'b1);
+                   (write_column == group_columns - 1'b1) ||
+                   ((in_count == 4'd1) && (write_column == (in_sig_mode ? COLUMN_W'(11) :
+                                                            COLUMN_W'(3)))));
 
   // The queue never overflows and is empty after the last beat of a symbol
   a_queue_bound :

@@ -257,6 +257,7 @@ module kd_rx_core
   kd_demap u_demap (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .unit(demap_unit),
       .sig_result(sig_result),
       .in(equalized),

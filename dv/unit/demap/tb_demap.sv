@@ -8,11 +8,12 @@ module tb_demap;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned MAX_REPORTS = 10;
   localparam int unsigned MAX_TONES = 4096;
-  localparam int unsigned TONE_FIELDS = 12;
+  localparam int unsigned TONE_FIELDS = 15;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
+  kd_cfg_t cfg;
   kd_unit_if unit ();
   kd_sig_if sig_result ();
   kd_eq_if tones ();
@@ -22,6 +23,7 @@ module tb_demap;
   kd_demap dut (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .unit(unit),
       .sig_result(sig_result),
       .in(tones),
@@ -155,6 +157,9 @@ module tb_demap;
     };
     sig_result.ctx.ldpc <= tone_fields[index][10][0];
     sig_result.ctx.tag <= TAG_W'(tone_fields[index][11]);
+    sig_result.ctx.mcs <= MCS_W'(tone_fields[index][12]);
+    sig_result.ctx.bw <= kd_bw_e'(tone_fields[index][13]);
+    cfg.bw <= kd_bw_e'(tone_fields[index][14]);
     @(posedge clk);
     while (!tones.ready) @(posedge clk);
   endtask
@@ -199,6 +204,8 @@ module tb_demap;
     out.ready <= 1'b1;
     sig_result.ctx.ldpc <= 1'b1;
     sig_result.ctx.tag <= 4'd9;
+    sig_result.ctx.bw <= BW_2MHZ;
+    cfg.bw <= BW_2MHZ;
     tones.valid <= 1'b1;
     tones.sig_mode <= 1'b0;
     tones.modulation <= MOD_QPSK;
@@ -237,6 +244,7 @@ module tb_demap;
     end
     rst_n <= 1'b1;
     sig_result.ctx.ldpc <= 1'b1;
+    sig_result.ctx.bw <= BW_2MHZ;
     tones.sig_mode <= 1'b0;
     #1;
     check(tones.ready, "tone taken in the first cycle after reset");
@@ -257,6 +265,7 @@ module tb_demap;
     unit.flush = 1'b0;
     unit.tag = '0;
     sig_result.ctx = '0;
+    cfg = '0;
     tones.valid = 1'b0;
     out.ready = 1'b1;
     ldpc_out.ready = 1'b1;
@@ -267,7 +276,8 @@ module tb_demap;
     @(posedge clk);
 
     // Play every tone with random gaps
-    $display("tb_demap: %0d tones of BCC and LDPC PPDUs under random stalls", tone_count);
+    $display("tb_demap: %0d tones of BCC and LDPC PPDUs at 2 and 1 MHz under random stalls",
+             tone_count);
     for (int index = 0; index < tone_count; index++) begin
       send_tone(index);
       if (draw(8) == 0) begin

@@ -82,6 +82,7 @@ module tb_dint_lane
   kd_unit_if dint_unit ();
   kd_unit_if vit_unit ();
   kd_sig_if sig_result ();
+  kd_cfg_t cfg;
   kd_eq_if tones ();
   kd_llr_if llrs ();
   kd_llr_if ldpc_llrs ();
@@ -91,6 +92,7 @@ module tb_dint_lane
   kd_demap u_demap (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .unit(demap_unit),
       .sig_result(sig_result),
       .in(tones),
@@ -244,20 +246,20 @@ module tb_dint_lane
   task automatic prelude(int main_file);
     int file;
     int count;
-    int fields[10];
+    int fields[11];
     logic skipping;
     int stall_cycles;
     string line;
     file = $fopen({build, "/", NAME, "_tones.txt"}, "r");
     void'($fscanf(file, "%d", count));
-    for (int field = 0; field < 6; field++) void'($fscanf(file, "%d", fields[field]));
+    for (int field = 0; field < 7; field++) void'($fscanf(file, "%d", fields[field]));
     for (int index = 0; index < count + 1; index++) void'($fgets(line, file));
     sig_result.ctx.bw <= kd_bw_e'(fields[1]);
     sig_result.ctx.rate <= kd_rate_e'(fields[2]);
     sig_result.ctx.n_data_bits <= DATA_BITS_W'(fields[4]);
     skipping = 1'b0;
     for (int index = 0; index < 400; index++) begin
-      for (int field = 0; field < 10; field++) void'($fscanf(file, "%d", fields[field]));
+      for (int field = 0; field < 11; field++) void'($fscanf(file, "%d", fields[field]));
 
       // Resume at a symbol boundary after the flush, as the equalizer would
       if (skipping) begin
@@ -272,6 +274,7 @@ module tb_dint_lane
       tones.modulation <= kd_mod_e'(fields[4]);
       tones.sig_mode <= fields[5][0];
       tones.symbol_last <= fields[6][0];
+      cfg.bw <= kd_bw_e'(fields[10]);
       tones.tag <= '{
           sym: kd_sym_e'(fields[7]),
           data_index: DATA_INDEX_W'(fields[8]),
@@ -328,12 +331,15 @@ module tb_dint_lane
     int file;
     int ppdu_total;
     int tone_total;
-    int context_tag[16];
-    int context_bw[16];
-    int context_rate[16];
-    int context_modulation[16];
-    int context_bits[16];
-    int context_tones[16];
+    int context_tag[32];
+    int context_bw[32];
+    int context_rate[32];
+    int context_modulation[32];
+    int context_bits[32];
+    int context_tones[32];
+    int context_mcs[32];
+    int width;
+    int llr_beats;
     int re;
     int im;
     int csi;
@@ -378,6 +384,7 @@ module tb_dint_lane
     sig_result.data_start = '0;
     sig_result.fields = '0;
     sig_result.ctx = '0;
+    cfg = '0;
     tones.valid = 1'b0;
     tones.re = '0;
     tones.im = '0;
@@ -400,16 +407,18 @@ module tb_dint_lane
     for (int index = 0; index < ppdu_total; index++) begin
       void'($fscanf(
           file,
-          "%d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d",
           context_tag[index],
           context_bw[index],
           context_rate[index],
           context_modulation[index],
           context_bits[index],
-          context_tones[index]
+          context_tones[index],
+          context_mcs[index]
       ));
     end
     void'($fscanf(file, "%d", tone_total));
+    void'($fscanf(llr_file, "%d", llr_beats));
     void'($fscanf(step_file, "%d %d", steps_expected, symbols_expected));
     void'($fscanf(bit_file, "%d", streams_expected));
     $display("tb_dint %s: %0d PPDUs, %0d tones, %0d steps, %0d bit streams", NAME, ppdu_total,
@@ -424,7 +433,7 @@ module tb_dint_lane
     for (int index = 0; index < tone_total; index++) begin
       void'($fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d",
           re,
           im,
           csi,
@@ -434,7 +443,8 @@ module tb_dint_lane
           last,
           symbol_type,
           data_index,
-          tag
+          tag,
+          width
       ));
 
       // Publish the PPDU context before its data, as the SIG parser would
@@ -445,6 +455,7 @@ module tb_dint_lane
         sig_result.ctx.rate <= kd_rate_e'(context_rate[ppdu]);
         sig_result.ctx.modulation <= kd_mod_e'(context_modulation[ppdu]);
         sig_result.ctx.n_data_bits <= DATA_BITS_W'(context_bits[ppdu]);
+        sig_result.ctx.mcs <= MCS_W'(context_mcs[ppdu]);
         $display("tb_dint %s: PPDU %0d data, width code %0d, rate code %0d", NAME, ppdu,
                  context_bw[ppdu], context_rate[ppdu]);
       end
@@ -461,6 +472,7 @@ module tb_dint_lane
       tones.modulation <= kd_mod_e'(modulation);
       tones.sig_mode <= sig[0];
       tones.symbol_last <= last[0];
+      cfg.bw <= kd_bw_e'(width);
       tones.tag <= '{
           sym: kd_sym_e'(symbol_type),
           data_index: DATA_INDEX_W'(data_index),
@@ -486,8 +498,13 @@ module tb_dint_lane
 
     check(streams_checked == streams_expected, $sformatf(
           "%0d of %0d decoded streams seen", streams_checked, streams_expected));
-    check(tones_checked == tone_total && llr_errors == 0, $sformatf(
-          "%0d tones demapped, %0d LLR mismatches", tones_checked, llr_errors));
+    check(tones_checked == llr_beats && llr_errors == 0, $sformatf(
+          "%0d demapper beats of %0d tones, %0d expected, %0d LLR mismatches",
+          tones_checked,
+          tone_total,
+          llr_beats,
+          llr_errors
+          ));
     check(steps_checked == steps_expected && step_errors == 0, $sformatf(
           "%0d code steps, %0d expected, %0d mismatches", steps_checked, steps_expected, step_errors
           ));
