@@ -6,6 +6,7 @@ module kd_demap_pnr
 (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  kd_cfg_t                 cfg,
     input  logic                    unit_enable,
     input  logic                    unit_flush,
     input  logic [TAG_W-1:0]        unit_tag,
@@ -97,6 +98,7 @@ module kd_demap_pnr
   kd_demap u_demap (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .unit(unit),
       .sig_result(sig_result),
       .in(in),
