@@ -5,7 +5,10 @@ Demapper
 CSI and the symbol's noise scale. It has two register stages and passes
 backpressure through. The LLRs of a BCC PPDU leave on ``out`` for the
 deinterleaver, and the data LLRs of an LDPC PPDU leave on ``ldpc_out`` for the
-LDPC decoder.
+LDPC decoder. The demapper works tone by tone and does not depend on the
+channel width, so the 24 data tones of a 1 MHz symbol are demapped and weighted
+by their CSI as at the other widths. Only the repetition of 1 MHz PPDUs,
+described below, is particular to that width.
 
 Metrics
 -------
@@ -86,6 +89,11 @@ send no beat. Each of the last 12 tones sends one beat with ``count`` 1 and the
 combined LLR, on ``out`` or ``ldpc_out`` by the PPDU's coding, and the 24th
 carries the symbol's ``symbol_last``. The widths, and why the sum never
 saturates, are given in the deinterleaver's document.
+
+The combiner holds 12 6-bit LLRs, a 5-bit tone counter and one bit per PPDU tag.
+``make synth-blocks PNR_BLOCK=kd_demap_pnr`` gives the demapper 7,254 cells and
+367 registers, against 6,785 cells and 268 registers without the combiner, with
+positive setup slack at 32 MHz.
 
 A SIG tone is repeated when ``cfg.bw`` is the 1 MHz value. A data tone is
 repeated when its PPDU's context has ``bw`` 1 MHz and MCS 10, read by tag as

@@ -423,6 +423,19 @@ Weaknesses found by reasoning or by probes
        receiver, whose pilot tracking falls back to none. The 3 dB STF boost at
        MCS 10 was not read in the clause. The model and the RTL read the same tables,
        so they agree with each other whatever the standard says.
+   * - MCS 10 repetition combiner
+     - ``kd_demap`` halves the sum of the two copies to fit the 6-bit LLR ports, which costs
+       half an LSB of resolution. Its effect on the 1 MHz MCS 10 sensitivity was not measured
+       (``make sensitivity`` was not run). The combiner takes tone i of a repeated symbol as
+       coded bit i, which holds only if the equalizer delivers 1 MHz BPSK tones in the
+       8-column order and LDPC tones after the D_TM = 8 mapping, and a repeated symbol must
+       arrive whole. The unit benches play that order, but no top-level 1 MHz test has passed
+       through the combiner, because the 1 MHz equalizer is not built yet.
+   * - 36-bit SIG in the Viterbi decoder
+     - ``kd_vit`` starts every SIG stream at 48 steps and cuts it to 36 at the first beat
+       tagged ``SYM_SIG3`` to ``SYM_SIG6``. A 1 MHz SIG whose later symbols carried other tags
+       would be decoded as 48 steps with the next PPDU's beats. It also reports idle between
+       the symbols of a SIG stream, which the controller's burst enable relies on at 1 MHz.
    * - 1 MHz verification
      - The 1 MHz cases carry no ``quality`` line, so ``rxv_snr`` and ``rxv_sfo`` at 1 MHz are
        not checked, and the testbench does not check the response indication of the receive
