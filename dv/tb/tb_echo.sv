@@ -116,7 +116,7 @@ module tb_echo
     end else begin
       if (open_plan >= 0) begin
         automatic exp_ppdu ppdu = case_ppdus[plans[open_plan].ppdu];
-        if (cycle == plans[open_plan].sig_cycle && ppdu.reason != REASON_SIG_CRC) begin
+        if (cycle == plans[open_plan].sig_cycle && ppdu.reason != REASON_SIG_CRC && !ppdu.width_fail) begin
           rxv_sig_valid <= 1'b1;
           irq_status[IRQ_SIG_VALID] <= 1'b1;
           rxv_format <= 2'(ppdu.fmt_code);
