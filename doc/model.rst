@@ -43,8 +43,8 @@ Package contents
    * - Module
      - Contents
    * - ``phy``
-     - Tone plans for 2, 4 and 8 MHz, STF and LTF sequences, pilots, MCS table,
-       interleaver and constellations
+     - Tone plans for 1, 2, 4 and 8 MHz, STF and LTF sequences, pilots, MCS table with
+       MCS 10 and its repetition, interleaver and constellations
    * - ``coding``
      - Scrambler, BCC encoder, puncturing, Viterbi decoder, CRC-8 and FCS
    * - ``ldpc``
@@ -79,9 +79,10 @@ Transmitter
 
 ``tx.transmit(Ppdu(...))`` returns the samples at the Nyquist rate with unit
 average power, the SIG bits, the symbol count and the start of every data
-symbol. The descriptor covers S1G_SHORT and single-user S1G_LONG, 2, 4 and
-8 MHz, MCS 0 to 9 where the pair is valid, short GI, traveling pilots,
-aggregation, smoothing, ID, uplink indication and the scrambler seed. Setting
+symbol. The descriptor covers S1G_SHORT and single-user S1G_LONG at 2, 4 and
+8 MHz, MCS 0 to 9 where the pair is valid, S1G_1M at MCS 0 to 10 (see 1 MHz
+channels below), short GI, traveling pilots, aggregation, smoothing, ID, uplink
+indication and the scrambler seed. Setting
 ``corrupt_crc`` flips one CRC bit of the SIG so that you can build a SIG failure.
 Entries of ``extra`` override SIG fields as sent (``{"CODING": 1}`` announces
 LDPC while the data stays BCC-coded).
