@@ -605,6 +605,44 @@ The self-test decodes each case with the MCS limit of every build it holds for.
        40 dB SNR, each PPDU in 300 samples of its own noise, +20 kHz CFO
      - RX_EN (SMOOTHING clear)
      - good four times, with the SNR of each PPDU
+   * - ``unsupported_sig``
+     - MCS 0, 40 bytes, 30 dB SNR, with SIGs that announce STBC over two streams, two streams
+       (LENGTH 80), MU in S1G_LONG, and 4 MHz on the 2 MHz channel (LENGTH 87), then a good
+       60-byte PPDU. Energy detect at 127 dB.
+     - RX_EN
+     - unsupported four times, each with the end that its SIG gives, then good
+   * - ``reserved_sig``
+     - MCS 0, 40 bytes, 30 dB SNR, with SIGs that announce MCS 11, STBC with one stream and the
+       NDP indication, then a good 60-byte PPDU
+     - RX_EN
+     - unsupported three times with their air ends, then good
+   * - ``uplink_id``
+     - MCS 2, 60 bytes, 30 dB SNR: ID 90 downlink, ID 90 uplink, ID 341 uplink, ID 341
+       downlink. ID_MATCH1 holds ID 341 with the uplink bit set.
+     - RX_EN, ID filter
+     - good, filtered, good, filtered
+   * - ``smoothing_mix``
+     - 100-byte MPDUs behind a -10 dB tap at one sample, 30 dB SNR: MCS 7 with and without
+       the SIG smoothing bit, S1G_LONG MCS 5, MCS 2 with traveling pilots and MCS 7 with short
+       GI, the last three with the bit
+     - RX_EN, SMOOTHING
+     - good five times
+   * - ``smoothing_selective``
+     - MCS 7, 100 bytes, with and without the SIG smoothing bit, behind a -3 dB tap at 8
+       samples, 35 dB SNR, energy detect at 127 dB because the echo outlasts the PPDU by 8
+       samples
+     - RX_EN (SMOOTHING clear)
+     - good twice
+   * - ``smoothing_selective_bit_clear``
+     - The same channel, one MCS 7 PPDU without the bit
+     - RX_EN, SMOOTHING
+     - good
+   * - ``config_meet``
+     - MCS 7, 30 dB SNR: a 14-byte ACK with a foreign ID and receiver address, whose address
+       is decoded after its computed end, then 60-byte MPDUs with a foreign ID, a foreign
+       address, and the own ones
+     - RX_EN
+     - good four times
 
 In the ``.exp`` files, ``start`` and ``end`` count sample lines from 0 and skip
 comment lines. ``end`` is the first line after the PPDU as its SIG defines it.
@@ -614,6 +652,16 @@ A-MPDU. A ``trunc 1`` MPDU lists every byte the air carried before the cut, and
 the receiver is correct if it delivers any prefix of them. For a pair that does
 not exist, ``nsym`` and ``end`` are those of the transmitter, which the receiver
 cannot know.
+
+A ``ppdu`` line ends with ``smooth 1`` when the SIG smoothing bit of the PPDU is set, and the
+SIG fields of the line are those sent, where ``extra`` overrides them. The PPDUs of
+``unsupported_sig`` give as ``end`` the end that the SIG parser guide (``doc/sig.rst``, PPDU end)
+derives from the SIG as sent, which the generator computes on its own: N_LTF from N_STS, the
+N_DBPS of the SIG's width for N_STS streams or N_STS / 2 with STBC, an even symbol count with
+STBC, and no data symbol for an NDP. The model's receiver counts these PPDUs as one stream of
+the configured width, so it ends the two-stream PPDU 13 symbols later than the SIG does, and the
+case leaves it 1,200 samples of noise. The reserved values and the NDP of ``reserved_sig`` give
+their air end, because their SIG gives no end after the SIG itself.
 
 The ``.exp`` file of a case that enables LDPC or sends an LDPC PPDU gives an ``ldpc`` line
 in every PPDU, ``ldpc codewords <min> <max> failed <min> <max> cap <cap>``. It holds the
@@ -666,6 +714,48 @@ and would be 3/16 with both set. D is the data symbol count times one less than 
 distinct traveling-pilot tones of the PPDU's symbols and U the used tones. For the 32 data
 symbols of a 100-byte MPDU at 2 MHz MCS 0 with traveling pilots, that gives 4.2 dB. The
 expected value is the same as under the model's rule. The SFO keeps the model's rule.
+
+Level cases
+~~~~~~~~~~~
+
+``dv/model/gen_levels.py`` writes the cases that the tests play with the gain loop on at levels
+other than -15 dBFS. Their samples are antenna values in 1/16 LSB at gain index 64 over noise of a
+given level on every chain, so most of them clip at the manual gain, and ``make cases`` runs it
+after ``gen_cases.py``. ``gen_levels.py --check`` regenerates them into a scratch folder, compares
+them with the committed files and decodes them with the floating-point receiver (the model's
+self-test runs it as ``test_level_cases``). The access-point cases give two chains, and the
+station build plays chain 0 of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Air
+     - Expected
+   * - ``levels_w2``, ``levels_w4``, ``levels_w8``
+     - MCS 0 PPDUs of 32 bytes at 8, 16, 30, 45, 60 and 75 dB over noise of 20 dB at the
+       antenna, 800 samples apart, chain 1 6 dB below chain 0, CFO from -45 to +45 kHz
+       (``levels_w8`` access point)
+     - good six times, RSSI and CFO of each
+   * - ``vector_w2``, ``vector_w4``, ``vector_w8``
+     - Four PPDUs over noise of 14 dB: 40 bytes at 40 dB SNR and +10 kHz, 40 bytes at 15 dB,
+       -45 kHz, 25 ppm and a second tap at -10 dB, 100, 150 or 250 bytes at 30 dB, +30 kHz,
+       25 ppm and a tap at -6 dB (traveling pilots at 2 MHz), 40 bytes at MCS 3, 22 dB and
+       -20 kHz (``vector_w8`` access point)
+     - good four times, RSSI, CFO, SNR and SFO of each
+   * - ``start_w2``, ``start_w4``, ``start_w8``
+     - One MCS 0 PPDU of 32 bytes at 10 dB SNR whose STF starts 1,000, 2,000 or 4,000
+       samples after the first sample, over noise of 60 dB, to be played at other levels, with
+       energy detect at 127 dB, above every level
+     - good
+
+A ``vector`` line after the MPDUs of a PPDU gives the ``rxv_rssi`` in dB and the ``rxv_cfo`` in
+Hz that the receiver must report, each with its tolerance, by the rules of the interface
+specification (``kdmodel/vector.py``). The RSSI is the mean power of STF periods 5 to 10 plus the
+noise on the stronger chain, and its tolerance is found on the noise-free signal of the case.
+The CFO is the applied offset. The check decodes each PPDU with the floating-point receiver and
+requires its CFO estimate within the same tolerance, and its SNR within the tolerance of the
+``quality`` line, which the ``vector_`` cases give by the interface rule.
 
 The ``noise_rise_`` cases raise the noise at the end of their first millisecond by adding
 independent noise of the difference in power from that sample on. The floating-point

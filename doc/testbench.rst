@@ -24,6 +24,8 @@ the simulator exits with a nonzero status.
        ``STATUS`` at each computed end, and the cycle watchdog
    * - ``tb_adc.sv``
      - ADC and RF gain model, one instance per chain
+   * - ``tb_gain.sv``
+     - Gain settling check on the ADC codes and gain indices of every chain
    * - ``tb_apb.sv``
      - APB4 master
    * - ``tb_axis_sink.sv``
@@ -94,7 +96,9 @@ line. The test then fails on its exit status.
      - Folder of ``<test>.pcap`` and ``<test>.pcap.plan``. It must exist.
    * - ``+scenario=<name>``
      - ``play``
-     - ``play``, ``overflow``, ``reset``, ``registers`` or ``meet``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet`` or ``agc_start``
+     - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``collide``, ``config``,
+       ``pilot_read``, ``events_clear`` or ``duty``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -102,6 +106,16 @@ line. The test then fails on its exit status.
      - off
      - Sets ``CTRL.AGC_EN`` in the case's configuration writes, so the gain loop
        runs in place of the manual gain
+   * - ``+play_levels=<dB,...>``
+     - none
+     - Level of each play against the case's samples, the last one for every later play
+   * - ``+agc_start=<kind>``
+     - ``enable``
+     - How the ``agc_start`` scenario starts the gain loop in front of each play: after a reset
+       (``reset``) or by setting ``CTRL.AGC_EN`` (``enable``)
+   * - ``+gain_settle``
+     - off
+     - Checks gain settling on every STF of the case at the ADC ports (``gain_settle``)
    * - ``+max_cycles=<n>``
      - 3,000,000
      - Cycle budget. The watchdog fails the test when it is used up.
@@ -162,8 +176,8 @@ line. The test then fails on its exit status.
        (``overflow_flag``, ``overflow_full_start``)
    * - ``+meet=<kind>``
      - none
-     - Meeting that the ``meet`` scenario provokes: ``ldpc_en``, ``rx_en``, ``cap``,
-       ``count_clear`` or ``reset``
+     - Meeting that the ``meet`` scenario provokes: ``ldpc_en``, ``rx_en``, ``rx_en_stop``,
+       ``cap``, ``count_clear`` or ``reset``
    * - ``+meet_codewords=<n>``
      - none
      - LDPC codewords of the case's PPDU, which the counter checks of ``meet`` expect
@@ -185,6 +199,13 @@ line. The test then fails on its exit status.
      - off
      - Enables every interrupt after the boot and checks ``irq`` and ``IRQ_STATUS``
        after each ``rx_end``
+   * - ``+ctrl_set=<hex>``, ``+ctrl_clear=<hex>``
+     - 0, 0
+     - Bits set and cleared in the case's ``CTRL`` write
+   * - ``+front_after_end=<letters>``
+     - none
+     - One letter per PPDU of the case for the ``front_after_end`` check: ``S`` asleep to the
+       computed end, ``L`` back in listen, ``-`` not checked
    * - ``+echo``
      - off
      - The behavioural receiver answers in place of the device
@@ -283,6 +304,10 @@ the specification, never from the receiver.
    * - ``quality_snr``, ``quality_sfo``
      - ``rxv_snr`` and ``rxv_sfo`` at ``rxv_quality_valid`` within the tolerance of the case's
        ``quality`` line, for the PPDUs that carry one
+   * - ``vector_rssi``, ``vector_cfo``
+     - ``rxv_rssi`` and ``rxv_cfo`` at ``rxv_sig_valid`` within the tolerance of the case's
+       ``vector`` line, for the PPDUs that carry one. The CFO is compared in Hz at the width of
+       the PPDU.
    * - ``listen_status``
      - ``STATUS`` front state LISTEN, read so that it is sampled 64 cycles after the
        computed end
@@ -382,11 +407,82 @@ the specification, never from the receiver.
    * - ``meet_count_clear``
      - After each clear the LDPC counters hold at most the one report after it, with
        iterations from 1 to 16 and failures at most the codewords. A clear two or more edges
-       before the first read that shows a report leaves that report counted, and a clear at
-       that read's edge or later leaves it lost.
+       before the first read that shows a report leaves that report counted, and a clear one
+       edge before that read or later, which meets the report or follows it, leaves it lost.
    * - ``meet_rx_en``
      - ``STATUS`` reads idle 64 cycles after the ``rx_end`` of a PPDU that met a cleared
        ``CTRL.RX_EN``
+   * - ``stopped_cca``
+     - In ``meet=rx_en_stop``, ``cca_busy`` low in every cycle from the later of 64 cycles after
+       the computed end and 64 cycles after the write that cleared ``CTRL.RX_EN``, until the
+       enable is set again or the run ends. The 64 cycles allow the return to listen and one
+       energy-detect update. Two such intervals must be watched.
+   * - ``stopped_status``
+     - In ``meet=rx_en_stop``, ``STATUS`` reads 0x10 (idle, no PPDU open, ``cca_busy`` low) 64
+       cycles after the ``rx_end`` of a PPDU that met the cleared enable, and in the middle of a
+       PPDU played while the receiver is stopped
+   * - ``gain_settle``
+     - With ``+gain_settle``, on each chain, every STF that the gain loop attacks has its last
+       gain change in effect (32 cycles after the index changed) by the strobe of the first
+       sample of its fifth period, 1,024 cycles after its first, and the mean ADC power of its
+       periods 5 to 10 within 3 dB of the ``AGC_CFG`` target, as ``doc/agc.rst`` (Settling)
+       requires. The loop's windows do not show at the ports, so an STF counts as attacked
+       when every L/2-sample window that starts in its first period lies more than 2.8 dB over
+       the target (2.5 dB and the 0.3 dB of the measurement) at the ADC, when one of its first
+       1.5 periods clips, or when some such window lies more than 2.2 dB over the target and the
+       loop has lowered the index by the end of the STF. Other STFs are printed with their
+       window powers and not checked. A
+       run that sees no attacked STF fails.
+   * - ``sig_smoothing``
+     - ``rxv_smoothing`` at ``rxv_sig_valid`` equals the SIG smoothing bit of the case (``smooth``
+       in the ``.exp`` file)
+   * - ``front_after_end``
+     - With ``+front_after_end``, ``STATUS`` read 64 cycles after the ``rx_end`` of a PPDU marked
+       ``S`` shows the front state SLEEP with ``cca_busy`` set and no PPDU outstanding, and the read
+       ends at least 64 cycles before the computed end. For ``L`` it shows LISTEN with no PPDU
+       outstanding.
+   * - ``lone_strobe``
+     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5 show in a read one edge after
+       the edge that samples a chain-1 strobe without chain 0 and not in a read at that edge,
+       ``irq`` follows them with only bit 5 enabled, and 32 such strobes in the data field of a
+       PPDU leave it received and ``ERR_STATUS`` at 1
+   * - ``collide_status``
+     - In ``collide``, a write of 1 to that bit that takes effect 2, 1 or 0 edges before the edge
+       that samples the strobe leaves the bit set, and one 1 or 2 edges after it leaves the bit
+       clear. A write of 0x3F to ``IRQ_STATUS`` in the strobe's edge, after a good PPDU, leaves
+       only bit 5.
+   * - ``collide_timing``
+     - Each timed transfer of ``collide`` took its planned number of edges without ``PSLVERR``
+   * - ``events_clear``
+     - In ``events_clear``, ``EVENT[0]`` reads 1 after a ``COUNT_CLEAR`` whose access cycle is the
+       cycle before the detection cycle (two cycles before ``rx_start``) and 0 after one in that
+       cycle or the next. ``EVENT[1]`` reads 1 after a clear in the cycle before the ``rx_end`` of a
+       good PPDU and 0 after one in the ``rx_end`` cycle or the next. A read of ``EVENT[1]`` in the
+       ``rx_end`` cycle returns 0 and one in the next cycle 1.
+   * - ``duty``
+     - In ``duty``, each duty counter against the enabled cycles that ``doc/ctl.rst`` (Duty
+       counters) gives for one PPDU, with a read at access cycle r after a clear at access cycle c
+       counting cycles c + 1 to r - 1. In listen alone agc, ring and det count every cycle and the
+       others none. For each PPDU, with D two cycles before ``rx_start``, S two cycles before
+       ``rxv_sig_valid`` (or before ``rx_end`` for a PPDU refused at its SIG) and Q two cycles after
+       ``rx_end``: agc and ring count every cycle, and det every cycle but D + 1 to E, where E must
+       lie within 2 samples of the true end. sync, fft and chest count D to Q (D to S + 2 when
+       refused), mpdu S + 1 to Q, and ldpc S + 1 to Q for LDPC and nothing for BCC. eq and demap
+       read alike, and so do dint and vit. Because the SIG window's first cycle shows at no port,
+       dint equals eq for BCC and is Q - S below it for LDPC, and sig is Q - S - 2 below eq, or one
+       above it when refused. A refused PPDU counts no mpdu or ldpc cycle.
+   * - ``drain_rate``
+     - After ``tready`` rises from a low run of 256 cycles or more, beats leave in consecutive
+       cycles at least until every word of the PPDUs whose ``rx_end`` came 3 cycles or more
+       before the rise has left. Skipped, with a note, after a reset or when a PPDU ended for
+       carrier loss or overflow, whose MPDU lengths are open.
+   * - ``meet_config``
+     - In ``config``, the gain index of every chain holds its value at ``rx_start`` until 64 cycles
+       before the computed end of the PPDU that met the writes, and is 58 at the ``rx_start`` of
+       the last PPDU
+   * - ``pilot_read``
+     - In ``pilot_read``, every traveling-pilot word of the case's width reads its booted value,
+       with no wait state in listen and at most one during the PPDU
    * - ``watchdog``
      - The test ends within its cycle budget
    * - ``file``
@@ -471,6 +567,11 @@ Scenarios
    * ``cap``: boots with an ``LDPC_CFG`` cap of 1 at every width and writes caps of 16 right
      after the ``rx_start`` of play 0, 1 after that of play 1, and 16 in the decode tail of
      play 2.
+   * ``rx_en_stop``: clears ``CTRL.RX_EN`` in the data field of play 0, plays the case once
+     more with the receiver stopped, which must go undetected, sets the enable again, and
+     clears it in the decode tail of play 2. Every PPDU that met the write must end with its
+     ``rx_end``, and ``stopped_cca`` and ``stopped_status`` watch the stopped receiver. It
+     suits any case of one PPDU, BCC or LDPC.
    * ``count_clear``: reads ``LDPC_CODEWORDS`` on every third edge in plays 0 to 2, one phase
      per play, which gives the edge of the first read that shows each codeword report. Plays
      3 and 4 write ``COUNT_CLEAR`` at offsets of -3 to 3 edges from it and read the counters
@@ -482,6 +583,52 @@ Scenarios
 
    The listen probe reads ``STATUS`` at its usual time, because the timed reads hold off
    around it.
+
+``agc_start``
+   Starts the gain loop in front of the case's first STF in each of ``+repeat`` plays, 100 us
+   before it (200, 400 and 800 sample lines at 2, 4 and 8 MHz), the earliest start from which
+   ``doc/agc.rst`` (Start) has the STF detected as in listen. The ``CTRL`` write that starts the
+   loop completes before the strobe of the line that lies the bound before the STF, so the STF
+   starts exactly the bound after the first sample that follows the start. With
+   ``+agc_start=reset``, ``rst_n`` is released as the play begins, the tables and the
+   configuration but ``CTRL`` are booted while the case's noise plays, and the start sets
+   ``CTRL.RX_EN`` with ``CTRL.AGC_EN``. With ``+agc_start=enable``, the gain loop is turned off
+   64 sample periods before the play, which holds the manual index, and the start sets
+   ``CTRL.AGC_EN``. ``+play_levels`` plays the same case at other levels of the noise.
+``collide``
+   Provokes the status collisions of the register specification with chain-1 strobes that come
+   without a chain-0 strobe, which only the testbench can place to the edge (access-point build
+   only). Each strobe comes 3 to 7 cycles after a chain-0 strobe, and each timed transfer starts
+   after the same edge as the strobe. ``IRQ_ENABLE`` holds bit 5 only. The scenario reads
+   ``ERR_STATUS`` and ``IRQ_STATUS`` in the strobe's edge and one edge later, writes 1 to the bit
+   at offsets of -2 to 2 edges from the strobe after another strobe has set it, plays the case
+   with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the edge of a strobe
+   after that PPDU, and clears both registers before the event counters are read.
+
+``config``
+   Plays a case of four PPDUs (``config_meet``) with both filters off and the manual gain index
+   64. Right after the ``rx_start`` of PPDU 0 it sets ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` and
+   writes a manual gain of 58, each read back at once. PPDU 0, whose ID and receiver address are
+   foreign, must still be received. PPDU 1 (foreign ID) and PPDU 2 (foreign address) are then
+   expected filtered, and PPDU 3 is received at the new gain.
+
+``pilot_read``
+   Reads every booted traveling-pilot word of the case's width in listen, then reads them in turn
+   from the ``rx_start`` to the ``rx_end`` of a traveling-pilot PPDU and counts the reads that had
+   wait states. A read of ``BUILD`` gives the length of a transfer without wait states.
+
+``events_clear``
+   Plays a case of one PPDU six times. The first play gives the cycles of ``rx_start`` and
+   ``rx_end`` from the start of the play, and each later play must repeat them (``collide_timing``).
+   The later plays write ``COUNT_CLEAR`` with access cycles of -1, 0 and 1 from the detection cycle
+   and from the ``rx_end`` cycle, and read ``EVENT[1]`` in the ``rx_end`` cycle and the one after.
+   A last clear in listen starts the final event check afresh.
+
+``duty``
+   Clears the counters in listen and reads all thirteen duty counters 1,000 cycles later, then
+   plays the case once and, for each PPDU, clears them in listen before its detection and reads
+   them once ``STATUS`` shows the receiver idle after its ``rx_end``. Each read and clear is
+   timed by the edge that ends its access cycle. The case's PPDUs must end good or unsupported.
 
 ``registers``
    Reads every register that has a reset value, checks refused transfers (an
@@ -633,13 +780,22 @@ buffer, so it never overflows.
 With ``+break_check=<check>`` the scoreboard corrupts one expectation of that check,
 for example a byte of the expected MPDU, the expected reason, or the expected
 computed end. APB transfers made under the same check name also expect the inverted
-``pslverr``. Such a run passes only if the named check fails. ``dv/tb/selftest.txt``
-lists one clean run per case type and one corrupted run per check, in the format of
-the test list.
+``pslverr``. Each such run is a deliberate test bug, applied to the behavioural receiver and
+never to the product. ``dv/tb/selftest.txt`` lists one clean run per case type and one
+corrupted run per check, in the format of the test list, and ``make selftest`` runs it, also
+in CI. A corrupted run passes only if the named check fails and the capture check then passes.
+The capture plan lists each captured MPDU by the case's own index of the expected MPDU it was
+paired with, or as unpaired (index -1, length and bad-FCS flag compared only), so the capture
+check follows the stream and not the corrupted expectations. A clean run passes only with no
+failed check.
 
 Every corrupted run of ``dv/tb/selftest.txt`` was run in Verilator against the
 behavioural receiver and its check was seen to fail. The clean runs passed with no
-failure. The table gives the failures that each corrupted run produced.
+failure. After the capture plan was changed to follow the stream, the whole list was run
+again on the testbench of commit ``a2d354b`` with ``dv/run_tests.py --tests``, and all 85
+entries passed with their capture checks, ``break_mpdu_order``, ``break_mpdu_unexpected`` and
+``break_unexpected`` included. The capture check of ``echo_sta_clean`` was run by hand in that
+run, because the dissector was installed only after the station entries had run. The table gives the failures that each corrupted run produced.
 
 .. list-table:: Corrupted runs
    :header-rows: 1
@@ -828,6 +984,10 @@ failure. The table gives the failures that each corrupted run produced.
      - ``ldpc_cap4_w8``
      - Fewest codewords set one above the most, and ``pslverr`` expected on its reads
      - ``ldpc_counters`` 4 times (1 value and 3 reads)
+   * - ``vector_rssi``, ``vector_cfo``
+     - ``vector_w2``
+     - Expected value moved by its tolerance plus 1 dB or 100 Hz
+     - The named check for each of the 4 PPDUs
 
 The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
 reported the frame count and the length as mismatches.
@@ -880,17 +1040,31 @@ Limits
   its bins are missing from ``make coverage``.
 * The ``overflow`` test needs 22 held plays of ``back_to_back`` to fill the 4 KiB
   buffer, about 2.8 million cycles and more than a minute of simulation.
-* RSSI and CFO are checked for being known, not for their values. SNR and SFO are checked
-  against the case's ``quality`` lines where a case gives them.
+* RSSI and CFO are checked against their values only in the cases that give a ``vector`` line
+  (the ``levels_`` and ``vector_`` cases), and SNR and SFO only where a case gives a
+  ``quality`` line. Elsewhere they are checked for being known.
 * The ``cca_end`` check sees the computed end only while energy detect is idle, because
   ``cca_busy`` is the OR of both terms. Its cases therefore set the threshold to 127 dB.
-* The duty counters are read only by ``reg_read_back``, which does not check their values,
-  and the collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are not
-  provoked. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* The ``duty`` scenario checks eq, demap, dint, vit and sig only against one another, because
+  the first cycle of the SIG window shows at no port. Its window for det rests on the computed
+  end lying within 2 samples of the true end, which the interface specification states for
+  PPDUs whose data decoded, and is applied to unsupported PPDUs too.
+  The collisions of ``IRQ_STATUS`` and ``ERR_STATUS`` with hardware updates are provoked only
+  with the chain error, whose cause the testbench places to the edge, and not with the PPDU
+  events. ``COUNT_CLEAR`` meets only LDPC codeword reports, in ``meet=count_clear``.
+* ``smoothing_selective`` shows that the receiver does not smooth while either smoothing bit is
+  clear. A PPDU with both bits set on that channel is not played, because its bytes after
+  smoothing cannot be predicted. On ``smoothing_mix`` smoothing is allowed but changes too little
+  for the ``rxv_snr`` tolerance to tell whether it was applied.
 * No port shows a codeword report, so ``meet=count_clear`` places its clears from reads of a
-  reference play. Whether a read in the cycle of a report already shows it is not specified,
-  so a clear at offset -1 may be either in the report's cycle or one before, and its outcome
-  is printed, not checked.
+  reference play. A read in the cycle of a report does not show it, so the first read that does
+  has its access cycle one after the report, and a clear at offset -1 meets the report and must
+  lose it.
+* The ``ldpc`` line of a PPDU cut by carrier loss gives as its fewest codewords those whose last
+  data symbol ends 770 cycles or more before the earliest ``rx_end`` that the cut allows. The
+  rule of ``doc/ldpc.rst`` that no codeword with bits in a symbol after the ``rx_end`` counts is
+  not checked, and neither is the bound of a PPDU that overflows before its computed end, which
+  stays the whole range from 0 to the codewords of the PPDU.
 * ``meet=reset`` places the reset near the decoder's start on the first codeword from the
   first beat of a reference play. The start itself shows at no port.
 * The APB master writes with every ``pstrb`` bit set. Partial writes are tested in

@@ -50,6 +50,18 @@ class ExpectedLdpc:
 
 
 @dataclass
+class ExpectedVector:
+    rssi_db: float
+    rssi_tolerance_db: float
+    cfo_hz: float
+    cfo_tolerance_hz: float
+
+    def record(self):
+        return (f"vector rssi {self.rssi_db:.2f} {self.rssi_tolerance_db:.2f} "
+                f"cfo {self.cfo_hz:.1f} {self.cfo_tolerance_hz:.1f}")
+
+
+@dataclass
 class ExpectedPpdu:
     index: int
     start: int
@@ -67,13 +79,15 @@ class ExpectedPpdu:
     mpdus: list = field(default_factory=list)
     quality: "ExpectedQuality" = None
     ldpc: "ExpectedLdpc" = None
+    vector: "ExpectedVector" = None
+    smoothing: bool = False
 
     def record(self):
         lines = [
             f"ppdu {self.index} start {self.start} reason {self.reason} fmt {self.fmt} "
             f"bw {self.width} mcs {self.mcs} length {self.length} agg {int(self.aggregation)} "
             f"sgi {int(self.sgi)} id {self.id} uplink {int(self.uplink)} nsym {self.n_sym} "
-            f"end {self.end}"
+            f"end {self.end}" + (" smooth 1" if self.smoothing else "")
         ]
         for mpdu in self.mpdus:
             lines.append(
@@ -83,6 +97,8 @@ class ExpectedPpdu:
             lines.append(self.quality.record())
         if self.ldpc is not None:
             lines.append(self.ldpc.record())
+        if self.vector is not None:
+            lines.append(self.vector.record())
         lines.append("endppdu")
         return lines
 
@@ -152,7 +168,8 @@ def read_expected(path):
                     int(words[1]), int(pairs["start"]), pairs["reason"], pairs["fmt"],
                     int(pairs["bw"]), int(pairs["mcs"]), int(pairs["length"]),
                     pairs["agg"] == "1", pairs["sgi"] == "1", int(pairs["id"]),
-                    pairs["uplink"] == "1", int(pairs["nsym"]), int(pairs["end"]))
+                    pairs["uplink"] == "1", int(pairs["nsym"]), int(pairs["end"]),
+                    smoothing=pairs.get("smooth") == "1")
             elif words[0] == "mpdu" and current is not None:
                 pairs = dict(zip(words[2:10:2], words[3:10:2]))
                 current.mpdus.append(ExpectedMpdu(
@@ -164,6 +181,9 @@ def read_expected(path):
             elif words[0] == "ldpc" and current is not None and len(words) == 9:
                 current.ldpc = ExpectedLdpc(int(words[2]), int(words[3]), int(words[5]),
                                             int(words[6]), int(words[8]))
+            elif words[0] == "vector" and current is not None and len(words) == 7:
+                current.vector = ExpectedVector(float(words[2]), float(words[3]),
+                                                float(words[5]), float(words[6]))
             elif words[0] == "endppdu" and current is not None:
                 ppdus.append(current)
                 current = None
