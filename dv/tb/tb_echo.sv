@@ -238,7 +238,7 @@ module tb_echo
     if (address >= REG_DUTY_BASE && address < REG_DUTY_BASE + 4 * NUM_UNITS) return write;
     if (!reset_values.exists(address)) return 1'b1;
     if (!write) return 1'b0;
-    if (address inside {REG_BUILD, REG_STATUS, REG_RXV0, REG_RXV1, REG_RXV2, REG_SAMPLE_COUNT})
+    if (address inside {REG_BUILD, REG_STATUS, REG_RXV0, REG_RXV1, REG_RXV2, REG_RXV3, REG_SAMPLE_COUNT})
       return 1'b1;
     return address == REG_CHAN && data[2:0] > WIDEST_CHANNEL && data[2:0] != 3'd4;
   endfunction

@@ -1417,9 +1417,10 @@ module tb_top;
     reset_values[REG_RXV0] = 32'h0;
     reset_values[REG_RXV1] = 32'h0;
     reset_values[REG_RXV2] = 32'h0;
+    reset_values[REG_RXV3] = 32'h0;
     reset_values[REG_ERR_STATUS] = 32'h0;
     reset_values[REG_COUNT_CLEAR] = 32'h0;
-    reset_values[REG_LDPC_CFG] = 32'h0005_080B;
+    reset_values[REG_LDPC_CFG] = 32'h0B05_080B;
     reset_values[REG_LDPC_CODEWORDS] = 32'h0;
     reset_values[REG_LDPC_FAILED] = 32'h0;
     reset_values[REG_LDPC_ITERATIONS] = 32'h0;
@@ -1544,7 +1545,7 @@ module tb_top;
 `endif
     logic [APB_DATA_W-1:0] masks[$] = '{32'h3F, chan_ones, 32'h7FF, 32'h7FF, 32'hFFFF_FFFF, 32'hFFFF,
                                         32'hFFFF, 32'h007F_7F7F, 32'hFF, 32'h3F, 32'h0, 32'h0, 32'h0,
-                                        32'h001F_1F1F};
+                                        32'h1F1F_1F1F};
     foreach (addresses[i]) begin
       automatic logic [APB_ADDR_W-1:0] address = APB_ADDR_W'(addresses[i]);
       u_apb.write(address, (address == REG_CHAN) ? chan_ones : 32'hFFFF_FFFF, "reg_read_back");
