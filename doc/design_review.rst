@@ -633,9 +633,10 @@ on banks kept as column groups, and the change was reviewed in the same way.
 --------------
 
 The plan for 1 MHz channels, S1G_1M and MCS 10 was reviewed in the same way before its design
-work. Each row names the tests that cover it. Until the 1 MHz receiver path is complete, every
-1 MHz test is listed as failing in ``doc/known_issues.rst``, so none of these rows is shown by
-a passing test yet.
+work. Each row names the tests that cover it. Until the 1 MHz receiver path is complete, the
+1 MHz tests are listed as failing in ``doc/known_issues.rst``. On the merged tree at
+``865828c`` the 2 MHz half of F5 and the random cases of F3 passed, and the rest failed as
+listed.
 
 .. list-table::
    :header-rows: 1
@@ -674,7 +675,10 @@ a passing test yet.
        EOF set, otherwise at the first MPDU with a good FCS.
      - ``top/w1_ampdu_ra`` and ``top/sta_w1_ampdu_ra`` (foreign A-MPDUs of one and of three
        MPDUs, own ones of one and three, and an own one of three with a flipped Address 1
-       bit); the random cases with foreign A-MPDUs at every width.
+       bit); the random cases with foreign A-MPDUs at every width, whose eight top-level
+       tests passed at ``865828c`` (``top/random_ap_w4_s1``, ``top/random_sta_w4_s1``,
+       ``top/backpressure_random`` and the ``random_ldpc_`` tests at 2, 4 and 8 MHz).
+       ``top/sta_w1_ampdu_ra`` failed there, at the 1 MHz SIG.
    * - F4
      - A 511-byte PSDU at MCS 10 takes 684 data symbols (27.9 ms). A symbol count sized from
        the 9-bit LENGTH wraps and ends the PPDU at symbol 172, and the pilot-slope range was
@@ -694,4 +698,5 @@ a passing test yet.
        PPDU that fails ends ``rx_end`` unsupported before its SIG, back in listen at once.
      - ``top/w1_rx_w2_ppdu`` and ``top/w2_rx_w1_ppdu`` in both builds, which expect no
        ``rxv_sig_valid`` and listen again within 64 cycles of the end of the would-be first SIG
-       symbol
+       symbol. ``top/w2_rx_w1_ppdu`` and ``top/sta_w2_rx_w1_ppdu`` passed at ``865828c``;
+       ``top/w1_rx_w2_ppdu`` failed there.

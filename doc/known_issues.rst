@@ -102,10 +102,6 @@ Failing tests
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_rx_w2_ppdu``
      - 1 MHz receiver path not complete.
-   * - ``top/w2_rx_w1_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w2_rx_w1_ppdu``
-     - 1 MHz receiver path not complete.
    * - ``top/w1_ampdu_ra``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_ampdu_ra``
@@ -142,8 +138,6 @@ Failing tests
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_width_change``
      - 1 MHz receiver path not complete.
-   * - ``top/w2_width_change``
-     - 1 MHz receiver path not complete.
    * - ``top/random_ap_w1_s1``
      - 1 MHz receiver path not complete.
    * - ``top/random_sta_w1_s1``
@@ -152,26 +146,6 @@ Failing tests
      - 1 MHz receiver path not complete.
    * - ``top/random_ldpc_sta_w1_s1``
      - 1 MHz receiver path not complete.
-   * - ``top/random_ap_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_sta_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/backpressure_random``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_ap_w2_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_ap_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_ap_w8_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_sta_w2_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_sta_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``sim4/random_sta_w4_s1``
-     - The same test in the four-state simulator.
-   * - ``sim4/backpressure_random``
-     - The same test in the four-state simulator.
 
 Missed targets and checks not run
 ---------------------------------

@@ -941,8 +941,9 @@ These tests play the 1 MHz cases of the reference model (``doc/format_1m.rst`` g
 format). The ``sta_`` tests run the station build and the others the access-point build. A
 test whose line in ``dv/tests/tests.txt`` carries ``+make_test_only`` runs in ``make test``
 but not in the coverage run that CI makes. The CI column says which ones CI runs. Every test
-of this table is listed as failing in ``doc/known_issues.rst`` until the 1 MHz receiver path
-is complete.
+of this table that plays a 1 MHz receiver is listed as failing in ``doc/known_issues.rst``
+until the 1 MHz receiver path is complete. ``w2_rx_w1_ppdu``, ``sta_w2_rx_w1_ppdu`` and
+``w2_width_change``, which play a 2 MHz receiver, passed on the merged tree at ``865828c``.
 
 .. list-table::
    :header-rows: 1
