@@ -1801,6 +1801,7 @@ module tb_top;
                         end_reads[k], wanted));
         note($sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end", play, data, end_reads[k]));
       end
+      repeat (2) @(posedge clk);
       check(u_scoreboard.ppdus[index].rx_start_cycle == detection + 2
             && u_scoreboard.ppdus[index].rx_end_cycle == ended, "collide_timing",
             $sformatf("play %0d: rx_start and rx_end at %0d and %0d, expected at %0d and %0d from the reference",
