@@ -51,6 +51,12 @@ Failing tests
        lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
        within the testbench's 256 cycles, and the controller's checker then stopped the run
        (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
+   * - ``top/duty_unsupported``
+     - A 2 MHz MCS 1 LDPC PPDU with ``CTRL.LDPC_EN`` clear is refused at its SIG and sleeps to its
+       computed end. ``doc/ctl.rst`` (Duty counters) enables sync, fft and chest from D to S + 2
+       for such a PPDU, with ``rx_end`` in cycle S + 2, so each duty counter must read
+       ``rx_end`` - D + 1 cycles (4,927). Each reads 4,926. Every other counter of that PPDU, and
+       every counter of the BCC PPDU after it, matches the table.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.

@@ -915,6 +915,27 @@ failure. The table gives the failures that each corrupted run produced.
      - Fewest codewords set one above the most, and ``pslverr`` expected on its reads
      - ``ldpc_counters`` 4 times (1 value and 3 reads)
 
+   * - ``sig_smoothing``
+     - ``mcs0_clean``
+     - SIG smoothing bit expected set
+     - ``sig_smoothing`` once
+   * - ``drain_rate``
+     - ``ampdu``, a hold of 5,000 cycles
+     - One more waiting word expected
+     - ``drain_rate`` once
+
+The checks of the scenarios ``collide``, ``config``, ``events_clear`` and ``duty`` and the
+``front_after_end`` check need the device, so their corrupted runs were made against the
+access-point design. ``lone_strobe`` (``mcs0_clean``, ``collide``, expected visibility inverted)
+failed 19 times, ``collide_status`` (expected outcome inverted) 23 times, ``events_clear``
+(``w2_mcs7_sgi``, expected counts inverted) 16 times, ``collide_timing`` (each transfer's start
+expected one cycle earlier) 9 times, ``duty`` (``ldpc_disabled``, every expected count one
+higher) on every counter, ``front_after_end`` (``reserved_sig``, SLEEP and LISTEN swapped) 6
+times and ``meet_config`` (``config_meet``, the held gain required to move) once, beside the
+failures that ``config_meet`` shows on the RTL. ``pilot_read`` fails on the RTL itself (``doc/known_issues.rst``). The clean
+self-check runs ``echo_clean`` and ``echo_stall_hold`` pass with the ``sig_smoothing`` and
+``drain_rate`` checks in place.
+
 The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
 reported the frame count and the length as mismatches.
 
