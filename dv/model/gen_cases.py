@@ -1341,9 +1341,9 @@ def byte_reading_layout(ppdu):
 def spec_end_offset(ppdu, result, width):
     """Samples from the first STF sample to the end that the SIG as sent gives.
 
-    The rules are those of the SIG parser guide (PPDU end): N_LTF from N_STS, N_DBPS of the SIG
-    width for N_STS streams or N_STS / 2 with STBC, an even count with STBC, and none for an NDP.
-    The transmitter always sends one LTF, so the extra LTFs push the data start back.
+    N_LTF comes from N_STS, N_DBPS from the SIG width for N_STS streams or N_STS / 2 with STBC,
+    the count is even with STBC, and an NDP has no data symbol. The transmitter always sends one
+    LTF, so the extra LTFs push the data start back.
     """
     sent = tx.sig_values(ppdu, result.length)
     assert not sent["SGI"]
@@ -1650,8 +1650,8 @@ def expected_ldpc(case, item, result):
     n_cw = result.ldpc_params.n_cw
 
     # The receiver address sits in codeword 0, and a PPDU that the address filter ends on its
-    # first MPDU decodes that codeword only (doc/ldpc.rst, Codewords of a PPDU that ends early).
-    # A cut leaves the count to the timing of its rx_end, which the case does not know.
+    # first MPDU decodes that codeword only. A cut leaves the count to the timing of its rx_end,
+    # which the case does not know.
     least = {"good": n_cw, "filtered": 1, "carrier_lost": 0}[item.reason]
     most = 1 if item.reason == "filtered" and not item.ppdu.aggregation else n_cw
     if item.cut_after is not None:
@@ -1668,9 +1668,8 @@ def cut_codewords(item, result):
     """Codewords that a PPDU cut by carrier loss surely counts.
 
     The receiver ends it no earlier than the last sample of the second symbol after the cut, so
-    every codeword whose coded bits end in a symbol at least 770 cycles before that is counted
-    (doc/ldpc.rst, Codewords of a PPDU that ends early). The rule gives no earliest count for the
-    rest without the rx_end, which only the testbench sees.
+    every codeword whose coded bits end in a symbol at least 770 cycles before that is counted.
+    The rest depend on the rx_end, which only the testbench sees.
     """
     params = result.ldpc_params
     n_cbps = phy.mcs_params(item.ppdu.width, item.ppdu.mcs)[1]

@@ -1876,8 +1876,8 @@ module tb_top;
     return words - int'(stalled_beats);
   endfunction
 
-  // Duty counters against the enabled cycles that the controller guide gives for one PPDU
-  // (doc/ctl.rst, Duty counters), from its detection D (rx_start - 2), SIG report S
+  // Duty counters against the enabled cycles of one PPDU, from its detection D (rx_start - 2),
+  // SIG report S
   // (rxv_sig_valid - 2, or rx_end - 2 for a PPDU refused at its SIG), last DRAIN cycle Q
   // (rx_end + 2) and E, the cycle after the strobe of the sample at the computed end. The first
   // cycle W of the SIG window shows at no port, so eq, demap, dint, vit and sig are checked
@@ -1973,7 +1973,7 @@ module tb_top;
         check_duty(where, unit, values[unit], (entered ? drained : report + 2) - detection + 1);
       end
 
-      // eq and demap from W, dint and vit alike, sig two cycles more than the SIG window
+      // eq and demap from W, dint and vit alike, sig from W to S + 1 and the offset cycle
       check_duty(where, UNIT_DEMAP, values[UNIT_DEMAP], values[UNIT_EQ]);
       check_duty(where, UNIT_VIT, values[UNIT_VIT], values[UNIT_DINT]);
       if (!entered) begin
