@@ -264,15 +264,16 @@ Reset, registers and interrupt
        number of cycles after a clear
      - ``events_clear``, ``sta_events_clear``, ``duty_values``, ``sta_duty_values``,
        ``duty_unsupported``
-   * - Values of the duty counters against the enables of each front and back state, in listen
-       and for BCC, LDPC and unsupported PPDUs
-     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported``
+   * - Values of the duty counters against the enabled cycles that ``doc/ctl.rst`` gives for one
+       PPDU, in listen and for BCC, LDPC and unsupported PPDUs
+     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported`` (fails,
+       ``doc/known_issues.rst``)
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
    * - ``CTRL.ID_FILTER``, ``CTRL.RA_FILTER`` and the manual gain written during a BCC PPDU,
        which keeps the values of its detection, and the next PPDUs that follow them
-     - ``config_meet``, ``sta_config_meet``
+     - ``config_meet``, ``sta_config_meet`` (both fail, ``doc/known_issues.rst``)
    * - ``CTRL.RX_EN`` cleared during a BCC PPDU
      - Not yet
    * - Chain-1 strobe without a chain-0 strobe: sample dropped, ``ERR_STATUS`` bit 0, ``IRQ_STATUS``
@@ -280,7 +281,7 @@ Reset, registers and interrupt
      - ``status_collide`` (access point)
    * - APB read of the pilot table while the equalizer reads it, with the booted data and at most
        one wait state
-     - ``pilot_read_meet``, ``sta_pilot_read_meet``
+     - ``pilot_read_meet``, ``sta_pilot_read_meet`` (both fail, ``doc/known_issues.rst``)
 
 LDPC
 ----
