@@ -89,7 +89,8 @@ Reception
      - ``smoothing_on``, ``sta_smoothing_on``, ``smoothing_off``
    * - No smoothing while either bit is clear, shown by MCS 7 PPDUs received behind a -3 dB tap
        at 8 samples, where a smoothed estimate would be 16 dB from the channel on average
-     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``
+     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``,
+       ``sta_smoothing_selective_bit_clear``
    * - Cases played with the gain loop on (``+gain_loop``)
      - ``agc_mcs0_clean``, ``agc_mcs0_impaired``, ``agc_back_to_back``, ``agc_noise_after``,
        ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
