@@ -397,15 +397,14 @@ the specification, never from the receiver.
        ends at least 64 cycles before the computed end. For ``L`` it shows LISTEN with no PPDU
        outstanding.
    * - ``lone_strobe``
-     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5 show in a read one edge after
-       the edge that samples a chain-1 strobe without chain 0 and not in a read at that edge,
-       ``irq`` follows them with only bit 5 enabled, and 32 such strobes in the data field of a
-       PPDU leave it received and ``ERR_STATUS`` at 1
+     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5, which a chain-1 strobe without
+       chain 0 sets in the cycle after it, do not show in a read whose access cycle is that update
+       cycle and show in one a cycle later, ``irq`` follows them with only bit 5 enabled, and 32
+       such strobes in the data field of a PPDU leave it received and ``ERR_STATUS`` at 1
    * - ``collide_status``
-     - In ``collide``, a write of 1 to that bit that takes effect 2, 1 or 0 edges before the edge
-       that samples the strobe leaves the bit set, and one 1 or 2 edges after it leaves the bit
-       clear. A write of 0x3F to ``IRQ_STATUS`` in the strobe's edge, after a good PPDU, leaves
-       only bit 5.
+     - In ``collide``, a write of 1 to that bit whose access cycle lies 2, 1 or 0 cycles before
+       the update cycle leaves the bit set, and one 1 or 2 cycles after it leaves the bit clear. A
+       write of 0x3F to ``IRQ_STATUS`` in the update cycle, after a good PPDU, leaves only bit 5.
    * - ``collide_timing``
      - Each timed transfer of ``collide`` took its planned number of edges without ``PSLVERR``
    * - ``events_clear``
@@ -536,13 +535,14 @@ Scenarios
 
 ``collide``
    Provokes the status collisions of the register specification with chain-1 strobes that come
-   without a chain-0 strobe, which only the testbench can place to the edge (access-point build
-   only). Each strobe comes 3 to 7 cycles after a chain-0 strobe, and each timed transfer starts
-   after the same edge as the strobe. ``IRQ_ENABLE`` holds bit 5 only. The scenario reads
-   ``ERR_STATUS`` and ``IRQ_STATUS`` in the strobe's edge and one edge later, writes 1 to the bit
-   at offsets of -2 to 2 edges from the strobe after another strobe has set it, plays the case
-   with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the edge of a strobe
-   after that PPDU, and clears both registers before the event counters are read.
+   without a chain-0 strobe, which only the testbench can place to the cycle (access-point build
+   only). Each strobe comes 6 cycles after a chain-0 strobe, and its update cycle, the cycle after
+   the strobe, is the reference for the timed transfer. ``IRQ_ENABLE`` holds bit 5 only. The
+   scenario reads ``ERR_STATUS`` and ``IRQ_STATUS`` with access cycles of 0 and 1 from the update
+   cycle, writes 1 to the bit with access cycles of -2 to 2 from it after another strobe has set
+   it, plays the case with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the
+   update cycle of a strobe after that PPDU, and clears both registers before the event counters
+   are read.
 
 ``config``
    Plays a case of four PPDUs (``config_meet``) with both filters off and the manual gain index
