@@ -535,14 +535,14 @@ Scenarios
 
 ``collide``
    Provokes the status collisions of the register specification with chain-1 strobes that come
-   without a chain-0 strobe, which only the testbench can place to the cycle (access-point build
-   only). Each strobe comes 3 to 6 cycles after a chain-0 strobe, and its update cycle, the cycle after
-   the strobe, is the reference for the timed transfer. ``IRQ_ENABLE`` holds bit 5 only. The
-   scenario reads ``ERR_STATUS`` and ``IRQ_STATUS`` with access cycles of 0 and 1 from the update
-   cycle, writes 1 to the bit with access cycles of -2 to 2 from it after another strobe has set
-   it, plays the case with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the
-   update cycle of a strobe after that PPDU, and clears both registers before the event counters
-   are read.
+   without a chain-0 strobe, which only the testbench can place to the cycle (access-point
+   build only). Each strobe comes 3 to 6 cycles after a chain-0 strobe, and its update cycle,
+   the cycle after the strobe, is the reference for the timed transfer. ``IRQ_ENABLE`` holds
+   bit 5 only. The scenario reads ``ERR_STATUS`` and ``IRQ_STATUS`` with access cycles of 0 and
+   1 from the update cycle, writes 1 to the bit with access cycles of -2 to 2 from it after
+   another strobe has set it, plays the case with 32 lone strobes in its data field, writes
+   0x3F to ``IRQ_STATUS`` in the update cycle of a strobe after that PPDU, and clears both
+   registers before the event counters are read.
 
 ``config``
    Plays a case of four PPDUs (``config_meet``) with both filters off and the manual gain index
