@@ -243,6 +243,50 @@ s the share of the tone noise that comes from the channel estimate, A the
 pilot amplitude (1, or 1.5 for traveling pilots) and x = (A^2 - 1) s. The
 estimator itself is described in the equalizer guide (``doc/eq.rst``).
 
+Each receive-vector value lies within the tolerance below of the value at the
+antenna. The tolerances are four standard deviations of the estimator, as the
+unit guides describe it, plus a fixed term for the measurement and the
+arithmetic. L is the STF period (16, 32 or 64 samples at 2, 4 and 8 MHz).
+
+.. list-table:: Receive-vector tolerances
+   :header-rows: 1
+
+   * - Quantity
+     - Units
+     - Value at the antenna
+     - Tolerance
+     - Conditions
+   * - ``rxv_rssi``
+     - dB
+     - Mean power of STF periods 5 to 10 plus the noise, stronger chain
+     - The largest deviation from that value of the power of any L/2-sample
+       window that ends from 3 L before the STF end to 1.5 L after it, taken
+       at the quantiles of its noise that leave four standard deviations
+       outside, plus 0.3 dB of measurement and 0.5 dB of rounding
+     - Any level from the noise to clipping, with the gain loop settled or at
+       the manual gain without clipping
+   * - ``rxv_cfo``
+     - Hz (2^24 per turn and sample)
+     - The carrier offset
+     - 150 Hz + 4 sigma, with sigma = f_s / (10 pi L) x sqrt((1 + 1/(2r)) /
+       (N r)), N = 3L/4 sample pairs and r the per-sample SNR of the STF on the
+       stronger chain
+     - Offsets within +/-50 kHz
+   * - ``rxv_snr``
+     - dB
+     - The mean per-tone SNR after combining, as defined above
+     - 0.5 dB + 4 sigma, as above
+     - 10 to 50 dB
+   * - ``rxv_sfo``
+     - ppm
+     - The sampling offset, 0 for a PPDU of one data symbol
+     - 2 ppm + 4 sigma, with sigma the standard deviation of the difference of
+       the pilot phase slopes of the first and last data symbols divided by
+       N_sym - 1, from a pilot phase variance of 1 / (2 A^2 SNR) over the
+       spread of the pilot positions, in ppm as 10^6 N_fft / (2 pi (N_fft +
+       N_gi)) per radian of slope
+     - PPDUs that reach their end
+
 APB4 port
 ---------
 
@@ -286,9 +330,10 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - sleeps to the computed end
    * - RA filter on and a protocol version 0 data, management or control
        frame whose receiver address is neither ``MAC_ADDR`` nor a group
-       address (unaggregated PPDUs only)
+       address (see Filters)
      - filtered
-     - nothing
+     - nothing, or in an A-MPDU judged on a later MPDU, the MPDUs up to and
+       including the judged one
      - sleeps to the computed end
    * - Signal power falls below the noise floor plus ``CARRIER_CFG`` for two
        symbols
@@ -396,12 +441,25 @@ A station typically programs its own ID in one pair and the ID used for group
 traffic in the other. With the filter on, a PPDU is filtered only if it
 matches no enabled pair.
 
-The receiver-address filter acts on unaggregated PPDUs only. It decodes the
-frame control field first. For protocol version 0 frames of the data,
-management and control types, it holds the first ten bytes until the first
-address is known. A group address (bit 0 of its first byte set) passes, as
-does ``MAC_ADDR``. Extension frames (the S1G Beacon) and protocol version 1
-frames always pass. A filtered PPDU delivers nothing.
+The receiver-address filter judges one MPDU of each PPDU, at every width.
+It decodes the MPDU's frame control field first. For protocol version 0
+frames of the data, management and control types, the first address decides:
+a group address (bit 0 of its first byte set) passes, as does ``MAC_ADDR``,
+and any other address filters the PPDU. Extension frames (the S1G Beacon) and
+protocol version 1 frames always pass. Every MPDU of an A-MPDU carries the
+same receiver address, so the first judgement holds for the whole PPDU.
+
+In an unaggregated PPDU, and in an A-MPDU whose first PSDU word is a valid
+delimiter with EOF set and a nonzero length, the filter judges the first
+MPDU. It holds the first ten bytes of that MPDU until the address is known,
+so a filtered PPDU delivers nothing.
+
+In any other A-MPDU a bit error in the first address must not drop your own
+MPDUs, so the filter waits for the first MPDU whose FCS is good and that holds
+at least ten bytes, and judges that one. The MPDUs before it are delivered
+whatever their address, and so is the judged MPDU itself. If it filters the
+PPDU, no later MPDU is delivered and ``rx_end`` reports filtered. An A-MPDU
+with no such MPDU is never filtered.
 
 Output buffer
 -------------
@@ -411,6 +469,13 @@ while the air goes on. A word is held from the cycle it is written until the
 MAC takes it from the port, and the words waiting in the port's read FIFO are
 held too. The last word of an MPDU is held back until it is known to be the
 last.
+
+A word can leave from the third cycle after it is written, unless it is held
+back for the receiver address (Filters). The waiting words are offered in
+order, and one leaves in every cycle in which ``m_axis_tready`` is high, with
+no idle cycle between them. After a stall of any length, the first waiting
+word therefore leaves in the cycle in which ``m_axis_tready`` rises, and
+``m_axis_tvalid`` stays high until no word that can leave is waiting.
 
 One word of the buffer is kept for the MPDU at which the buffer overflows.
 Every word of an MPDU, its first, a middle or its last word, is written

@@ -96,8 +96,12 @@ Reception
        ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
        The other cases write ``CTRL`` = 1, which leaves the gain loop off at the manual gain
        index 64.
-   * - Gain loop settling within four STF repetitions, gain steps, 12-bit clipping
-     - Not yet as a check in a top-level test
+   * - Gain loop settling within four STF repetitions, gain steps, 12-bit clipping, on both
+       chains of the access point, from the sensitivity floor to clipping
+     - ``levels_w2``, ``levels_w4``, ``levels_w8`` (two chains, chain 1 6 dB below chain 0),
+       ``sta_levels_w2``, ``sta_levels_w4``: MCS 0 PPDUs at 8, 16, 30, 45, 60 and 75 dB over noise
+       of 20 dB at the antenna, with the gain loop on and ``gain_settle`` on every STF that the
+       loop attacks
    * - Detection with the gain loop of the two PPDUs that it missed in ``make
        sensitivity`` (2 MHz MCS 4 PPDU 106 after PPDU 105, MCS 7 PPDU 33 after
        PPDUs 31 and 32)
@@ -106,9 +110,21 @@ Reception
        MCS 0 BCC run of ``make sensitivity``, whose noise lies 1 dB below the gain target at
        the reset index
      - ``reset_sens_mcs0_ppdu0`` (fails, ``doc/known_issues.rst``)
+   * - The first STF after the gain loop starts, at the start bound of ``doc/agc.rst`` (100 us,
+       counted from the first sample after ``CTRL.RX_EN`` is set with ``CTRL.AGC_EN`` after reset,
+       or after ``CTRL.AGC_EN`` is set), one MCS 0 PPDU at 10 dB SNR over noise of 0, 25,
+       50, 75 and 100 dB at the antenna, every width of each build
+     - ``start_reset_w2``, ``start_enable_w2``, ``start_reset_w4``, ``start_reset_w8``,
+       ``start_enable_w8``, ``sta_start_reset_w2``, ``sta_start_enable_w2``,
+       ``sta_start_reset_w4``, ``sta_start_enable_w4``
    * - ``rxv_snr`` and ``rxv_sfo`` within the model's tolerance at 10, 20, 30 and
        40 dB SNR, fixed and traveling pilots
      - ``snr_steps``, ``sta_snr_steps``
+   * - ``rxv_rssi``, ``rxv_cfo``, ``rxv_snr`` and ``rxv_sfo`` within the tolerances of the
+       interface specification, on clean and impaired PPDUs (CFO up to 45 kHz either way, 25 ppm,
+       a second tap, traveling pilots at 2 MHz, MCS 0 and 3) at every width of each build
+     - ``vector_w2``, ``vector_w4``, ``vector_w8``, ``sta_vector_w2``, ``sta_vector_w4``, and
+       RSSI and CFO in the ``levels_`` tests
    * - ``rxv_snr`` with traveling pilots and the SIG smoothing bit set while
        ``CTRL.SMOOTHING`` is clear, so the estimate is not smoothed, within the tolerance rule
        of the interface specification with s = 1/2
@@ -272,11 +288,13 @@ Reset, registers and interrupt
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
+   * - ``CTRL.RX_EN`` cleared during a BCC PPDU, in the data field and in the decode tail: the
+       PPDU ends with its ``rx_end``, ``cca_busy`` stays low and ``STATUS`` reads idle while the
+       receiver is stopped, also with a PPDU on the air
+     - ``rx_en_stop_bcc``, ``sta_rx_en_stop_bcc``
    * - ``CTRL.ID_FILTER``, ``CTRL.RA_FILTER`` and the manual gain written during a BCC PPDU,
        which keeps the values of its detection, and the next PPDUs that follow them
-     - ``config_meet``, ``sta_config_meet`` (both fail, ``doc/known_issues.rst``)
-   * - ``CTRL.RX_EN`` cleared during a BCC PPDU
-     - Not yet
+     - ``config_meet``, ``sta_config_meet``
    * - Chain-1 strobe without a chain-0 strobe: sample dropped, ``ERR_STATUS`` bit 0, ``IRQ_STATUS``
        bit 5 and ``irq``
      - ``status_collide`` (access point)
@@ -664,6 +682,17 @@ and how many cycles after the last beat each codeword was complete.
    * - ``random_00`` to ``random_11``
      - Random code, codeword count, shortening, puncturing or repetition, noise, caps and
        pacing
+   * - ``w1_mcs10_511_bytes``, ``w1_mcs10_1_bytes``, ``w1_mcs10_3_bytes``,
+       ``w1_mcs10_ampdu_extra``, ``w1_mcs0_100_bytes``, ``w1_mcs7_200_bytes``,
+       ``w1_mcs9_511_bytes``
+     - 1 MHz layouts (``ctx.bw`` 1 MHz): MCS 10's combined LLRs one per cycle for the
+       longest PSDU (five codewords of 1,944 bits) and for the heaviest puncturing of 1
+       and 3 bytes, an A-MPDU with the extra symbol, and MCS 0, 7 and 9 at one tone per
+       cycle. ``gen.py`` computes the layouts with the 1 MHz N_CBPS and N_DBPS.
+   * - ``w1_cap_low``, ``w1_cap_high``, ``w2_after_w1``
+     - The 1 MHz cap, field 3 of ``cfg.ldpc_iteration_cap``, at 2 and 9 against 31 and 1 at
+       the other widths, on random LLRs that run to the cap, then a 2 MHz PPDU with its own
+       cap
 
 Every case except the full-rate and ``short_`` ones offers beats of 1 to 8 LLRs with
 random gaps, and every case fills the unused LLR lanes with random values. The bench drives ``unit.tag``,
@@ -907,6 +936,86 @@ decoder is then idle when each codeword completes, and the bank of codeword ``i`
 before codeword ``i + 2`` starts, with a margin of about 300 cycles in the access-point build
 and 700 in the station build.
 
+1 MHz channels
+--------------
+
+These tests play the 1 MHz cases of the reference model (``doc/format_1m.rst`` gives the
+format). The ``sta_`` tests run the station build and the others the access-point build. A
+test whose line in ``dv/tests/tests.txt`` carries ``+make_test_only`` runs in ``make test``
+but not in the coverage run that CI makes. The CI column says which ones CI runs. Every test
+of this table is listed as failing in ``doc/known_issues.rst`` until the 1 MHz receiver path
+is complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - MCS 0 to 7 and 10, BCC, each with normal and short GI
+     - ``w1_sweep``, ``sta_w1_sweep``
+     - ``w1_sweep``
+   * - MCS 8 and 9, BCC, normal and short GI
+     - ``w1_sweep_mcs8_9``
+     - no
+   * - LDPC at MCS 0 to 7 and 10, and at MCS 8 and 9
+     - ``w1_ldpc_sweep``, ``sta_w1_ldpc_sweep``, ``w1_ldpc_mcs8_9``
+     - ``sta_w1_ldpc_sweep``
+   * - A-MPDUs of BCC and LDPC with traveling pilots, the smoothing bit and short GI, 10 ppm
+       SFO
+     - ``w1_ampdu_tp``, ``sta_w1_ampdu_tp``
+     - ``w1_ampdu_tp``
+   * - The 684-symbol 511-byte PPDU at MCS 10 with traveling pilots past the 13-pattern and
+       127-symbol wraps, 25 ppm SFO (F4)
+     - ``w1_long_mcs10``, ``w1_long_mcs10_ldpc`` and their ``sta_`` tests
+     - ``w1_long_mcs10_ldpc``
+   * - Coarse timing 4, 8 and 12 samples early (up to 1.5 T_cp, F2)
+     - ``w1_early_timing``, ``sta_w1_early_timing``
+     - ``w1_early_timing``
+   * - A 2 MHz PPDU at a receiver set to 1 MHz, and a 1 MHz PPDU at one set to 2 MHz, each
+       unsupported with no SIG and back in listen at once, then a PPDU of the right width (F5)
+     - ``w1_rx_w2_ppdu``, ``w2_rx_w1_ppdu`` and their ``sta_`` tests
+     - ``w1_rx_w2_ppdu``, ``sta_w2_rx_w1_ppdu``
+   * - Foreign and own A-MPDUs of one and of three MPDUs, and an own one whose first Address 1
+       has a bit error, with the RA filter on (F3)
+     - ``w1_ampdu_ra``, ``sta_w1_ampdu_ra``
+     - ``sta_w1_ampdu_ra``
+   * - SIG CRC failure, and SIGs announcing two streams, STBC and NDP
+     - ``w1_sig_errors``, ``sta_w1_sig_errors``
+     - ``w1_sig_errors``
+   * - MCS 8 and 9 at 1 MHz in the station build, unsupported
+     - ``sta_w1_mcs8_unsupported``
+     - no
+   * - RA filter on an unaggregated PPDU
+     - ``w1_ra_filter``, ``sta_w1_ra_filter``
+     - no
+   * - Carrier lost in mid-data (BCC at MCS 10), and an LDPC PPDU that stops in mid-data
+     - ``w1_carrier_lost``, ``w1_stop_mid_data`` and their ``sta_`` tests
+     - no
+   * - Buffer overflow under a held MAC stall, and random stalls
+     - ``w1_overflow``, ``sta_w1_overflow``, ``w1_backpressure``
+     - no
+   * - Reset in mid-PPDU and a register read in the first cycle after it
+     - ``w1_reset_mid_ppdu``, ``sta_w1_reset_mid_ppdu``
+     - ``sta_w1_reset_mid_ppdu``
+   * - Width changed between PPDUs: ``CHAN`` set to another width for 64 sample lines between
+       plays and back (``+chan_between``)
+     - ``w1_width_change``, ``sta_w1_width_change``, ``w2_width_change``
+     - ``w1_width_change``
+   * - A random mix of six 1 MHz PPDUs on fixed seeds, BCC alone and with LDPC, with random
+       stalls
+     - ``random_ap_w1_s1``, ``random_sta_w1_s1``, ``random_ldpc_ap_w1_s1``,
+       ``random_ldpc_sta_w1_s1``. ``make random-long`` adds ten seeds of 20 PPDUs per build.
+     - ``random_ldpc_sta_w1_s1``
+
+The width-change tests play the same case after each change, so the receiver meets no PPDU of
+the other width while it is set to it. The F5 tests cover that case.
+
+The twelve CI tests play about 4.5 million clock cycles of samples and the others about 11.2
+million, counted from the sample files. At the rate of the 2 MHz tests in the coverage build
+that adds a few minutes of CPU time to CI. The CI run with them was not measured, because they
+fail until the 1 MHz path is complete.
+
 Continuous integration
 ----------------------
 
@@ -936,6 +1045,10 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
        the design compiled once for each build and set of simulator options.
        ``make test-sim`` runs all of them outside CI (162 of 162 passed at e389405, in
        17 minutes and 36 minutes of CPU time with two jobs).
+   * - selftest
+     - ``make selftest``
+     - The testbench self-checks of ``dv/tb/selftest.txt`` against the behavioural receiver,
+       with both top-level benches compiled for them
    * - mutants
      - ``make mutants``
      - The mutants, each against the test of its row, after those tests pass on the

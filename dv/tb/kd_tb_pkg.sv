@@ -37,6 +37,8 @@ package kd_tb_pkg;
     int      end_line;
     reason_e reason;
     bit      fmt_long;
+    int      fmt_code;
+    bit      width_fail;
     int      bw_mhz;
     int      mcs;
     int      length;
@@ -59,6 +61,11 @@ package kd_tb_pkg;
     int      ldpc_failed_min;
     int      ldpc_failed_max;
     int      ldpc_cap;
+    bit      vector_given;
+    real     rssi_db;
+    real     rssi_tolerance_db;
+    real     cfo_hz;
+    real     cfo_tolerance_hz;
 
     // Filled in as the PPDU is played and received
     longint  start_cycle;
@@ -94,6 +101,7 @@ package kd_tb_pkg;
     byte unsigned data       [$];
     bit           delivered;
     bit           aborted;
+    int           case_index;
   endclass
 
   // One MPDU as the stream delivered it
@@ -183,6 +191,7 @@ package kd_tb_pkg;
 
   function automatic int bw_code(int bw_mhz);
     case (bw_mhz)
+      1: return 0;
       2: return 0;
       4: return 1;
       8: return 2;
@@ -190,12 +199,18 @@ package kd_tb_pkg;
     endcase
   endfunction
 
+  // Index of a width in the per-width tables and caps
+  function automatic int table_index(int bw_mhz);
+    return (bw_mhz == 1) ? 3 : bw_code(bw_mhz);
+  endfunction
+
   // Data bits per symbol of one spatial stream with BCC
   function automatic int data_bits_per_symbol(int bw_mhz, int mcs);
-    int tones = (bw_mhz == 8) ? 234 : (bw_mhz == 4) ? 108 : 52;
+    int tones = (bw_mhz == 8) ? 234 : (bw_mhz == 4) ? 108 : (bw_mhz == 1) ? 24 : 52;
     int bits[10] = '{1, 2, 2, 4, 4, 6, 6, 6, 8, 8};
     int rate_top[10] = '{1, 1, 3, 1, 3, 2, 3, 5, 3, 5};
     int rate_bottom[10] = '{2, 2, 4, 2, 4, 3, 4, 6, 4, 6};
+    if (bw_mhz == 1 && mcs == 10) return 6;
     if (mcs < 0 || mcs > 9) return 0;
     return tones * bits[mcs] * rate_top[mcs] / rate_bottom[mcs];
   endfunction
@@ -349,6 +364,7 @@ package kd_tb_pkg;
     int index, start_line, bw, mcs, length, agg, sgi, id, uplink, n_sym, end_line;
     real snr, snr_tolerance, sfo, sfo_tolerance;
     int codewords_min, codewords_max, failed_min, failed_max, cap;
+    real rssi, rssi_tolerance, cfo, cfo_tolerance;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       check(0, "file", $sformatf("cannot open %s", path));
@@ -381,7 +397,7 @@ package kd_tb_pkg;
         );
         if (count != 13 || reason_code(
                 reason_text
-            ) < 0 || !(fmt_text inside {"short", "long"})) begin
+            ) < 0 || !(fmt_text inside {"short", "long", "1m"})) begin
           check(0, "file", $sformatf("%s:%0d unparsed ppdu line '%s'", path, line_number, body));
           ppdu = null;
           continue;
@@ -391,6 +407,8 @@ package kd_tb_pkg;
         ppdu.start_line = start_line;
         ppdu.reason = reason_e'(reason_code(reason_text));
         ppdu.fmt_long = (fmt_text == "long");
+        ppdu.fmt_code = (fmt_text == "1m") ? 2 : int'(ppdu.fmt_long);
+        ppdu.width_fail = ppdu.reason == REASON_UNSUPPORTED && n_sym == 0;
         ppdu.bw_mhz = bw;
         ppdu.mcs = mcs;
         ppdu.length = length;
@@ -466,6 +484,17 @@ package kd_tb_pkg;
         ppdu.ldpc_failed_min = failed_min;
         ppdu.ldpc_failed_max = failed_max;
         ppdu.ldpc_cap = cap;
+      end else if (word == "vector") begin
+        count = $sscanf(body, "vector rssi %f %f cfo %f %f", rssi, rssi_tolerance, cfo, cfo_tolerance);
+        if (count != 4 || ppdu == null) begin
+          check(0, "file", $sformatf("%s:%0d unparsed vector line '%s'", path, line_number, body));
+          continue;
+        end
+        ppdu.vector_given = 1'b1;
+        ppdu.rssi_db = rssi;
+        ppdu.rssi_tolerance_db = rssi_tolerance;
+        ppdu.cfo_hz = cfo;
+        ppdu.cfo_tolerance_hz = cfo_tolerance;
       end else if (word == "endppdu") begin
         ppdu = null;
       end else begin

@@ -38,6 +38,7 @@ module kd_ctl
     kd_ldpc_status_if.sink ldpc_status,
     kd_event_if.ctl sig_event,
     kd_event_if.ctl mpdu_event,
+    kd_event_if.ctl chest_event,
     kd_table_if.ctl tables,
     output kd_cfg_t cfg,
     output logic rx_start,
@@ -54,6 +55,7 @@ module kd_ctl
   localparam int unsigned ERR_CHAIN = 0;
   localparam int unsigned ERR_FORCED_END = 1;
   localparam int unsigned ERR_PREAMBLE_TIMEOUT = 2;
+  localparam int unsigned CAPS_W = LDPC_WIDTHS * LDPC_ITER_W;
 
   // Timebase
   logic                         sample_valid;
@@ -83,6 +85,7 @@ module kd_ctl
   logic                         sig_known;
   logic                         carrier_lost;
   logic                         preamble_timeout;
+  logic                         width_fail;
 
   // Back
   kd_back_e                     back_state;
@@ -111,6 +114,9 @@ module kd_ctl
   // Registers and counters
   kd_cfg_t                      reg_cfg;
   kd_cfg_t                      cfg_held;
+  logic                         back_ra_filter;
+  logic        [          47:0] back_mac_address;
+  logic        [    CAPS_W-1:0] back_caps;
   logic                         count_clear;
   logic                         table_hit;
   logic                         table_ready;
@@ -161,7 +167,33 @@ module kd_ctl
     end
   end
 
-  assign cfg = (front_state == FRONT_LISTEN) ? reg_cfg : cfg_held;
+  // Keep the fields that the back end takes late for the PPDU it decodes. The MPDU unit and the
+  // LDPC decoder latch them with a PPDU's first data beat, which can come after the computed
+  // end, when the front is back in LISTEN.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_ra_filter   <= 1'b0;
+      back_mac_address <= '0;
+      back_caps        <= '0;
+    end else if (enter_data) begin
+      back_ra_filter   <= cfg_held.ra_filter_enable;
+      back_mac_address <= cfg_held.mac_address;
+      back_caps        <= cfg_held.ldpc_iteration_cap;
+    end
+  end
+
+  always_comb begin
+    cfg = (front_state == FRONT_LISTEN) ? reg_cfg : cfg_held;
+    if (back_state != BACK_IDLE) begin
+      cfg.ra_filter_enable = back_ra_filter;
+      cfg.mac_address = back_mac_address;
+      cfg.ldpc_iteration_cap = back_caps;
+    end
+  end
+
+  // End a PPDU whose LTF1 fails the configured width's check
+  assign width_fail = chest_event.valid && (chest_event.tag == front_tag) &&
+      (chest_event.event_code == EV_UNSUPPORTED);
 
   // Run the front state machine
   kd_ctl_front u_front (
@@ -178,6 +210,7 @@ module kd_ctl
       .sig_supported(sig_result.supported),
       .sig_id_match(sig_result.id_match),
       .sig_end_valid(sig_result.end_valid),
+      .width_fail(width_fail),
       .end_reached(end_reached),
       .end_load(end_load),
       .end_clear(end_clear),
@@ -243,6 +276,10 @@ module kd_ctl
       .enter_data(enter_data),
       .leave_data(leave_data),
       .data_ldpc(sig_result.ctx.ldpc),
+      .narrow(cfg.bw == BW_1MHZ),
+      .window_issue(sync_status.window_issue),
+      .window_sym(sync_status.window_tag.sym),
+      .window_tag(sync_status.window_tag.tag),
       .ra_accept(ra_accept),
       .ra_accept_tag(ra_accept_tag),
       .unit_idle(unit_idle),
@@ -442,6 +479,7 @@ module kd_ctl
       .hit(table_hit),
       .ready(table_ready),
       .read_data(table_read_data),
+      .bw(cfg.bw),
       .eq_enable(unit_enable[UNIT_EQ]),
       .tables(tables)
   );
@@ -459,10 +497,9 @@ module kd_ctl
     detection.coarse_cfo,
     detection.metric,
     detection.ready,
-    sync_status.window_issue,
-    sync_status.window_tag,
     sync_status.schedule_done,
     sig_result.data_start,
+    sync_status.window_tag.data_index,
     sig_result.ctx,
     ldpc_status.tag,
     eq_status.format_valid,

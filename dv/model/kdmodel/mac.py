@@ -109,6 +109,15 @@ def parse_ampdu(psdu):
     return found
 
 
+def first_delimiter_eof(psdu):
+    """True if the A-MPDU opens with a valid delimiter of nonzero length whose EOF bit is set."""
+    word = psdu[:4]
+    if not delimiter_valid(word):
+        return False
+    value = struct.unpack("<H", word[:2])[0]
+    return bool(value & 1) and (value >> 2) != 0
+
+
 def receiver_address_check(mpdu, own_address):
     """True if the early RA filter lets the frame through."""
     if len(mpdu) < 10:
