@@ -213,7 +213,7 @@ Missed targets and checks not run
        because together they take over an hour. ``doc/results.rst`` says which of
        them were run on the final RTL.
    * - Four-state runs in CI
-     - CI runs the 58 top-level tests of ``dv/tests/sim4_ci.txt`` in the
+     - CI runs the 62 top-level tests of ``dv/tests/sim4_ci.txt`` in the
        four-state simulator, to keep within its time. ``make test-sim`` runs
        every top-level test there, outside CI. On the RTL of release 1.1
        (commit e389405) it passed 162 of 162 in 17 minutes, before
