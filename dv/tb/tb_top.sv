@@ -2069,8 +2069,7 @@ module tb_top;
   endfunction
 
   // Duty counters against the enabled cycles of one PPDU, from its detection D (rx_start - 2),
-  // SIG report S
-  // (rxv_sig_valid - 2, or rx_end - 2 for a PPDU refused at its SIG), last DRAIN cycle Q
+  // SIG report S (rxv_sig_valid - 2, also for a PPDU refused at its SIG), last DRAIN cycle Q
   // (rx_end + 2) and E, the cycle after the strobe of the sample at the computed end. The first
   // cycle W of the SIG window shows at no port, so eq, demap, dint, vit and sig are checked
   // against one another. A read with access cycle r after a clear with access cycle c counts
@@ -2149,7 +2148,7 @@ module tb_top;
         continue;
       end
       detection = ppdu.rx_start_cycle - 2;
-      report = entered ? sig_valid_at[index] - 2 : ppdu.rx_end_cycle - 2;
+      report = sig_valid_at[index] - 2;
       drained = ppdu.rx_end_cycle + 2;
 
       // agc and ring count every cycle, det every cycle but D + 1 to E
