@@ -463,7 +463,7 @@ the specification, never from the receiver.
        counters) gives for one PPDU, with a read at access cycle r after a clear at access cycle c
        counting cycles c + 1 to r - 1. In listen alone agc, ring and det count every cycle and the
        others none. For each PPDU, with D two cycles before ``rx_start``, S two cycles before
-       ``rxv_sig_valid`` (or before ``rx_end`` for a PPDU refused at its SIG) and Q two cycles after
+       ``rxv_sig_valid`` and Q two cycles after
        ``rx_end``: agc and ring count every cycle, and det every cycle but D + 1 to E, where E must
        lie within 2 samples of the true end. sync, fft and chest count D to Q (D to S + 2 when
        refused), mpdu S + 1 to Q, and ldpc S + 1 to Q for LDPC and nothing for BCC. eq and demap
