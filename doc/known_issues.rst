@@ -15,7 +15,7 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/config_meet``, ``top/sta_config_meet``
+   * - ``top/config_meet``
      - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
        and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
        set right after its ``rx_start``. The register specification (Configuration written during
@@ -23,7 +23,9 @@ Failing tests
        the ACK must be delivered. The RTL ends it filtered 152 cycles after its last sample,
        because its address is decoded after the computed end and the filter then takes the new
        register value. The PPDUs after it follow the new filters and manual gain as specified.
-   * - ``top/pilot_read_meet``, ``top/sta_pilot_read_meet``
+   * - ``top/sta_config_meet``
+     - The same case in the station build, with the same failure.
+   * - ``top/pilot_read_meet``
      - APB reads of the 2 MHz traveling-pilot table from ``rx_start`` to ``rx_end`` of a
        traveling-pilot PPDU. The register specification (Concurrent requests, Other meetings)
        lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
@@ -40,6 +42,14 @@ Failing tests
        ``LDPC_CFG``, which now reads 0x1F1F1F1F.
    * - ``top/sta_reg_read_back``
      - The same as ``top/reg_read_back`` in the station build.
+   * - ``top/sta_pilot_read_meet``
+     - The same scenario in the station build, with the same failure.
+   * - ``top/duty_unsupported``
+     - A 2 MHz MCS 1 LDPC PPDU with ``CTRL.LDPC_EN`` clear is refused at its SIG and sleeps to its
+       computed end. ``doc/ctl.rst`` (Duty counters) enables sync, fft and chest from D to S + 2
+       for such a PPDU, with ``rx_end`` in cycle S + 2, so each duty counter must read
+       ``rx_end`` - D + 1 cycles (4,927). Each reads 4,926. Every other counter of that PPDU, and
+       every counter of the BCC PPDU after it, matches the table.
    * - ``top/rx_en_stop_bcc``
      - ``CTRL.RX_EN`` is cleared 200 cycles after ``rxv_sig_valid`` of a 2 MHz MCS 0 BCC PPDU of
        100 bytes (``mcs0_clean``) and again in its decode tail. Both PPDUs end good with their
@@ -209,7 +219,7 @@ Missed targets and checks not run
        because together they take over an hour. ``doc/results.rst`` says which of
        them were run on the final RTL.
    * - Four-state runs in CI
-     - CI runs the 50 top-level tests of ``dv/tests/sim4_ci.txt`` in the
+     - CI runs the 62 top-level tests of ``dv/tests/sim4_ci.txt`` in the
        four-state simulator, to keep within its time. ``make test-sim`` runs
        every top-level test there, outside CI. On the RTL of release 1.1
        (commit e389405) it passed 162 of 162 in 17 minutes, before

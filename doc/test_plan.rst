@@ -89,7 +89,8 @@ Reception
      - ``smoothing_on``, ``sta_smoothing_on``, ``smoothing_off``
    * - No smoothing while either bit is clear, shown by MCS 7 PPDUs received behind a -3 dB tap
        at 8 samples, where a smoothed estimate would be 16 dB from the channel on average
-     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``
+     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``,
+       ``sta_smoothing_selective_bit_clear``
    * - Cases played with the gain loop on (``+gain_loop``)
      - ``agc_mcs0_clean``, ``agc_mcs0_impaired``, ``agc_back_to_back``, ``agc_noise_after``,
        ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
@@ -280,9 +281,10 @@ Reset, registers and interrupt
        number of cycles after a clear
      - ``events_clear``, ``sta_events_clear``, ``duty_values``, ``sta_duty_values``,
        ``duty_unsupported``
-   * - Values of the duty counters against the enables of each front and back state, in listen
-       and for BCC, LDPC and unsupported PPDUs
-     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported``
+   * - Values of the duty counters against the enabled cycles that ``doc/ctl.rst`` gives for one
+       PPDU, in listen and for BCC, LDPC and unsupported PPDUs
+     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported`` (fails,
+       ``doc/known_issues.rst``)
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
@@ -298,7 +300,7 @@ Reset, registers and interrupt
      - ``status_collide`` (access point)
    * - APB read of the pilot table while the equalizer reads it, with the booted data and at most
        one wait state
-     - ``pilot_read_meet``, ``sta_pilot_read_meet``
+     - ``pilot_read_meet``, ``sta_pilot_read_meet`` (both fail, ``doc/known_issues.rst``)
 
 LDPC
 ----

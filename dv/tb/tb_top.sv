@@ -1994,6 +1994,7 @@ module tb_top;
                         end_reads[k], wanted));
         note($sformatf("play %0d: EVENT[1] reads %0d %0d cycles from the rx_end", play, data, end_reads[k]));
       end
+      repeat (2) @(posedge clk);
       check(u_scoreboard.ppdus[index].rx_start_cycle == detection + 2
             && u_scoreboard.ppdus[index].rx_end_cycle == ended, "collide_timing",
             $sformatf("play %0d: rx_start and rx_end at %0d and %0d, expected at %0d and %0d from the reference",
@@ -2068,9 +2069,8 @@ module tb_top;
     return words - int'(stalled_beats);
   endfunction
 
-  // Duty counters against the enabled cycles that the controller guide gives for one PPDU
-  // (doc/ctl.rst, Duty counters), from its detection D (rx_start - 2), SIG report S
-  // (rxv_sig_valid - 2, or rx_end - 2 for a PPDU refused at its SIG), last DRAIN cycle Q
+  // Duty counters against the enabled cycles of one PPDU, from its detection D (rx_start - 2),
+  // SIG report S (rxv_sig_valid - 2, also for a PPDU refused at its SIG), last DRAIN cycle Q
   // (rx_end + 2) and E, the cycle after the strobe of the sample at the computed end. The first
   // cycle W of the SIG window shows at no port, so eq, demap, dint, vit and sig are checked
   // against one another. A read with access cycle r after a clear with access cycle c counts
@@ -2149,7 +2149,7 @@ module tb_top;
         continue;
       end
       detection = ppdu.rx_start_cycle - 2;
-      report = entered ? sig_valid_at[index] - 2 : ppdu.rx_end_cycle - 2;
+      report = sig_valid_at[index] - 2;
       drained = ppdu.rx_end_cycle + 2;
 
       // agc and ring count every cycle, det every cycle but D + 1 to E
@@ -2165,7 +2165,7 @@ module tb_top;
         check_duty(where, unit, values[unit], (entered ? drained : report + 2) - detection + 1);
       end
 
-      // eq and demap from W, dint and vit alike, sig two cycles more than the SIG window
+      // eq and demap from W, dint and vit alike, sig from W to S + 1 and the offset cycle
       check_duty(where, UNIT_DEMAP, values[UNIT_DEMAP], values[UNIT_EQ]);
       check_duty(where, UNIT_VIT, values[UNIT_VIT], values[UNIT_DINT]);
       if (!entered) begin
