@@ -174,14 +174,18 @@ to the fraction of tones with a used left neighbour (24/26 at 1 MHz, 54/56 at 2 
 noise. With another width's sequence the wiped-off tones carry the product of two sequences. For
 a 2 MHz PPDU seen through a 1 MHz receiver (2 MHz tones 16 up or down from the 1 MHz tones), and
 for a 1 MHz PPDU on either half of a 2 MHz channel, that product has an adjacent-tone coherence
-of 0.04. The energy ratio is used rather than the pairs (2m, 2m + 1) of the timing offset,
-because on those pairs the 2 MHz sequence shifted up by 16 tones has a coherence of 0.4.
+of 0.04 on a flat channel. The energy ratio is taken over every adjacent pair rather than over
+the pairs (2m, 2m + 1) of the timing offset, because on those pairs the product with the other
+sequence shifted up by 16 tones has a coherence of 0.45. ``dv/unit/chest/score_study.py``
+prints both figures.
 
 The threshold was chosen from a floating-point study of the score on the two-tap channel of the
-sensitivity runs (second tap at -10 dB one sample late), with the timing offset found and
-rounded as above, 4,000 draws per point for the own width and 2,000 for a foreign one:
+sensitivity runs (second tap at -10 dB one sample late), with the timing offset found, rounded
+and applied as above. ``python3 dv/unit/chest/score_study.py`` prints the figures below, from
+4,000 draws per own-width point and 2,000 per foreign point (half with the other PPDU 16 tones
+up, half 16 tones down), seed 2.
 
-.. list-table:: Score of the floating-point study, two-symbol average, real part
+.. list-table:: Score of the A/B average, ``dv/unit/chest/score_study.py``
    :header-rows: 1
 
    * - Case
@@ -190,30 +194,30 @@ rounded as above, 4,000 draws per point for the own width and 2,000 for a foreig
      - Two chains
    * - Own 1 MHz LTF, lowest score
      - 1 dB / 3 dB
-     - 0.43 / 0.56
-     - 0.54 / 0.68
+     - 0.324 / 0.530
+     - 0.496 / 0.622
    * - Own 2 MHz LTF, lowest score
      - 1 dB / 3 dB
-     - 0.53 / 0.67
-     - 0.62 / 0.73
+     - 0.498 / 0.654
+     - 0.605 / 0.715
    * - 2 MHz PPDU at a 1 MHz receiver, highest score
-     - 10 dB / 40 dB
-     - 0.30 / 0.20
-     - 0.24 / 0.19
+     - 0 dB / 10 dB / 40 dB
+     - 0.439 / 0.269 / 0.184
+     - 0.321 / 0.241 / 0.182
    * - 1 MHz PPDU at a 2 MHz receiver, highest score
-     - 10 dB / 40 dB
-     - 0.31 / 0.17
-     - 0.24 / 0.17
+     - 0 dB / 10 dB / 40 dB
+     - 0.362 / 0.312 / 0.161
+     - 0.270 / 0.220 / 0.159
 
-The lowest sensitivity point is about 1 dB above the floating-point 10 % SNR, which is above
-3 dB for one chain and above 1 dB for two chains at MCS 0 and MCS 10. The scores above are
-before the factor of the tones without a left neighbour (0.92 at 1 MHz). At 3/8 an own PPDU
-therefore keeps a margin at every sensitivity point, and a foreign PPDU fails from about 8 dB
-SNR on. Below that a foreign PPDU can pass at times (its highest score at 0 dB is 0.47), and
-then the SIG CRC is the only check left, as before. Note that a strongly frequency-selective
-channel lowers the own score as well. The channel of the unit benches with taps at 0, 2 and 5
-samples passes. The 1 MHz check does not use LTF1C and LTF1D, because a 2 MHz PPDU has its SIG
-there and averaging it in only adds spread to the foreign score.
+The sensitivity points lie about 1 dB above the floating-point 10 % SNR. For MCS 0 and MCS 10
+that is above 3 dB with one chain and above 1 dB with two, where the lowest own score is 0.50 or
+more. At 3/8 an own PPDU therefore passes at every sensitivity point, and a foreign PPDU fails
+from about 8 dB SNR on. Below that a foreign PPDU can pass at times, and then the SIG CRC is the
+only check left, as before. An own 1 MHz PPDU with one chain at 1 dB, below every sensitivity
+point, can fail the check (lowest score 0.324). Note that a strongly frequency-selective channel
+lowers the own score as well. The channel of ``unit/eq`` with taps at 0, 2 and 5 samples passes.
+The 1 MHz check does not use LTF1C and LTF1D, because a 2 MHz PPDU has its SIG there, and
+averaging it in only adds spread to the foreign score.
 
 Weights interface
 -----------------
@@ -256,11 +260,13 @@ With ``cfg.smoothing_enable`` and the SIG smoothing bit both set, each chain's e
 filtered with the taps (1, 2, 1) / 4 across adjacent used tones during the walk. A neighbour that
 is unused (the band edge, DC, the 4 and 8 MHz null tones) is replaced by the centre tone.
 
-For S1G_SHORT the SIG is not known when the LTF1 walk runs, so the first estimate is
-unsmoothed. When ``sig_result.done`` reports a good SIG with smoothing for the same tag, the walk
-is run again from the held average with smoothing, and ``estimate_ready`` drops for about N + 40
-cycles. The SIG must therefore be reported at least that long before the first data tone. For
-S1G_LONG the D-LTF walk is smoothed if the SIG is known by then, and no second walk is run.
+For S1G_SHORT and S1G_1M the SIG is not known when the LTF1 walk (the LTF1D walk at 1 MHz)
+runs, so the first estimate is unsmoothed. When ``sig_result.done`` reports a good SIG with
+smoothing for the same tag, the walk is run again from the held average with smoothing, and
+``estimate_ready`` drops for about N + 40 cycles. The SIG must therefore be reported at least
+that long before the first data tone. At 1 MHz the estimator must be enabled in the cycle of
+``sig_result.done``, or the request is missed. For S1G_LONG the D-LTF walk is smoothed if the
+SIG is known by then, and no second walk is run.
 
 The estimate as seen by the data windows carries the phase slope of the T_cp/4 back-off (pi/8
 per tone), which would lower the smoothed magnitude by (1 + cos(pi/8)) / 2 = 0.962 (0.34 dB) even
@@ -312,7 +318,8 @@ described in the equalizer guide (``doc/eq.rst``), and it fails a case on any wi
 (``gen.py``) writes, because the reference model has no 1 MHz format yet. Each case plays LTF1A
 and LTF1B, and at 1 MHz waits for the timing offset before LTF1C and LTF1D, as ``kd_sync`` does.
 The bench requires one timing offset with the generator's value (within one sample below
-20 dB SNR), a width event exactly for the foreign cases, and a ready estimate. ``check.py``
+20 dB SNR), a width event exactly for the foreign cases, a ready estimate, and a smoothed one
+after the SIG where the case reports one. ``check.py``
 reads the weights memory back and requires sum_c(w_c H_c) = 1 within -30 dB against the
 generator's floating-point average (four symbols at 1 MHz).
 
@@ -324,6 +331,12 @@ generator's floating-point average (four symbols at 1 MHz).
      - Expected
    * - ``w1_mrc``, ``w1_single``, ``w1_early``, ``w1_early_12``
      - 1 MHz LTF, 25 or 20 dB, timing error 2.2, -1.3, -5.2 and -12.2 samples
+     - offset, no event, four-symbol weights
+   * - ``w1_smoothing``
+     - 1 MHz LTF, then a good S1G_1M SIG with smoothing
+     - smoothed four-symbol weights from the second walk
+   * - ``sta_w1_single``
+     - 1 MHz LTF into the station build's estimator (128-bin maximum)
      - offset, no event, four-symbol weights
    * - ``w1_low_snr``, ``w1_low_snr_mrc``
      - 1 MHz LTF at 3 dB (one chain) and 0 dB (two chains)

@@ -3,7 +3,9 @@ Equalizer
 
 ``kd_eq`` equalizes the SIG and data symbols with the weights of ``kd_chest``, tracks the pilot
 phase, estimates the noise from the pilot residuals and hands tones to the demapper in
-interleaver column order. It takes FFT tones tagged SIG1, SIG2 and DATA.
+interleaver column order. It takes FFT tones tagged SIG1, SIG2 and DATA. It does not take
+1 MHz symbols yet (SIG3 to SIG6 and 32-point data), and ``doc/known_issues.rst`` lists what is
+missing.
 
 Pass 1
 ------

@@ -190,7 +190,9 @@ Weaknesses found by reasoning or by probes
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
        from PER runs of the RTL. A foreign-width PPDU below about 8 dB SNR can pass it (its
-       highest score at 0 dB was 0.47), and then only the SIG CRC is left. A channel with
+       highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and then only the
+       SIG CRC is left. An own 1 MHz PPDU with one chain at 1 dB SNR, below every sensitivity
+       point, can fail it (lowest score 0.324). A channel with
        strong delay spread lowers the score of an own PPDU as well, and no top-level test of
        a foreign width or of a 1 MHz PPDU has run against it. In this branch ``kd_ctl`` does
        not yet take ``chest_event``, so no top-level test ended a PPDU on it.

@@ -287,10 +287,10 @@ module kd_chest_front
 
   always_comb begin
     even_read_address = HOLD_ADDR_W'(s0_bin >> 1);
-    odd_read_address = HOLD_ADDR_W'(s0_bin >> 1);
+    odd_read_address  = HOLD_ADDR_W'(s0_bin >> 1);
     if (pass_read) begin
       even_read_address = HOLD_ADDR_W'(pass_bin >> 1);
-      odd_read_address = HOLD_ADDR_W'(pass_bin >> 1);
+      odd_read_address  = HOLD_ADDR_W'(pass_bin >> 1);
     end else if (s0_late && s0_bin[0]) begin
       even_read_address = HOLD_ADDR_W'(s0_bin >> 1) + LATE_BASE;
     end else if (s0_late) begin
@@ -372,7 +372,7 @@ module kd_chest_front
     end
     held_shift = merge_exponent - (s1_late ? estimate_exponent : store_exponent);
     late_shift = merge_exponent - late_exponent;
-    new_shift = merge_exponent - s1_exponent;
+    new_shift  = merge_exponent - s1_exponent;
   end
 
   assign early_shift = held_shift;
@@ -392,12 +392,12 @@ module kd_chest_front
       aligned_new_im[chain]  = DIFF_W'(s1_im[chain]) >>> new_shift;
       if (s1_bin[0]) begin
         aligned_late_re[chain] = DIFF_W'($signed(even_data[chain*2*TONE_W+:TONE_W])) >>> late_shift;
-        aligned_late_im[chain] =
-            DIFF_W'($signed(even_data[chain*2*TONE_W+TONE_W+:TONE_W])) >>> late_shift;
+        aligned_late_im[chain] = DIFF_W'($signed(even_data[chain*2*TONE_W+TONE_W+:TONE_W])) >>>
+            late_shift;
       end else begin
         aligned_late_re[chain] = DIFF_W'($signed(odd_data[chain*2*TONE_W+:TONE_W])) >>> late_shift;
-        aligned_late_im[chain] =
-            DIFF_W'($signed(odd_data[chain*2*TONE_W+TONE_W+:TONE_W])) >>> late_shift;
+        aligned_late_im[chain] = DIFF_W'($signed(odd_data[chain*2*TONE_W+TONE_W+:TONE_W])) >>>
+            late_shift;
       end
     end
   end

@@ -20,7 +20,7 @@ module kd_chest_weights
     input  logic                   score,
     input  logic [            3:0] size_log2,
     input  logic [    ANGLE_W-1:0] increment,
-    input  logic [NOISE_SUM_W-1:0] noise_sum[CHAINS],
+    input  logic [NOISE_SUM_W-1:0] noise_sum [CHAINS],
     output logic                   busy,
     output logic                   done,
     output logic                   score_pass,
@@ -503,11 +503,11 @@ module kd_chest_weights
     end
   end
 
-  assign smooth_valid = center_valid;
+  assign smooth_valid  = center_valid;
 
   // Return the rotated estimate to the estimator
   assign rotated_valid = rotate_valid[0];
-  assign rotated_bin = BIN_W'(rotate_bin[ROTATE_LATENCY-1]);
+  assign rotated_bin   = BIN_W'(rotate_bin[ROTATE_LATENCY-1]);
 
   always_comb begin
     for (int chain = 0; chain < CHAINS; chain++) begin

@@ -36,16 +36,24 @@ module kd_chest_front_ap_pnr
     output logic                             timing_offset_valid,
     output logic signed [STO_W-1:0]          timing_offset_offset,
     output logic [TAG_W-1:0]                 timing_offset_tag,
+    output logic                             width_event_valid,
+    output logic [TAG_W-1:0]                 width_event_tag,
+    output kd_event_e                        width_event_event_code,
     output logic                             weights_start,
     output logic                             smooth_pass,
+    output logic                             score_walk,
     output logic [3:0]                       size_log2,
     output logic [ANGLE_W-1:0]               increment,
     output logic [NOISE_SUM_W-1:0]           noise_floor[CHAINS],
     input  logic                             weights_busy,
     input  logic                             weights_done,
+    input  logic                             score_met,
     input  logic                             pass_read,
     input  logic [BIN_W-1:0]                 pass_bin,
-    output logic [(CHAINS * 2 * TONE_W)-1:0] pass_data
+    output logic [(CHAINS * 2 * TONE_W)-1:0] pass_data,
+    input  logic                             rotated_valid,
+    input  logic [BIN_W-1:0]                 rotated_bin,
+    input  logic [(CHAINS * 2 * TONE_W)-1:0] rotated_data
 );
 
   kd_unit_if unit ();
@@ -53,6 +61,7 @@ module kd_chest_front_ap_pnr
   kd_sig_if sig_result ();
   kd_weight_if #(.CHAINS(CHAINS)) weights ();
   kd_sto_if timing_offset ();
+  kd_event_if width_event ();
 
   // Flatten the interfaces onto the block pins
   assign unit.enable = unit_enable;
@@ -82,6 +91,10 @@ module kd_chest_front_ap_pnr
   assign timing_offset_offset = timing_offset.offset;
   assign timing_offset_tag = timing_offset.tag;
 
+  assign width_event_valid = width_event.valid;
+  assign width_event_tag = width_event.tag;
+  assign width_event_event_code = width_event.event_code;
+
   kd_chest_front #(
       .CHAINS(CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
@@ -96,16 +109,22 @@ module kd_chest_front_ap_pnr
       .sig_result(sig_result),
       .weights(weights),
       .timing_offset(timing_offset),
+      .width_event(width_event),
       .weights_start(weights_start),
       .smooth_pass(smooth_pass),
+      .score_walk(score_walk),
       .size_log2(size_log2),
       .increment(increment),
       .noise_floor(noise_floor),
       .weights_busy(weights_busy),
       .weights_done(weights_done),
+      .score_met(score_met),
       .pass_read(pass_read),
       .pass_bin(pass_bin),
-      .pass_data(pass_data)
+      .pass_data(pass_data),
+      .rotated_valid(rotated_valid),
+      .rotated_bin(rotated_bin),
+      .rotated_data(rotated_data)
   );
 
 endmodule

@@ -40,6 +40,10 @@ CASES = (
      "seed": 3},
     {"name": "w1_early_12", "n": 32, "chains": 2, "play": "own", "error": -12.2, "snr": 25.0,
      "seed": 13},
+    {"name": "w1_smoothing", "n": 32, "chains": 2, "play": "own", "error": 1.2, "snr": 25.0,
+     "seed": 14, "smoothing": True},
+    {"name": "sta_w1_single", "n": 32, "chains": 1, "play": "own", "error": -2.3, "snr": 22.0,
+     "seed": 15},
     {"name": "w1_low_snr", "n": 32, "chains": 1, "play": "own", "error": 0.8, "snr": 3.0,
      "seed": 4},
     {"name": "w1_low_snr_mrc", "n": 32, "chains": 2, "play": "own", "error": -0.6, "snr": 0.0,
@@ -102,6 +106,18 @@ def emit(lines, case, responses, tones, sym, delay, rng, noise):
     return spectrum
 
 
+def smooth(n, estimate):
+    """The estimator's (1, 2, 1) / 4 filter, with the T_cp/4 window slope taken off around it."""
+    turn = {k: np.exp(2j * np.pi * k / 16) for k in estimate}
+    level = {k: estimate[k] * turn[k] for k in estimate}
+    out = {}
+    for k in estimate:
+        left = level.get(k - 1, level[k])
+        right = level.get(k + 1, level[k])
+        out[k] = (left + 2 * level[k] + right) / 4 / turn[k]
+    return out
+
+
 def build(case, out_dir):
     rng = np.random.default_rng(case["seed"])
     n = case["n"]
@@ -143,13 +159,17 @@ def build(case, out_dir):
         estimate = {k: 0.5 * (estimate[k] + 0.5 * (third[k % n] + fourth[k % n]) * ltf[k])
                     for k in used}
 
+    smoothing = case.get("smoothing", False)
+    if smoothing:
+        estimate = smooth(n, estimate)
     foreign = case["play"] != "own"
     with open(os.path.join(out_dir, f"{case['name']}.tones"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(out_dir, f"{case['name']}.config"), "w") as handle:
         # A noisy correlation can round either way near a half sample
         tolerance = 0 if case["snr"] >= 20 else 1
-        handle.write(f"{chains} {offset} {int(foreign)} {len(lines)} {n} {tolerance}\n")
+        handle.write(f"{chains} {offset} {int(foreign)} {len(lines)} {n} {tolerance} "
+                     f"{int(smoothing)}\n")
     with open(os.path.join(out_dir, f"{case['name']}.estimate"), "w") as handle:
         for k in used:
             values = " ".join(f"{v.real:.3f} {v.imag:.3f}" for v in estimate[k][:2])

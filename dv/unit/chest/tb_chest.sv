@@ -35,6 +35,7 @@ module tb_chest_harness
   int offset_seen;
   int events_seen;
   int offset_tolerance;
+  int smoothing;
   int offset_cycle;
   int offset_value;
   int last_tone_cycle;
@@ -182,8 +183,9 @@ module tb_chest_harness
     wait (go);
     handle = $fopen({build_dir, "/", CASE_NAME, ".config"}, "r");
     if (handle == 0) $fatal(1, "tb_chest: no configuration for %s", CASE_NAME);
-    count = $fscanf(handle, "%d %d %d %d %d %d", config_chains, expected_offset, foreign, tone_count,
-                    fft_size, offset_tolerance);
+    count = $fscanf(handle, "%d %d %d %d %d %d %d", config_chains, expected_offset, foreign,
+                    tone_count, fft_size, offset_tolerance, smoothing);
+    cfg.smoothing_enable = 1'(smoothing);
     $fclose(handle);
     symbols = tone_count / fft_size;
     $display("tb_chest: %s: playing %0d symbols of %0d tones", CASE_NAME, symbols, fft_size);
@@ -203,6 +205,22 @@ module tb_chest_harness
       play_symbol(handle);
     end
     $fclose(handle);
+
+    // Report a good S1G_1M SIG with smoothing, as the SIG parser would after SIG6
+    if (smoothing != 0) begin
+      sig_result.ctx.tag <= TAG_W'(TAG);
+      sig_result.ctx.fmt <= FMT_1M;
+      sig_result.ctx.smoothing <= 1'b1;
+      sig_result.crc_ok <= 1'b1;
+      sig_result.done <= 1'b1;
+      @(posedge clk);
+      sig_result.done <= 1'b0;
+      repeat (SYMBOL_GAP) @(posedge clk);
+      if (!weights.estimate_smoothed) begin
+        $display("tb_chest: %s: FAIL estimate not smoothed after the SIG", CASE_NAME);
+        errors++;
+      end
+    end
     if (offset_seen != 1) begin
       $display("tb_chest: %s: FAIL %0d timing offsets", CASE_NAME, offset_seen);
       errors++;
@@ -233,12 +251,14 @@ module tb_chest;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 13;
+  localparam int unsigned CASES = 15;
   localparam string NAMES[CASES] = '{
       "w1_mrc",
       "w1_single",
       "w1_early",
       "w1_early_12",
+      "w1_smoothing",
+      "sta_w1_single",
       "w1_low_snr",
       "w1_low_snr_mrc",
       "w1_gets_2mhz_up",
@@ -250,7 +270,9 @@ module tb_chest;
       "w8_low_snr_mrc"
   };
 
-  localparam int unsigned CHAIN_COUNT[CASES] = '{2, 1, 2, 2, 1, 2, 1, 2, 1, 2, 1, 1, 2};
+  localparam int unsigned CHAIN_COUNT[CASES] = '{2, 1, 2, 2, 2, 1, 1, 2, 1, 2, 1, 2, 1, 1, 2};
+  // The station build's estimator holds at most 128 bins
+  localparam int unsigned LOG2_MAX[CASES] = '{8, 8, 8, 8, 8, 7, 8, 8, 8, 8, 8, 8, 8, 8, 8};
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -262,7 +284,7 @@ module tb_chest;
   for (genvar index = 0; index < CASES; index++) begin : g_case
     tb_chest_harness #(
         .CHAINS(CHAIN_COUNT[index]),
-        .FFT_LOG2_MAX(8),
+        .FFT_LOG2_MAX(LOG2_MAX[index]),
         .CASE_NAME(NAMES[index])
     ) u_case (
         .clk(clk),
