@@ -308,6 +308,40 @@ so the angle still meets its own state.
 The assertions run wherever the estimator is simulated with the checkers, in ``unit/eq`` and the
 top-level tests. No unit bench flushes the estimator while the timing angle is in flight.
 
+Area
+----
+
+The four-symbol average, the write-back of the A/B walk and the width check add the cells below.
+They were measured by ``make synth-blocks PNR_BLOCK='kd_chest_%'`` on the estimator's layout
+blocks, before (commit ``6f09510``) and after (commit ``d7a8957``). The width check's two
+multipliers per chain are most of the growth. Every block meets the 32 MHz clock with more than
+5.7 ns of setup slack.
+
+.. list-table:: Cells after synthesis, ``make synth-blocks``
+   :header-rows: 1
+
+   * - Block
+     - Before
+     - After
+   * - ``kd_chest_front_ap_pnr``
+     - 12,735
+     - 13,623
+   * - ``kd_chest_weights_ap_pnr``
+     - 33,067
+     - 35,664
+   * - ``kd_chest_front_sta_pnr``
+     - 24,602
+     - 24,541
+   * - ``kd_chest_weights_sta_pnr``
+     - 15,288
+     - 16,889
+   * - Estimator, access point
+     - 45,802
+     - 49,287 (+3,485)
+   * - Estimator, station
+     - 39,890
+     - 41,430 (+1,540)
+
 Verification
 ------------
 
