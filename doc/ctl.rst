@@ -89,6 +89,35 @@ returns to LISTEN at once. An unsupported PPDU, or one refused by the ID filter
 (``cfg.id_filter_enable`` and not ``id_match``), sleeps to the computed end. Any other PPDU
 enters DATA, and the back state goes to RUN.
 
+1 MHz preamble
+--------------
+
+With ``cfg.bw`` at 1 MHz the front state machine keeps its shape, and PREAMBLE covers LTF1A to
+LTF1D and the six SIG symbols. A symbol lasts 1,280 cycles there and the work on it about 150, so
+the controller enables some units for each window burst only, as ``kd_sync`` reports it with
+``window_issue`` and the window's tag:
+
+* ``kd_chest`` from the cycle after an LTF1 burst of the front PPDU starts,
+* eq, demap, dint, vit and sig from the cycle after a SIG burst starts, inside the SIG window, and
+  ``kd_chest`` with them, because the equalizer reads the channel weights through the estimator's
+  enabled read port,
+* ``kd_chest`` also in the cycle of a good SIG report, which starts its smoothing pass.
+
+Each burst enable holds for at least 32 cycles after its burst starts, which covers the burst's way
+through the FFT, and then until the FFT and the units it enables report idle. sync and fft stay
+enabled through the whole preamble as at the other widths. In the detection cycle, in DATA and while
+the back end runs, every unit is enabled as at the other widths. A unit whose enable drops between
+bursts holds its state, as every unit does with its enable low.
+
+``kd_chest`` checks LTF1 against the configured width's sequence at every width and reports a PPDU
+that fails with ``EV_UNSUPPORTED`` and its tag on ``chest_event``. In PREAMBLE such an event of the
+front PPDU ends it with ``rx_end`` unsupported, and the front returns to LISTEN in the next cycle,
+because no computed end exists yet. The preamble units are flushed as after a SIG failure, and
+``cca_busy`` drops with the PPDU term. An event with another tag, or outside PREAMBLE, is ignored.
+
+The SIG report of a 1 MHz PPDU carries the format S1G_1M, which ``RXV3`` and ``rxv_format`` show.
+Counters and the interrupt work as at the other widths.
+
 Terminal events
 ---------------
 
@@ -205,16 +234,105 @@ the unit reports ``idle`` in a later cycle. The controller relies on these unit 
 The LDPC counters count every ``ldpc_status.codeword_done`` pulse, whatever its tag and the
 receiver state.
 
-``tables.tp_read`` is honoured only while the eq enable is high.
+``tables.tp_read`` is honoured only while the eq enable is high. The equalizer asserts it in every
+cycle in which it waits for tones, so the table keeps the word of the last read it served with
+its address. An APB transfer that needs the RAM takes it in a cycle whose equalizer read repeats
+that address, and ``tables.tp_pilot`` then shows the held word.
 
 Configuration ``cfg`` follows the registers in LISTEN and holds the values sampled in the
 detection cycle until the front is back in LISTEN. ``CTRL.RX_EN`` cleared during a PPDU
-therefore takes effect when it has ended.
+therefore takes effect when it has ended. The fields that the back end latches with a PPDU's
+first data beat (``ra_filter_enable``, ``mac_address`` and ``ldpc_iteration_cap``) are copied
+from the sampled values when the front enters DATA and shown while the back state is not IDLE,
+because that beat can come after the computed end.
 
 While ``CTRL.RX_EN`` is low in LISTEN, the gain loop, the ring and the detector are disabled, and
 the ring takes no samples. When it is set again, the detector rebuilds without history (see
 ``doc/det.rst``), so a PPDU is detected when its STF starts four STF periods (T_u) or more after
 the write.
+
+Duty counters
+-------------
+
+Duty counter u adds one for every cycle in which the enable of unit u is high
+(``doc/registers.rst``, Counters). For one PPDU at 2, 4 or 8 MHz, received
+while ``CTRL.RX_EN`` stays set and no other PPDU is in flight, the enables
+follow from five cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Meaning
+     - At the ports
+   * - D
+     - detection
+     - ``rx_start`` in cycle D + 2
+   * - W
+     - first cycle of the SIG window, the cycle after the SIG1 burst starts
+     - none; the burst start follows from the SIG1 window position and the burst rule of
+       ``doc/sync.rst``
+   * - S
+     - SIG report
+     - ``rxv_sig_valid`` in S + 2 for a good SIG, ``rx_end`` in S + 2 for a SIG CRC failure or a
+       PPDU refused at its SIG
+   * - E
+     - the first cycle in which ``samples.index`` has reached the computed end
+     - the cycle after the strobe of the sample at the computed end, which lies within two
+       samples of the PPDU's true end
+   * - Q
+     - last cycle of DRAIN, four cycles after every back-end unit last turned idle
+     - for a PPDU that ends good after its computed end, Q is ``rx_end`` + 2
+
+The enabled cycles of each unit are then as follows, both ends included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units
+     - PPDU that enters DATA
+     - PPDU that fails or is refused at its SIG
+   * - agc, ring
+     - every cycle (``CTRL.RX_EN`` set)
+     - every cycle
+   * - det
+     - every cycle except D + 1 to E
+     - every cycle except D + 1 to S for a failure, D + 1 to E for a PPDU that sleeps
+   * - sync, fft, chest
+     - D to Q
+     - D to S + 2
+   * - eq, demap
+     - W to Q
+     - W to S + 2
+   * - dint, vit
+     - W to Q for BCC, W to S for LDPC
+     - W to S + 2
+   * - sig
+     - W to S + 1, and the cycle of the timing offset
+     - W to S + 2, and the cycle of the timing offset
+   * - mpdu
+     - S + 1 to Q
+     - none
+   * - ldpc
+     - S + 1 to Q for LDPC, none for BCC
+     - none
+
+A flushed unit stays enabled in the flush cycle and until it reports idle, so
+the S + 2 of the right-hand column is the earliest end, and the exact end for
+a unit that is idle when it is flushed. sync and fft can still carry the first
+data window's burst at the SIG report, and they then stay enabled until that
+work has left, which these cycles do not fix. A terminal event during DATA (address filter, overflow,
+carrier loss) flushes the back end in the second cycle after the event and
+moves Q accordingly. At 1 MHz the SIG units and ``kd_chest`` run per burst
+(see 1 MHz preamble), so their counts there follow from the bursts and the
+units' idle reports and are not fixed by these cycles.
+
+The duty counters therefore leave W open to a verifier that sees only the
+ports, because it rests on the measured timing of the PPDU, and the flush tail
+of a refused PPDU. For a PPDU that enters DATA and ends good, the counters of
+agc, ring, sync, fft, chest, mpdu and ldpc follow exactly from the port
+events, and det carries the two samples by which the computed end can differ
+from the true end.
 
 Verification
 ------------
@@ -222,13 +340,20 @@ Verification
 The unit testbench ``dv/unit/ctl/tb_ctl.sv`` drives ``kd_ctl`` alone through its interfaces and
 models every unit's idle and flush response. It covers the reset value of every register and
 counter, read and write of every writable register, byte strobes, each ``PSLVERR`` case, table
-writes and read-back including the equalizer port, a pilot-table read held off by equalizer
-reads, table writes refused while enabled and during a PPDU, each terminal event, a terminal
+writes and read-back including the equalizer port, a pilot-table read that takes the RAM from
+repeated equalizer reads while the equalizer keeps its data, table writes refused while enabled and during a PPDU, each terminal event, a terminal
 event after the computed end, a detection while the previous PPDU drains, a SIG that never
 comes, the return to LISTEN within 64 cycles after every kind of end, the sig unit enabled in
 the cycle of its PPDU's timing offset and not for an offset with another tag, ``RX_EN`` cleared in
-mid-PPDU, the ID filter with two pairs, and a reset in mid-PPDU followed by a transfer that
-starts in the first cycle after reset. For LDPC it covers the LDPC registers and ``cfg``
+mid-PPDU, the ID filter with two pairs, a reset in mid-PPDU followed by a transfer that
+starts in the first cycle after reset, and the meetings of Concurrent requests in the register
+guide: a chain-1 strobe one cycle before, in and after the access cycle of a write to
+``IRQ_STATUS`` and ``ERR_STATUS``, an ``rx_end`` in the access cycle of the clear of its bits, a
+detection and an LDPC codeword report one cycle before, in and after a ``COUNT_CLEAR``, a codeword
+report in and before the access cycle of a read of each LDPC counter, and the duty counter of an
+always-enabled unit read 0 to 2 cycles after a clear. It also writes the address filter, the MAC
+address and ``LDPC_CFG`` during a PPDU and checks that the back end keeps the sampled values
+while it drains after the computed end. For LDPC it covers the LDPC registers and ``cfg``
 fields, the enables of an LDPC PPDU, the DRAIN handshake with ``kd_ldpc``, duty counter 12
 against the enable cycles counted by the testbench, the three LDPC counters from status pulses
 and their clear, a BCC PPDU that leaves ``kd_ldpc`` off, the flush of ``kd_ldpc`` on a good end,

@@ -764,7 +764,8 @@ Ports
 
 A PPDU starts with the first beat that ``kd_ldpc`` takes while it is idle.
 The context must be valid in that cycle and may change after it. The
-iteration cap is ``cfg.ldpc_iteration_cap`` of ``ctx.bw`` (2, 4 or 8 MHz).
+iteration cap is the field of ``cfg.ldpc_iteration_cap`` that
+``width_index(ctx.bw)`` selects (2, 4, 8 and 1 MHz in turn).
 Once the last LLR of a PPDU is taken, ``in.ready`` stays low until the last
 beat of the PPDU has left, so the first beat of the next PPDU always finds
 the unit idle.
@@ -1030,6 +1031,114 @@ registers, closes the PPDU and flushes the core. ``unit.idle`` is high when
 no PPDU is open, no LLR is held, no beat or status pulse is pending and the
 core is not busy. After a flush the unit is idle as soon as the core is, and
 a new PPDU is taken only then. A reset has the same effect.
+
+1 MHz channels
+--------------
+
+The decoder works at 1 MHz as at the other widths, with the layout that
+``kd_sig`` computes from the 1 MHz N_CBPS and N_DBPS: 24 times the bits per
+tone and its share at the code rate for MCS 0 to 9, and 12 and 6 for MCS 10.
+MCS 10 sends each block of 12 coded bits twice, and the repetition combiner
+ahead of the split between the decoders adds the two copies, so ``kd_ldpc``
+takes the 12 combined LLRs of each symbol and knows nothing of the
+repetition. The LLRs of a codeword then arrive over many symbols, up to 162
+symbols for a 1,944-bit codeword at MCS 10, and the decoder idles between
+them.
+
+The longest 1 MHz LDPC PPDU is 511 bytes at MCS 10: 683 symbols and five
+codewords of 1,944 bits at rate 1/2. The shortest ones puncture most of the
+parity bits of a 648-bit codeword (a 1-byte PSDU at MCS 10 leaves 48 LLRs of
+it). At the noise of ``unit/ldpc`` such a codeword runs to the cap and fails
+its checks, in the bench as in the model.
+
+The 1 MHz iteration cap resets to 11, as the 2 MHz cap does, for the same
+reason. The slowest code is 1,944 bits at rate 1/2, 48 cycles per iteration
+in the station build, and a codeword that reaches the cap with its checks
+holding takes one more reading of its layers for the check pass, so the cap
+of 11 costs at most 12 x 48 = 576 cycles of decoding. At 2 MHz the rest of
+the receive path, from the last sample to the start of that decode and from
+its end to the last byte, took 742 - 576 = 166 cycles (``make latency``, see
+the known issues), which leaves 26 cycles against the 768-cycle limit, and a
+cap of 12 took 790 cycles. At 1 MHz the last FFT window ends 128 cycles before
+the last sample and drains in under 100 cycles, and a symbol holds at most 24
+data tones, so the rest of the path is no longer than at 2 MHz and the cap of
+11 meets the limit. The access-point build takes 24 cycles per iteration, 288
+for the same codeword. No 1 MHz latency has been measured, because the 1 MHz
+receive path is not in this tree yet; ``make latency`` at 1 MHz must confirm
+the value.
+
+Codewords of a PPDU that ends early
+-----------------------------------
+
+A codeword is counted by ``LDPC_CODEWORDS``, ``LDPC_FAILED`` and
+``LDPC_ITERATIONS`` through its ``codeword_done`` report, which comes in the
+cycle after its decode ends and before its first output beat. A flush drops
+every codeword that has not been reported. ``kd_ctl`` flushes the decoder after
+some terminal events, and a PPDU then counts exactly the codewords reported
+before the flush. Codewords are decoded one at a time and in order, so these
+are always codewords 0 to some ``n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Terminal event
+     - Flush of ``kd_ldpc``
+     - Codewords counted
+   * - Good, or ``CTRL.RX_EN`` cleared during the PPDU
+     - none
+     - all N_CW
+   * - Overflow after the computed end (back state DRAIN)
+     - none
+     - all N_CW
+   * - Receiver-address filter on the first MPDU's address
+     - 2 cycles after the ``kd_mpdu`` event in DATA, 1 in DRAIN
+     - codeword 0 only
+   * - Receiver-address filter on a later MPDU of an A-MPDU (the first with a
+       good FCS)
+     - 2 cycles after the ``kd_mpdu`` event in DATA, 1 in DRAIN
+     - 0 to ``k``, and ``k + 1`` if it was reported before the flush
+   * - Overflow before the computed end
+     - 2 cycles after the ``kd_mpdu`` event
+     - 0 to ``k``, and ``k + 1`` if it was reported before the flush
+   * - Carrier loss
+     - 1 cycle after the power report that decides it, 1 cycle before
+       ``rx_end``
+     - every codeword reported before the flush, see below
+
+Here ``k`` is the codeword that holds the last bit of the PSDU word on which
+``kd_mpdu`` raised the event: the word after the overflow word, or the
+overflow word itself when it is the last word of its MPDU or of the PSDU, and
+the last word of the judged MPDU for the address filter.
+
+The address of an unaggregated PPDU is judged on PSDU word 2, which ends at
+data-field bit 103, and that of an A-MPDU judged on its first MPDU on the
+MPDU's word 2, which ends at bit 135. Codeword 0 carries every bit of a PPDU
+of one codeword and at least 486 bits otherwise, so the deciding word lies in
+codeword 0 and ends in its sixth beat at the latest. Beat ``b`` of codeword 0
+leaves ``b + 1`` cycles after its report, ``kd_mpdu`` raises the event two
+cycles after the beat (six when its start queue still holds beats of a BCC
+PPDU before), and the flush follows two cycles later, so it comes at most 14
+cycles after the report of codeword 0. Codeword 1 is decoded only after
+codeword 0 and needs at least one iteration and the pipeline (more than 20
+cycles with 4 columns, more than 40 with 2), so it is never counted.
+
+After an overflow before the computed end or an address filter on a later
+MPDU, codeword ``k + 1`` is counted when
+its LLRs were complete and its decode ended before the flush, which depends on
+its iterations and is not seen at the ports. Codeword ``k + 2`` is never
+counted, because its bank is freed only by the last beat of codeword ``k``,
+and filling and decoding it takes longer than the flush.
+
+After carrier loss, a codeword is counted when its decode ended before the
+flush. At the reset caps of ``LDPC_CFG`` every codeword whose coded bits all
+lie in data symbols whose last sample came at least 770 cycles before
+``rx_end`` has been reported, because the interface specification holds the
+last byte of any PPDU to 768 cycles after its last sample, and a codeword's
+report precedes its bytes. No codeword with a coded bit in a data symbol whose
+last sample comes after ``rx_end`` is counted, because its LLRs are not
+complete at the flush. A codeword whose last coded bit lies in a data symbol
+between these two limits, at most one symbol before ``rx_end``, is counted
+when its iterations let it finish before the flush.
 
 Assertions
 ----------

@@ -129,6 +129,7 @@ module kd_rx_core
       .ldpc_status(ldpc_status),
       .sig_event(sig_event),
       .mpdu_event(mpdu_event),
+      .chest_event(chest_event),
       .tables(tables),
       .cfg(cfg),
       .rx_start(rx_start),

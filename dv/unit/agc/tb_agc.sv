@@ -24,6 +24,7 @@ module tb_agc;
   string case_name = "";
   int case_failed = 0;
   real noise_db = NOISE_DB;
+  real start_levels[] = '{-35.0, -10.0, 20.0, 50.0, 60.0, 80.0, 102.0};
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -75,6 +76,14 @@ module tb_agc;
     if (busy_before && !status.energy_busy && busy_fall_cycle < 0) busy_fall_cycle = cycle;
   end
 
+  // Count energy-detect cycles while the unit is disabled
+  int   busy_while_off = 0;
+  logic enable_before = 1'b0;
+  always @(posedge clk) begin
+    enable_before <= agc_unit.enable;
+    if (rst_n && !agc_unit.enable && !enable_before && status.energy_busy) busy_while_off++;
+  end
+
   // Count symbol power reports
   int  symbol_reports = 0;
   int  stray_reports = 0;
@@ -113,6 +122,7 @@ module tb_agc;
   int unsigned sample_index = 0;
   real signal_db[CHAINS];
   bit signal_on = 1'b0;
+  bit spike_next = 1'b0;
   real adc_power_sum[CHAINS];
   int adc_power_count = 0;
 
@@ -160,7 +170,8 @@ module tb_agc;
           re += $pow(10.0, signal_db[chain] / 20.0) * tone_re;
           im += $pow(10.0, signal_db[chain] / 20.0) * tone_im;
         end
-        scale   = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        scale = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        if (spike_next) re += 4096.0 / scale;
         code_re = clip12(re * scale);
         code_im = clip12(im * scale);
         samples.re[chain] <= ADC_W'(code_re);
@@ -171,6 +182,7 @@ module tb_agc;
         adc_power_sum[chain] += real'(code_re * code_re + code_im * code_im);
       end
       adc_power_count++;
+      spike_next = 1'b0;
       sample_index++;
       @(posedge clk);
       samples.valid <= 1'b0;
@@ -510,6 +522,254 @@ module tb_agc;
     end
   endtask
 
+  // Stop the unit with energy detect busy and start it again, as CTRL.RX_EN does
+  task automatic run_energy_off();
+    int busy_after_enable;
+    int busy_cycle;
+    $display("tb_agc: energy detect while the unit is disabled");
+    restart(BW_2MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 60.0;
+    signal_db[1] = 54.0;
+    signal_on = 1'b1;
+    play(20 * lag);
+    check(status.energy_busy, "energy detect busy on a 60 dB signal");
+
+    // Disable with the signal still on
+    busy_while_off = 0;
+    agc_unit.enable <= 1'b0;
+    play(1);
+    check(!status.energy_busy, "energy detect low one sample after the unit is disabled");
+    play(40 * lag);
+    check(busy_while_off == 0, $sformatf(
+          "%0d cycles of energy detect while disabled with the signal on", busy_while_off));
+
+    // Enable on noise alone, no stale report allowed
+    signal_on = 1'b0;
+    busy_after_enable = 0;
+    agc_unit.enable <= 1'b1;
+    for (int n = 0; n < 20 * lag; n++) begin
+      play(1);
+      if (status.energy_busy) busy_after_enable++;
+    end
+    check(busy_after_enable == 0, $sformatf(
+          "energy detect busy at %0d samples after enabling on noise, expected none",
+          busy_after_enable
+          ));
+
+    // Disable and enable again with the signal on
+    signal_on = 1'b1;
+    play(20 * lag);
+    agc_unit.enable <= 1'b0;
+    play(10 * lag);
+    agc_unit.enable <= 1'b1;
+    busy_cycle = -1;
+    for (int n = 0; n < 2 * lag; n++) begin
+      play(1);
+      if (status.energy_busy && busy_cycle < 0) busy_cycle = (n + 1) * cycles_per_sample;
+    end
+    check(busy_cycle >= 0 && busy_cycle <= ED_RELEASE_CYCLES, $sformatf(
+          "energy detect busy %0d cycles after enabling on the signal, limit %0d",
+          busy_cycle,
+          ED_RELEASE_CYCLES
+          ));
+    check(busy_while_off == 0, $sformatf(
+          "%0d cycles of energy detect while disabled", busy_while_off));
+    signal_on = 1'b0;
+  endtask
+
+  // Start the loop on noise at one level and play a weak STF at the detection bound
+  task automatic run_start(input kd_bw_e bw, input real level_db, input bit from_manual,
+                           input logic [GAIN_W-1:0] manual_gain);
+    int  band_bound;
+    int  stf_bound;
+    int  lead;
+    real level;
+    real early  [CHAINS];
+    real rise   [CHAINS];
+    restart(bw, level_db);
+    band_bound = (bw == BW_2MHZ) ? 136 : (bw == BW_4MHZ) ? 264 : 528;
+    stf_bound  = 200 << bw;
+    if (from_manual) begin
+      cfg.agc_enable  = 1'b0;
+      cfg.manual_gain = manual_gain;
+      play(lag * 3 + 5);
+      cfg.agc_enable = 1'b1;
+    end
+
+    // Noise level at the ADC from the index at the bound
+    play(band_bound);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      level = level_db + real'(status.gain[chain]) - 64.0;
+      check(level >= TARGET_DB - 23.0 && level <= TARGET_DB - 13.0, $sformatf(
+            "width code %0d, noise %0.0f dB%s, chain %0d at %0.0f dB after %0d samples, band %0.0f to %0.0f",
+            bw,
+            level_db,
+            from_manual ? $sformatf(
+                " from manual index %0d", manual_gain
+            ) : "",
+            chain,
+            level,
+            band_bound,
+            TARGET_DB - 23.0,
+            TARGET_DB - 13.0
+            ));
+    end
+
+    // STF 4 dB over the noise from the second bound, power rise as the detector sees it
+    lead = stf_bound - band_bound - 4 * lag;
+    if (lead > 0) play(lead);
+    measure_start();
+    play(3 * lag);
+    for (int chain = 0; chain < CHAINS; chain++)
+      early[chain] = db(adc_power_sum[chain] / real'(adc_power_count));
+    play(lag);
+    signal_db[0] = level_db + 4.0;
+    signal_db[1] = level_db + 4.0;
+    signal_on = 1'b1;
+    play(lag);
+    measure_start();
+    play(9 * lag);
+    signal_on = 1'b0;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      rise[chain] = db(adc_power_sum[chain] / real'(adc_power_count)) - early[chain];
+      check(rise[chain] >= 3.0, $sformatf(
+            "chain %0d STF 4 dB over the noise rises by %0.2f dB at the ADC, at least 3",
+            chain,
+            rise[chain]
+            ));
+    end
+    noise_db = NOISE_DB;
+    cfg.manual_gain = 7'd64;
+  endtask
+
+  // Flush the unit while the loop acquires an STF
+  task automatic run_flush();
+    real level;
+    $display("tb_agc: flush during acquisition");
+    restart(BW_2MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 70.0;
+    signal_db[1] = 64.0;
+    signal_on = 1'b1;
+    play(2 * lag);
+    @(posedge clk);
+    agc_unit.flush <= 1'b1;
+    @(posedge clk);
+    agc_unit.flush <= 1'b0;
+    @(posedge clk);
+    check(!status.settled, "settled cleared by the flush");
+    play(8 * lag);
+    measure_start();
+    play(6 * lag);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      level = db(adc_power_sum[chain] / real'(adc_power_count));
+      check(level >= TARGET_DB - 3.0 && level <= TARGET_DB + 3.0, $sformatf(
+            "chain %0d level %0.2f dB after a flush during acquisition, target %0.0f",
+            chain,
+            level,
+            TARGET_DB
+            ));
+    end
+    signal_on = 1'b0;
+  endtask
+
+  // Play one clipped sample and look for a step of -6 dB on chain 0 within the next window
+  task automatic play_spike(output bit seen);
+    logic [GAIN_W-1:0] last_gain;
+    seen = 1'b0;
+    last_gain = status.gain[0];
+    spike_next = 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      play(1);
+      if (status.gain[0] != last_gain) begin
+        if (int'(status.gain[0]) - int'(last_gain) == -6) seen = 1'b1;
+        last_gain = status.gain[0];
+      end
+    end
+  endtask
+
+  // Clip one sample of a window below the target, in the start and in listen. A clipped window
+  // lies below the target only when the target is high, so the case raises it.
+  task automatic run_spike();
+    bit seen;
+    $display("tb_agc: one clipped sample in a window below the target");
+    restart(BW_2MHZ, -30.0);
+    cfg.agc_target_db = 7'd100;
+    play(16 + 3);
+    play_spike(seen);
+    check(seen, "clip step of 6 dB on a spike in the first start window");
+    play(80 * lag);
+    play_spike(seen);
+    check(seen, "clip step of 6 dB on a spike in listen");
+    cfg.agc_target_db = 7'($rtoi(TARGET_DB));
+    noise_db = NOISE_DB;
+  endtask
+
+  // Drive the reports to their limits
+  task automatic run_report_limits();
+    $display("tb_agc: report limits");
+
+    // No window yet, so the RSSI reads its lowest value
+    restart(BW_2MHZ, NOISE_DB);
+    status.freeze <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(status.rssi == -8'sd128, $sformatf(
+          "RSSI %0d dB before the first window, expected -128", status.rssi));
+    status.freeze <= 1'b0;
+
+    // A signal beyond the gain range reads the highest value
+    signal_db[0] = 130.0;
+    signal_db[1] = 130.0;
+    signal_on = 1'b1;
+    play(40 * lag);
+    check(status.gain[0] == 7'd0, $sformatf("index %0d at 130 dB, expected 0", status.gain[0]));
+    status.freeze <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(status.rssi == 8'sd127, $sformatf("RSSI %0d dB at 130 dB, expected 127", status.rssi));
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+
+    // Noise below 0 dB at the antenna
+    restart(BW_2MHZ, -30.0);
+    play(400 * lag);
+    check(status.gain[0] == 7'd127, $sformatf("index %0d at -30 dB, expected 127", status.gain[0]));
+    check(status.noise_floor_db == 0, $sformatf(
+          "noise floor %0d dB at -30 dB, expected 0", status.noise_floor_db));
+    status.freeze <= 1'b1;
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    symbol_db_sum  = 0.0;
+    play(4 * 5 * lag);
+    check(symbol_reports == 4 && status.symbol_power_db == 0, $sformatf(
+          "%0d symbol reports, last %0d dB at -30 dB, expected 4 at 0 dB",
+          symbol_reports,
+          status.symbol_power_db
+          ));
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+
+    // Chain 1 the stronger one in the data phase
+    restart(BW_2MHZ, NOISE_DB);
+    play(80 * lag);
+    signal_db[0] = 40.0;
+    signal_db[1] = 50.0;
+    signal_on = 1'b1;
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    status.data_phase <= 1'b1;
+    symbol_reports = 0;
+    symbol_db_sum  = 0.0;
+    play(4 * 5 * lag);
+    check(symbol_reports == 4 && symbol_db_sum / 4.0 >= 48.5 && symbol_db_sum / 4.0 <= 51.5,
+          $sformatf(
+          "symbol power %0.1f dB with chain 1 at 50 dB and chain 0 at 40 dB", symbol_db_sum / 4.0));
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    noise_db  = NOISE_DB;
+  endtask
+
   // Hold a steady level 1 dB from the threshold on either side
   task automatic run_energy_level(input real level_db);
     int low_samples;
@@ -689,6 +949,37 @@ module tb_agc;
     run_floor_step(BW_8MHZ, 30.0, 20.0, 1.0);
     end_case();
     run_energy_level(45.0);
+
+    begin_case("energy_off");
+    run_energy_off();
+    end_case();
+
+    begin_case("flush");
+    run_flush();
+    end_case();
+
+    begin_case("spike");
+    run_spike();
+    end_case();
+
+    begin_case("report_limits");
+    run_report_limits();
+    end_case();
+
+    begin_case("start_reset");
+    for (int bw = BW_2MHZ; bw <= BW_8MHZ; bw++) begin
+      foreach (start_levels[level]) run_start(kd_bw_e'(bw), start_levels[level], 1'b0, 7'd64);
+    end
+    end_case();
+
+    begin_case("start_manual");
+    for (int bw = BW_2MHZ; bw <= BW_8MHZ; bw++) begin
+      run_start(kd_bw_e'(bw), 50.0, 1'b1, 7'd64);
+      run_start(kd_bw_e'(bw), 0.0, 1'b1, 7'd10);
+      run_start(kd_bw_e'(bw), 95.0, 1'b1, 7'd110);
+    end
+    end_case();
+
     run_bursts();
 
     // Manual gain
