@@ -116,8 +116,8 @@ Report
    * - ``detect``
      - One-cycle pulse. It is raised only if the enable was high in the cycle before.
    * - ``stf_end``
-     - Peak sample index + 1 - L/8. Without noise this is L/8 samples before the first sample of
-       LTF1's double guard.
+     - Peak sample index + 1 - B, with the bias B = L/8, and L/4 (2 samples) at 1 MHz. Without
+       noise this is B samples before the first sample of LTF1's double guard.
    * - ``coarse_cfo``
      - angle(C) at the peak, divided by L, as a phase increment per sample (2 pi = 2^24). The
        range is +/-62.5 kHz. angle(C) has 16 bits (2 pi = 2^16), so the step is 2^8 / L.
@@ -127,9 +127,12 @@ Report
    * - ``ready``
      - High once the sums are complete after the last entry to listen. Low while disabled.
 
-``stf_end`` is reported L/8 early on purpose. The LTF1 windows tolerate an early error of up to
+``stf_end`` is reported early on purpose. The LTF1 windows tolerate an early error of up to
 about 1.5 T_cp (1.5 L), and a late error of much less, so the bias buys margin for noise and for a
 channel whose delay spread pulls the peak late. The synchronizer refines the timing from LTF1.
+The 1 MHz STF has only six tones, and the first products with the OFDM that follows it can lift
+\|C\| for a few samples past its end. With a bias of L/8 (1 sample) the ``receiver_off_1mhz``
+case of ``tb_det`` reported 3 samples late, so the bias at 1 MHz is L/4.
 
 Rebuild on entry to listen
 --------------------------
@@ -284,31 +287,31 @@ and the station instance takes chain 0.
      - Measured
    * - ``stf_1mhz``
      - +40 kHz, 10 dB, a flush three periods into the STF
-     - ``stf_end`` error 0, CFO error -56 Hz (station -140 Hz)
+     - ``stf_end`` error -1 (station -1), CFO error -56 Hz (station -140 Hz)
    * - ``stf_1mhz_low_snr``
      - -30 kHz, 3 dB
-     - -1 and 0 samples, 594 and 278 Hz
+     - -2 and -1 samples, 594 and 278 Hz
    * - ``stf_1mhz_edge_cfo``
      - -60 kHz, 15 dB
-     - -1 and -1 samples, -15 and 20 Hz
+     - -2 and -2 samples, -15 and 20 Hz
    * - ``stf_1mhz_mcs10``
      - +25 kHz, 0 dB after the STF, STF boosted by 3 dB
-     - 0 and -4 samples, -365 and -1,025 Hz
+     - -1 and -5 samples, -365 and -1,025 Hz
    * - ``dstf_1mhz``
      - +10 kHz, 20 dB, five more periods four symbols later
-     - one detection, 0 and -1 samples
+     - one detection, -1 and -2 samples
    * - ``stf_1mhz_antiperiodic``
      - the second tone set, +35 kHz, 10 dB
-     - 0 samples at every instance, CFO error -46 Hz with the parameter set, -62.5 kHz without
+     - -1 sample at every instance, CFO error -46 Hz with the parameter set, -62.5 kHz without
    * - ``stf_1mhz_antiperiodic_low_snr``
      - the second tone set, -45 kHz, 3 dB after a 3 dB boost
-     - 0 samples, -399 Hz with the parameter set
+     - -1 sample, -399 Hz with the parameter set
    * - ``replay_1mhz``
      - a PPDU with two STFs, then an STF 800 samples later
-     - 0 and -1 samples, the second within 1 of the first
+     - -1 and -2 samples, the second within 1 of the first
    * - ``receiver_off_1mhz``
      - the receiver off for 50 periods, an STF 64 samples (4 blocks) after the enable
-     - ``stf_end`` 3 samples late, outside the +2 of the check (listed in ``doc/known_issues.rst``)
+     - 2 samples late at both instances, the limit of the check
    * - ``noise_1mhz``
      - 100 ms of noise at -15 dBFS
      - no detection

@@ -15,14 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit/det:receiver_off_1mhz``
-     - The 1 MHz STF that follows 64 samples after the receiver is switched on
-       (20 dB SNR, then random OFDM) is reported with ``stf_end`` 3 samples
-       late, and the bench allows L/4, which is 2 samples at 1 MHz. The peak
-       moved to a sample after the STF, where the first product with the
-       OFDM that follows raised \|C\|. The other nine 1 MHz cases report
-       -4 to 0. Reporting earlier at 1 MHz would change ``stf_end`` for the
-       synchronizer, so it was not done without it.
 
 Missed targets and checks not run
 ---------------------------------
@@ -232,7 +224,11 @@ Weaknesses found by reasoning or by probes
        of ``unit/det`` and ``unit/agc`` comes from the benches' own generators
        built from the tone set, not from the model's transmitter, and the
        burst test of ``unit/agc`` runs at 2 MHz only. The rise check at 1 MHz
-       takes 5.0 dB for the window's 5.01 dB against the early blocks.
+       takes 5.0 dB for the window's 5.01 dB against the early blocks. The
+       1 MHz ``stf_end`` is biased 2 samples early, and ``receiver_off_1mhz``
+       still reports it 2 samples late, at the limit of the bench's check
+       (L/4), so a 1 MHz STF followed by strong OFDM can be reported later
+       than the synchronizer's placement of LTF1 expects.
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose

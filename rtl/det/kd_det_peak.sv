@@ -172,7 +172,9 @@ module kd_det_peak
 
   // Track the peak until L samples have passed it
   assign hold_samples = INDEX_W'(1) << lag_log2;
-  assign early_bias = INDEX_W'(1) << (lag_log2 - 3);
+  // Report L/4 early at 1 MHz, where the six STF tones let the OFDM that follows lift the
+  // correlation for a few samples past the end of the STF
+  assign early_bias = long_window ? INDEX_W'(2) : INDEX_W'(1) << (lag_log2 - 3);
   assign since_peak = check_index - peak_index;
   assign hold_over = (since_peak >= hold_samples) && !since_peak[INDEX_W-1];
 
