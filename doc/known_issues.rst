@@ -50,56 +50,6 @@ Failing tests
        for such a PPDU, with ``rx_end`` in cycle S + 2, so each duty counter must read
        ``rx_end`` - D + 1 cycles (4,927). Each reads 4,926. Every other counter of that PPDU, and
        every counter of the BCC PPDU after it, matches the table.
-   * - ``top/rx_en_stop_bcc``
-     - ``CTRL.RX_EN`` is cleared 200 cycles after ``rxv_sig_valid`` of a 2 MHz MCS 0 BCC PPDU of
-       100 bytes (``mcs0_clean``) and again in its decode tail. Both PPDUs end good with their
-       MPDU, but from their computed end on ``cca_busy`` stays high with the receiver stopped,
-       also while the case is played once more with the receiver off, and ``STATUS`` reads 0x30
-       (idle with bit 5 set) 64 cycles after each ``rx_end`` and in the middle of the PPDU played
-       while stopped, against the 0x10 that ``doc/interface.rst`` (Clear channel assessment)
-       requires. ``stopped_cca``, ``stopped_status``, ``cca_bound`` and ``cca_release`` fail. The
-       cause is that of ``top/ldpc_rx_en_meet`` above, whose fix is not yet merged.
-   * - ``top/sta_rx_en_stop_bcc``
-     - The same test in the station build, which fails on the same checks.
-   * - ``top/start_enable_w2``
-     - The gain loop is started 100 us before the STF of a PPDU at 10 dB SNR (``start_w2``),
-       the start bound of ``doc/agc.rst`` (Start), in five plays with the noise at 0, 25, 50, 75
-       and 100 dB at the antenna. The release RTL has no start rule, and the PPDUs over noise of
-       50 and 75 dB are never detected (``missed_detection``, then ``mpdu_order`` and
-       ``mpdu_missing`` for their MPDUs). The start rule is specified, and its RTL is not yet
-       merged.
-   * - ``top/start_reset_w4``
-     - As ``top/start_enable_w2``, at 4 MHz, after reset: the PPDU over noise of 100 dB is never
-       detected.
-   * - ``top/start_enable_w8``
-     - As ``top/start_enable_w2``, at 8 MHz, ``CTRL.AGC_EN`` set: the PPDU over noise of 75 dB is never
-       detected.
-   * - ``top/sta_start_enable_w2``
-     - As ``top/start_enable_w2``, at 2 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDUs over noise of 50 and 75 dB are never
-       detected.
-   * - ``top/sta_start_enable_w4``
-     - As ``top/start_enable_w2``, at 4 MHz in the station build, ``CTRL.AGC_EN`` set: the PPDUs over noise of 50, 75 and 100 dB are never
-       detected.
-   * - ``top/sta_start_reset_w4``
-     - As ``top/start_enable_w2``, at 4 MHz in the station build, after reset: the PPDU over noise of 100 dB is never
-       detected.
-   * - ``sim4/start_enable_w2``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/start_reset_w4``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/start_enable_w8``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/sta_start_enable_w2``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/sta_start_enable_w4``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/sta_start_reset_w4``
-     - The same test in the four-state simulator, which misses the same PPDUs.
-   * - ``sim4/rx_en_stop_bcc``
-     - The same test in the four-state simulator, which fails on the same checks at the same
-       cycles.
-   * - ``sim4/sta_rx_en_stop_bcc``
-     - The same for the station build.
    * - ``top/w1_sweep``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_sweep``
@@ -504,7 +454,11 @@ Weaknesses found by reasoning or by probes
        of ``unit/det`` and ``unit/agc`` comes from the benches' own generators
        built from the tone set, not from the model's transmitter, and the
        burst test of ``unit/agc`` runs at 2 MHz only. The rise check at 1 MHz
-       takes 5.0 dB for the window's 5.01 dB against the early blocks.
+       takes 5.0 dB for the window's 5.01 dB against the early blocks. The
+       1 MHz ``stf_end`` is biased 2 samples early, and ``receiver_off_1mhz``
+       still reports it 2 samples late, at the limit of the bench's check
+       (L/4), so a 1 MHz STF followed by strong OFDM can be reported later
+       than the synchronizer's placement of LTF1 expects.
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose
