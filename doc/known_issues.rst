@@ -37,24 +37,6 @@ Failing tests
        that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
        ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
        PPDU, which no test plays. Release 1.1 does not carry a fix.
-   * - ``top/config_meet``
-     - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
-       and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
-       set right after its ``rx_start``. The register specification (Configuration written during
-       a PPDU) keeps the address filter sampled at detection until the back state is IDLE, so
-       the ACK must be delivered. The RTL ends it filtered 152 cycles after its last sample,
-       because its address is decoded after the computed end and the filter then takes the new
-       register value. The PPDUs after it follow the new filters and manual gain as specified.
-   * - ``top/sta_config_meet``
-     - The same case in the station build, with the same failure.
-   * - ``top/pilot_read_meet``
-     - APB reads of the 2 MHz traveling-pilot table from ``rx_start`` to ``rx_end`` of a
-       traveling-pilot PPDU. The register specification (Concurrent requests, Other meetings)
-       lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
-       within the testbench's 256 cycles, and the controller's checker then stopped the run
-       (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
-   * - ``top/sta_pilot_read_meet``
-     - The same scenario in the station build, with the same failure.
    * - ``top/duty_unsupported``
      - A 2 MHz MCS 1 LDPC PPDU with ``CTRL.LDPC_EN`` clear is refused at its SIG and sleeps to its
        computed end. The duty counters of sync, fft and chest read 4,926, one cycle less than the

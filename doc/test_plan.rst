@@ -300,7 +300,7 @@ Reset, registers and interrupt
      - ``status_collide`` (access point)
    * - APB read of the pilot table while the equalizer reads it, with the booted data and at most
        one wait state
-     - ``pilot_read_meet``, ``sta_pilot_read_meet`` (both fail, ``doc/known_issues.rst``)
+     - ``pilot_read_meet``, ``sta_pilot_read_meet``
 
 LDPC
 ----
