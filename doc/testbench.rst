@@ -1005,8 +1005,8 @@ failed 19 times, ``collide_status`` (expected outcome inverted) 23 times, ``even
 (``w2_mcs7_sgi``, expected counts inverted) 16 times, ``collide_timing`` (each transfer's start
 expected one cycle earlier) 9 times, ``duty`` (``ldpc_disabled``, every expected count one
 higher) on every counter, ``front_after_end`` (``reserved_sig``, SLEEP and LISTEN swapped) 6
-times and ``meet_config`` (``config_meet``, the held gain required to move) once, beside the
-failures that ``config_meet`` shows on the RTL. ``pilot_read`` fails on the RTL itself (``doc/known_issues.rst``). The clean
+times and ``meet_config`` (``config_meet``, the held gain required to move) once. ``pilot_read`` was seen to fail on the RTL before the controller took pilot-table transfers in
+repeated equalizer reads, where one read waited 93 cycles and another timed out. The clean
 self-check runs ``echo_clean`` and ``echo_stall_hold`` pass with the ``sig_smoothing`` and
 ``drain_rate`` checks in place.
 
