@@ -37,13 +37,6 @@ Failing tests
        that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
        ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
        PPDU, which no test plays. Release 1.1 does not carry a fix.
-   * - ``top/duty_unsupported``
-     - A 2 MHz MCS 1 LDPC PPDU with ``CTRL.LDPC_EN`` clear is refused at its SIG and sleeps to its
-       computed end. The duty counters of sync, fft and chest read 4,926, one cycle less than the
-       check expected when it took the SIG report of a refused PPDU from its ``rx_end``.
-       ``doc/ctl.rst`` now maps that report to ``rxv_sig_valid``, which comes one cycle before the
-       ``rx_end`` of such a PPDU, and the check was changed to match. The changed check was not
-       run before this list was written, so the test stays listed until a run shows it passing.
    * - ``sim4/ldpc_rx_en_meet``
      - The same test in the four-state simulator, which fails on the same four checks at
        the same cycles.

@@ -283,8 +283,7 @@ Reset, registers and interrupt
        ``duty_unsupported``
    * - Values of the duty counters against the enabled cycles that ``doc/ctl.rst`` gives for one
        PPDU, in listen and for BCC, LDPC and unsupported PPDUs
-     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported`` (fails,
-       ``doc/known_issues.rst``)
+     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported``
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
