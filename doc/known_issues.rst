@@ -15,22 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/config_meet``
-     - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
-       and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
-       set right after its ``rx_start``. The register specification (Configuration written during
-       a PPDU) keeps the address filter sampled at detection until the back state is IDLE, so
-       the ACK must be delivered. The RTL ends it filtered 152 cycles after its last sample,
-       because its address is decoded after the computed end and the filter then takes the new
-       register value. The PPDUs after it follow the new filters and manual gain as specified.
-   * - ``top/sta_config_meet``
-     - The same case in the station build, with the same failure.
-   * - ``top/pilot_read_meet``
-     - APB reads of the 2 MHz traveling-pilot table from ``rx_start`` to ``rx_end`` of a
-       traveling-pilot PPDU. The register specification (Concurrent requests, Other meetings)
-       lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
-       within the testbench's 256 cycles, and the controller's checker then stopped the run
-       (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
    * - ``top/registers``
      - The testbench still expects the ``LDPC_CFG`` reset of three widths, 0x0005080B. With the
        1 MHz cap in bits [28:24] the reset is 0x0B05080B (``doc/registers.rst``), and
@@ -42,14 +26,6 @@ Failing tests
        ``LDPC_CFG``, which now reads 0x1F1F1F1F.
    * - ``top/sta_reg_read_back``
      - The same as ``top/reg_read_back`` in the station build.
-   * - ``top/sta_pilot_read_meet``
-     - The same scenario in the station build, with the same failure.
-   * - ``top/duty_unsupported``
-     - A 2 MHz MCS 1 LDPC PPDU with ``CTRL.LDPC_EN`` clear is refused at its SIG and sleeps to its
-       computed end. ``doc/ctl.rst`` (Duty counters) enables sync, fft and chest from D to S + 2
-       for such a PPDU, with ``rx_end`` in cycle S + 2, so each duty counter must read
-       ``rx_end`` - D + 1 cycles (4,927). Each reads 4,926. Every other counter of that PPDU, and
-       every counter of the BCC PPDU after it, matches the table.
    * - ``top/w1_sweep``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_sweep``

@@ -283,8 +283,7 @@ Reset, registers and interrupt
        ``duty_unsupported``
    * - Values of the duty counters against the enabled cycles that ``doc/ctl.rst`` gives for one
        PPDU, in listen and for BCC, LDPC and unsupported PPDUs
-     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported`` (fails,
-       ``doc/known_issues.rst``)
+     - ``duty_values``, ``sta_duty_values``, ``duty_unsupported``
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
      - ``ldpc_cap_meet``, ``ldpc_en_meet``, ``ldpc_rx_en_meet`` (LDPC table below)
@@ -300,7 +299,7 @@ Reset, registers and interrupt
      - ``status_collide`` (access point)
    * - APB read of the pilot table while the equalizer reads it, with the booted data and at most
        one wait state
-     - ``pilot_read_meet``, ``sta_pilot_read_meet`` (both fail, ``doc/known_issues.rst``)
+     - ``pilot_read_meet``, ``sta_pilot_read_meet``
 
 LDPC
 ----
