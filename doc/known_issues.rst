@@ -15,45 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/reset_sens_mcs0_ppdu0``
-     - PPDU 0 of the two-chain BCC stimulus of ``make sensitivity`` at 2 MHz MCS 0
-       (4.02 dB per chain, noise 50.0 dB at the ADC at the reset index 64) is never
-       detected with the gain loop on. The noise lies within 2.5 dB of the gain target of
-       51 dB, where the listen rules of ``doc/agc.rst`` lower it only by the back-off of
-       1 dB per millisecond. The first STF window attacks chain 0 by 6 dB and chain 1 by
-       4 dB, which puts the STF back at the level of the noise before it, and at the
-       STF's last sample the power rise is 1.0 dB against the 3 dB of ``DET_CFG.RISE``,
-       with a normalized correlation of 0.77. With the manual gain index 64 the same
-       file is received.
-   * - ``top/ldpc_rx_en_meet``
-     - ``CTRL.RX_EN`` is cleared during an 8 MHz MCS 9 LDPC A-MPDU, 200 cycles after
-       ``rxv_sig_valid`` and again in the decode tail. The PPDU ends good with every MPDU and
-       ``STATUS`` reads idle 64 cycles after its ``rx_end`` (0x30), but ``cca_busy`` and
-       ``STATUS`` bit 5 stay high after the computed end, with only noise or nothing at the
-       antenna, and fall within 256 cycles once ``CTRL.RX_EN`` is set again. ``cca_bound``
-       and ``cca_release`` therefore fail twice each. ``doc/interface.rst`` (Clear channel
-       assessment) requires ``cca_busy`` low while the receiver is stopped. In the RTL,
-       ``kd_agc`` holds its energy-detect result while its enable is low, ``kd_ctl`` drops
-       that enable once the front state is back in LISTEN with ``CTRL.RX_EN`` clear, and
-       ``cca_busy`` still takes the held result. Read in the RTL, the same holds after a BCC
-       PPDU, which no test plays. Release 1.1 does not carry a fix.
-   * - ``top/config_meet``, ``top/sta_config_meet``
-     - Both filters are off at the detection of a 14-byte ACK at 2 MHz MCS 7 with a foreign ID
-       and receiver address (one data symbol), and ``CTRL.ID_FILTER`` and ``CTRL.RA_FILTER`` are
-       set right after its ``rx_start``. The register specification (Configuration written during
-       a PPDU) keeps the address filter sampled at detection until the back state is IDLE, so
-       the ACK must be delivered. The RTL ends it filtered 152 cycles after its last sample,
-       because its address is decoded after the computed end and the filter then takes the new
-       register value. The PPDUs after it follow the new filters and manual gain as specified.
-   * - ``top/pilot_read_meet``, ``top/sta_pilot_read_meet``
-     - APB reads of the 2 MHz traveling-pilot table from ``rx_start`` to ``rx_end`` of a
-       traveling-pilot PPDU. The register specification (Concurrent requests, Other meetings)
-       lets such a read wait at most one cycle. In the RTL a read of 0x898 had no ``PREADY``
-       within the testbench's 256 cycles, and the controller's checker then stopped the run
-       (``a_request_stable``) when the testbench dropped ``PSEL`` after its time-out.
-   * - ``sim4/ldpc_rx_en_meet``
-     - The same test in the four-state simulator, which fails on the same four checks at
-       the same cycles.
    * - ``top/w1_sweep``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_sweep``
@@ -85,10 +46,6 @@ Failing tests
    * - ``top/w1_rx_w2_ppdu``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_rx_w2_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/w2_rx_w1_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w2_rx_w1_ppdu``
      - 1 MHz receiver path not complete.
    * - ``top/w1_ampdu_ra``
      - 1 MHz receiver path not complete.
@@ -126,8 +83,6 @@ Failing tests
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_width_change``
      - 1 MHz receiver path not complete.
-   * - ``top/w2_width_change``
-     - 1 MHz receiver path not complete.
    * - ``top/random_ap_w1_s1``
      - 1 MHz receiver path not complete.
    * - ``top/random_sta_w1_s1``
@@ -136,26 +91,14 @@ Failing tests
      - 1 MHz receiver path not complete.
    * - ``top/random_ldpc_sta_w1_s1``
      - 1 MHz receiver path not complete.
-   * - ``top/random_ap_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_sta_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/backpressure_random``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_ap_w2_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_ap_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_ap_w8_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_sta_w2_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``top/random_ldpc_sta_w4_s1``
-     - Its case now expects the early receiver-address check on A-MPDUs (review F3): a foreign A-MPDU ends filtered, with nothing delivered if its first delimiter has EOF set and only its first MPDU otherwise. Until ``kd_mpdu`` has that check, the RTL delivers every foreign MPDU.
-   * - ``sim4/random_sta_w4_s1``
-     - The same test in the four-state simulator.
-   * - ``sim4/backpressure_random``
-     - The same test in the four-state simulator.
+   * - ``unit/det:receiver_off_1mhz``
+     - The 1 MHz STF that follows 64 samples after the receiver is switched on
+       (20 dB SNR, then random OFDM) is reported with ``stf_end`` 3 samples
+       late, and the bench allows L/4, which is 2 samples at 1 MHz. The peak
+       moved to a sample after the STF, where the first product with the
+       OFDM that follows raised \|C\|. The other nine 1 MHz cases report
+       -4 to 0. Reporting earlier at 1 MHz would change ``stf_end`` for the
+       synchronizer, so it was not done without it.
 
 Missed targets and checks not run
 ---------------------------------
@@ -191,7 +134,7 @@ Missed targets and checks not run
        because together they take over an hour. ``doc/results.rst`` says which of
        them were run on the final RTL.
    * - Four-state runs in CI
-     - CI runs the 50 top-level tests of ``dv/tests/sim4_ci.txt`` in the
+     - CI runs the 62 top-level tests of ``dv/tests/sim4_ci.txt`` in the
        four-state simulator, to keep within its time. ``make test-sim`` runs
        every top-level test there, outside CI. On the RTL of release 1.1
        (commit e389405) it passed 162 of 162 in 17 minutes, before
@@ -230,9 +173,12 @@ Missed targets and checks not run
        configured width, so the case generator computes their ends by the rule of
        ``doc/sig.rst`` on its own.
    * - Coverage of the gain loop
-     - ``kd_agc`` reaches 82.9 % of its lines, below the 90 % that the whole
-       RTL is held to (``doc/coverage.rst``, Holes of the gain loop). Toggle,
-       expression and state-machine coverage are not collected.
+     - ``kd_agc`` reached 82.9 % of its lines in the last ``make coverage``
+       run, below the 90 % that the whole RTL is held to. With the new unit
+       cases ``unit/agc`` alone reaches every line and branch
+       (``doc/coverage.rst``, Holes of the gain loop), but ``make coverage``
+       has not been run again. Toggle, expression and state-machine coverage
+       are not collected.
    * - Tools of the CI machine
      - ``.ci/run`` installs its Debian and Python packages. The simulators, the
        proof tools, slang and the vendor tools come with the machine image and
@@ -328,7 +274,9 @@ Weaknesses found by reasoning or by probes
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
        from PER runs of the RTL. A foreign-width PPDU below about 8 dB SNR can pass it (its
-       highest score at 0 dB was 0.47), and then only the SIG CRC is left. A channel with
+       highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and then only the
+       SIG CRC is left. An own 1 MHz PPDU with one chain at 1 dB SNR, below every sensitivity
+       point, can fail it (lowest score 0.324). A channel with
        strong delay spread lowers the score of an own PPDU as well, and no top-level test of
        a foreign width or of a 1 MHz PPDU has run against it. In this branch ``kd_ctl`` does
        not yet take ``chest_event``, so no top-level test ended a PPDU on it.
@@ -396,6 +344,19 @@ Weaknesses found by reasoning or by probes
        receiver, whose pilot tracking falls back to none. The 3 dB STF boost at
        MCS 10 was not read in the clause. The model and the RTL read the same tables,
        so they agree with each other whatever the standard says.
+   * - MCS 10 repetition combiner
+     - ``kd_demap`` halves the sum of the two copies to fit the 6-bit LLR ports, which costs
+       half an LSB of resolution. Its effect on the 1 MHz MCS 10 sensitivity was not measured
+       (``make sensitivity`` was not run). The combiner takes tone i of a repeated symbol as
+       coded bit i, which holds only if the equalizer delivers 1 MHz BPSK tones in the
+       8-column order and LDPC tones after the D_TM = 8 mapping, and a repeated symbol must
+       arrive whole. The unit benches play that order, but no top-level 1 MHz test has passed
+       through the combiner, because the 1 MHz equalizer is not built yet.
+   * - 36-bit SIG in the Viterbi decoder
+     - ``kd_vit`` starts every SIG stream at 48 steps and cuts it to 36 at the first beat
+       tagged ``SYM_SIG3`` to ``SYM_SIG6``. A 1 MHz SIG whose later symbols carried other tags
+       would be decoded as 48 steps with the next PPDU's beats. It also reports idle between
+       the symbols of a SIG stream, which the controller's burst enable relies on at 1 MHz.
    * - 1 MHz verification
      - The 1 MHz cases carry no ``quality`` line, so ``rxv_snr`` and ``rxv_sfo`` at 1 MHz are
        not checked, and the testbench does not check the response indication of the receive
@@ -433,10 +394,36 @@ Weaknesses found by reasoning or by probes
        the two-chain configuration only, and the station build's gain loop is
        run by the top-level tests only. The creep of the noise level was
        measured over 1 s, not over months.
+   * - Gain loop start
+     - The start rule steers whatever the antenna holds during its 12 windows
+       toward 18 dB below the target, so an STF that arrives before the bound
+       of ``doc/agc.rst`` (Start) is pulled down with the noise and can be
+       missed. Its last steps rest on the mean of four windows, so the level
+       it leaves is random. ``unit/agc`` plays one seed per noise level and
+       width (ten levels, 32 to 35 dB at the ADC away from the ends of the
+       gain range). A model of the rule with the bench's quantizer left up
+       to 0.07 % of 3,000 starts per noise level outside the listen band with
+       the 4-sample windows of 1 MHz, and none with 8 samples or more
+       (calculated, not simulated in RTL). Clearing and setting
+       ``CTRL.RX_EN`` does not restart it, so noise that rose near the target
+       while the receiver was off is lowered again only by the back-off of
+       1 dB per millisecond.
    * - Detector
-     - An STF that starts less than 4 L samples after an enable or a reset
-       can be missed or reported about one period late, as ``doc/det.rst``
-       states.
+     - An STF that starts less than 4 blocks (4 L samples, 8 L at 1 MHz)
+       after an enable or a reset can be missed or reported about one period
+       late, as ``doc/det.rst`` states. Public sources leave open whether the
+       1 MHz STF repeats or changes sign every 8 samples. Both builds take the
+       model's reading (it repeats); with the other reading the coarse CFO
+       at 1 MHz is off by 62.5 kHz until ``STF_1MHZ_ANTIPERIODIC`` is set,
+       which ``unit/det`` checks on an instance of its own. The 1 MHz stimulus
+       of ``unit/det`` and ``unit/agc`` comes from the benches' own generators
+       built from the tone set, not from the model's transmitter, and the
+       burst test of ``unit/agc`` runs at 2 MHz only. The rise check at 1 MHz
+       takes 5.0 dB for the window's 5.01 dB against the early blocks. The
+       1 MHz ``stf_end`` is biased 2 samples early, and ``receiver_off_1mhz``
+       still reports it 2 samples late, at the limit of the bench's check
+       (L/4), so a 1 MHz STF followed by strong OFDM can be reported later
+       than the synchronizer's placement of LTF1 expects.
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose

@@ -89,7 +89,8 @@ Reception
      - ``smoothing_on``, ``sta_smoothing_on``, ``smoothing_off``
    * - No smoothing while either bit is clear, shown by MCS 7 PPDUs received behind a -3 dB tap
        at 8 samples, where a smoothed estimate would be 16 dB from the channel on average
-     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``
+     - ``smoothing_selective``, ``sta_smoothing_selective``, ``smoothing_selective_bit_clear``,
+       ``sta_smoothing_selective_bit_clear``
    * - Cases played with the gain loop on (``+gain_loop``)
      - ``agc_mcs0_clean``, ``agc_mcs0_impaired``, ``agc_back_to_back``, ``agc_noise_after``,
        ``agc_w8_mcs9_sgi``, ``agc_mrc_unequal``, ``sta_agc_w4_mcs7``, ``sta_agc_mcs0_clean``.
@@ -280,8 +281,8 @@ Reset, registers and interrupt
        number of cycles after a clear
      - ``events_clear``, ``sta_events_clear``, ``duty_values``, ``sta_duty_values``,
        ``duty_unsupported``
-   * - Values of the duty counters against the enables of each front and back state, in listen
-       and for BCC, LDPC and unsupported PPDUs
+   * - Values of the duty counters against the enabled cycles that ``doc/ctl.rst`` gives for one
+       PPDU, in listen and for BCC, LDPC and unsupported PPDUs
      - ``duty_values``, ``sta_duty_values``, ``duty_unsupported``
    * - ``LDPC_CFG`` and ``CTRL.LDPC_EN`` written during an LDPC PPDU, ``CTRL.RX_EN`` cleared
        during an LDPC PPDU
@@ -941,8 +942,9 @@ These tests play the 1 MHz cases of the reference model (``doc/format_1m.rst`` g
 format). The ``sta_`` tests run the station build and the others the access-point build. A
 test whose line in ``dv/tests/tests.txt`` carries ``+make_test_only`` runs in ``make test``
 but not in the coverage run that CI makes. The CI column says which ones CI runs. Every test
-of this table is listed as failing in ``doc/known_issues.rst`` until the 1 MHz receiver path
-is complete.
+of this table that plays a 1 MHz receiver is listed as failing in ``doc/known_issues.rst``
+until the 1 MHz receiver path is complete. ``w2_rx_w1_ppdu``, ``sta_w2_rx_w1_ppdu`` and
+``w2_width_change``, which play a 2 MHz receiver, passed on the merged tree at ``865828c``.
 
 .. list-table::
    :header-rows: 1

@@ -440,15 +440,14 @@ the specification, never from the receiver.
        ends at least 64 cycles before the computed end. For ``L`` it shows LISTEN with no PPDU
        outstanding.
    * - ``lone_strobe``
-     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5 show in a read one edge after
-       the edge that samples a chain-1 strobe without chain 0 and not in a read at that edge,
-       ``irq`` follows them with only bit 5 enabled, and 32 such strobes in the data field of a
-       PPDU leave it received and ``ERR_STATUS`` at 1
+     - In ``collide``, ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 5, which a chain-1 strobe without
+       chain 0 sets in the cycle after it, do not show in a read whose access cycle is that update
+       cycle and show in one a cycle later, ``irq`` follows them with only bit 5 enabled, and 32
+       such strobes in the data field of a PPDU leave it received and ``ERR_STATUS`` at 1
    * - ``collide_status``
-     - In ``collide``, a write of 1 to that bit that takes effect 2, 1 or 0 edges before the edge
-       that samples the strobe leaves the bit set, and one 1 or 2 edges after it leaves the bit
-       clear. A write of 0x3F to ``IRQ_STATUS`` in the strobe's edge, after a good PPDU, leaves
-       only bit 5.
+     - In ``collide``, a write of 1 to that bit whose access cycle lies 2, 1 or 0 cycles before
+       the update cycle leaves the bit set, and one 1 or 2 cycles after it leaves the bit clear. A
+       write of 0x3F to ``IRQ_STATUS`` in the update cycle, after a good PPDU, leaves only bit 5.
    * - ``collide_timing``
      - Each timed transfer of ``collide`` took its planned number of edges without ``PSLVERR``
    * - ``events_clear``
@@ -462,7 +461,7 @@ the specification, never from the receiver.
        counters) gives for one PPDU, with a read at access cycle r after a clear at access cycle c
        counting cycles c + 1 to r - 1. In listen alone agc, ring and det count every cycle and the
        others none. For each PPDU, with D two cycles before ``rx_start``, S two cycles before
-       ``rxv_sig_valid`` (or before ``rx_end`` for a PPDU refused at its SIG) and Q two cycles after
+       ``rxv_sig_valid`` and Q two cycles after
        ``rx_end``: agc and ring count every cycle, and det every cycle but D + 1 to E, where E must
        lie within 2 samples of the true end. sync, fft and chest count D to Q (D to S + 2 when
        refused), mpdu S + 1 to Q, and ldpc S + 1 to Q for LDPC and nothing for BCC. eq and demap
@@ -595,13 +594,14 @@ Scenarios
    ``CTRL.AGC_EN``. ``+play_levels`` plays the same case at other levels of the noise.
 ``collide``
    Provokes the status collisions of the register specification with chain-1 strobes that come
-   without a chain-0 strobe, which only the testbench can place to the edge (access-point build
-   only). Each strobe comes 3 to 7 cycles after a chain-0 strobe, and each timed transfer starts
-   after the same edge as the strobe. ``IRQ_ENABLE`` holds bit 5 only. The scenario reads
-   ``ERR_STATUS`` and ``IRQ_STATUS`` in the strobe's edge and one edge later, writes 1 to the bit
-   at offsets of -2 to 2 edges from the strobe after another strobe has set it, plays the case
-   with 32 lone strobes in its data field, writes 0x3F to ``IRQ_STATUS`` in the edge of a strobe
-   after that PPDU, and clears both registers before the event counters are read.
+   without a chain-0 strobe, which only the testbench can place to the cycle (access-point
+   build only). Each strobe comes 3 to 6 cycles after a chain-0 strobe, and its update cycle,
+   the cycle after the strobe, is the reference for the timed transfer. ``IRQ_ENABLE`` holds
+   bit 5 only. The scenario reads ``ERR_STATUS`` and ``IRQ_STATUS`` with access cycles of 0 and
+   1 from the update cycle, writes 1 to the bit with access cycles of -2 to 2 from it after
+   another strobe has set it, plays the case with 32 lone strobes in its data field, writes
+   0x3F to ``IRQ_STATUS`` in the update cycle of a strobe after that PPDU, and clears both
+   registers before the event counters are read.
 
 ``config``
    Plays a case of four PPDUs (``config_meet``) with both filters off and the manual gain index
@@ -986,6 +986,27 @@ gives the failures that each corrupted run produced.
      - ``vector_w2``
      - Expected value moved by its tolerance plus 1 dB or 100 Hz
      - The named check for each of the 4 PPDUs
+
+   * - ``sig_smoothing``
+     - ``mcs0_clean``
+     - SIG smoothing bit expected set
+     - ``sig_smoothing`` once
+   * - ``drain_rate``
+     - ``ampdu``, a hold of 5,000 cycles
+     - One more waiting word expected
+     - ``drain_rate`` once
+
+The checks of the scenarios ``collide``, ``config``, ``events_clear`` and ``duty`` and the
+``front_after_end`` check need the device, so their corrupted runs were made against the
+access-point design. ``lone_strobe`` (``mcs0_clean``, ``collide``, expected visibility inverted)
+failed 19 times, ``collide_status`` (expected outcome inverted) 23 times, ``events_clear``
+(``w2_mcs7_sgi``, expected counts inverted) 16 times, ``collide_timing`` (each transfer's start
+expected one cycle earlier) 9 times, ``duty`` (``ldpc_disabled``, every expected count one
+higher) on every counter, ``front_after_end`` (``reserved_sig``, SLEEP and LISTEN swapped) 6
+times and ``meet_config`` (``config_meet``, the held gain required to move) once. ``pilot_read`` was seen to fail on the RTL before the controller took pilot-table transfers in
+repeated equalizer reads, where one read waited 93 cycles and another timed out. The clean
+self-check runs ``echo_clean`` and ``echo_stall_hold`` pass with the ``sig_smoothing`` and
+``drain_rate`` checks in place.
 
 The capture check was run on a capture of ``mcs0_clean`` against ``ampdu.exp`` and
 reported the frame count and the length as mismatches.
