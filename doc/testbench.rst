@@ -1040,8 +1040,8 @@ exists, because its register model keeps every bit written and answers ``SAMPLE_
 on ``levels_w2`` and ``vector_w8``, and failed 6 and 4 times. ``gain_settle`` has no run against
 the behavioural receiver, whose gain index stays at 64, so that every attacked STF would fail
 it. ``stopped_cca`` and ``stopped_status`` have no corrupted run. They failed on the release
-RTL, which holds ``cca_busy`` high while the receiver is stopped (``doc/known_issues.rst``), and
-passed in the four-state simulator on that RTL with the fix of the gain unit merged in.
+RTL, which held ``cca_busy`` high while the receiver was stopped, and passed in Verilator and
+in the four-state simulator with the fix of the gain unit.
 
 The ``meet_`` checks have no corrupted run. The behavioural receiver ignores ``CTRL`` and
 ``LDPC_CFG`` and keeps only the fewest LDPC counts of each PPDU, so a clean run of the ``meet``
