@@ -91,14 +91,6 @@ Failing tests
      - 1 MHz receiver path not complete.
    * - ``top/random_ldpc_sta_w1_s1``
      - 1 MHz receiver path not complete.
-   * - ``unit/det:receiver_off_1mhz``
-     - The 1 MHz STF that follows 64 samples after the receiver is switched on
-       (20 dB SNR, then random OFDM) is reported with ``stf_end`` 3 samples
-       late, and the bench allows L/4, which is 2 samples at 1 MHz. The peak
-       moved to a sample after the STF, where the first product with the
-       OFDM that follows raised \|C\|. The other nine 1 MHz cases report
-       -4 to 0. Reporting earlier at 1 MHz would change ``stf_end`` for the
-       synchronizer, so it was not done without it.
 
 Missed targets and checks not run
 ---------------------------------
