@@ -13,6 +13,12 @@ e389405, the release commit, whose RTL has the LDPC decoder on line ports, the c
 bank lines and the 2 MHz reset cap of 11 in ``LDPC_CFG``. The sensitivity figures were measured at
 the commits that their section names. Run the make targets again after any RTL change.
 
+The RTL has changed since e389405: the gain loop's start rule and energy detect while the unit is
+disabled, the start queue and the A-MPDU address filter of ``kd_mpdu``, the held back-end
+configuration and pilot-table port of ``kd_ctl``, the width check of ``kd_chest`` at every width,
+and the 1 MHz modes of most units. None of the targets below was run again on that RTL, so every
+figure here is one measured before those changes.
+
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
 
