@@ -105,10 +105,12 @@ module kd_ctl_tables
   always_comb begin
     image = '0;
     if (layout_hit) begin
-      for (int field = 0; field < SIG_FIELDS; field++) begin
-        if (32'(layout_field) == field) begin
-          image[5:0]  = layout[layout_format][field].offset;
-          image[11:8] = layout[layout_format][field].width;
+      for (int format = 0; format < SIG_FORMATS; format++) begin
+        for (int field = 0; field < SIG_FIELDS; field++) begin
+          if (32'(layout_format) == format && 32'(layout_field) == field) begin
+            image[5:0]  = layout[format][field].offset;
+            image[11:8] = layout[format][field].width;
+          end
         end
       end
     end else if (crc_hit) begin
@@ -250,9 +252,11 @@ module kd_ctl_tables
         tp_count[width] <= '0;
       end
     end else if (write_strobe) begin
-      for (int field = 0; field < SIG_FIELDS; field++) begin
-        if (layout_hit && (32'(layout_field) == field)) begin
-          layout[layout_format][field] <= '{width: written[11:8], offset: written[5:0]};
+      for (int format = 0; format < SIG_FORMATS; format++) begin
+        for (int field = 0; field < SIG_FIELDS; field++) begin
+          if (layout_hit && 32'(layout_format) == format && 32'(layout_field) == field) begin
+            layout[format][field] <= '{width: written[11:8], offset: written[5:0]};
+          end
         end
       end
       if (crc_hit) begin
