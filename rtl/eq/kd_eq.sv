@@ -56,6 +56,7 @@ module kd_eq
   logic                           fit_traveling;
   logic                           fit_smoothed;
   logic        [             3:0] fit_size_log2;
+  logic                           fit_narrow;
   logic        [             3:0] pilot_count;
   logic signed [SUBCARRIER_W-1:0] data_pilot          [DATA_PILOTS];
   logic        [ DATA_PILOTS-1:0] data_negative;
@@ -159,9 +160,12 @@ module kd_eq
       .queue_fit(queue_fit),
       .fit_symbol(fit_tag.sym),
       .fit_phase(fit_phase),
+      .fit_narrow(fit_narrow),
       .long_format(long_format),
       .quarter_turn(quarter_turn)
   );
+
+  assign fit_narrow = fit_size_log2 == 4'd5;
 
   kd_eq_schedule #(
       .MAX_BW(MAX_BW),
@@ -312,6 +316,7 @@ module kd_eq
       .scaled_csi(scaled_csi),
       .applying(applying),
       .fit_sig(fit_sig),
+      .fit_narrow(fit_narrow),
       .fit_tag(fit_tag),
       .n_sym(sig_result.ctx.n_sym),
       .long_format(long_format),

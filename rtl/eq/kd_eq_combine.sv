@@ -69,8 +69,9 @@ module kd_eq_combine
   logic                         data_used;
 
   // Accept the SIG and data symbols
-  assign accept = enable && tones.valid &&
-      (tones.tag.sym == SYM_SIG1 || tones.tag.sym == SYM_SIG2 || tones.tag.sym == SYM_DATA);
+  assign accept = enable && tones.valid && (is_sig_symbol(
+      tones.tag.sym
+  ) || tones.tag.sym == SYM_DATA);
   assign symbol_start = accept && tones.first;
 
   assign weights.read_enable = accept;
@@ -185,6 +186,7 @@ module kd_eq_combine
         (magnitude != 9'd21);
     magnitude = subcarrier[SUBCARRIER_W-1] ? 9'(-subcarrier) : 9'(subcarrier);
     case (symbol_size_log2)
+      4'd5: data_used = !symbol_sig && (magnitude != 0) && (magnitude <= 9'd13);
       4'd6: data_used = !symbol_sig && (magnitude != 0) && (magnitude <= 9'd28);
       4'd7: data_used = !symbol_sig && (magnitude > 9'd1) && (magnitude <= 9'd58);
       default: data_used = !symbol_sig && (magnitude > 9'd1) && (magnitude <= 9'd122);

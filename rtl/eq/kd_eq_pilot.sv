@@ -85,6 +85,17 @@ module kd_eq_pilot
   // tone, (1.5^2 - 1) times the estimate's share of 1/2, or 6/32 when smoothed, in NOISE_UNIT * 2^12
   localparam logic [31:0] TRAVELING_EXCESS = 32'd113743360;
   localparam logic [31:0] TRAVELING_EXCESS_SMOOTHED = 32'd42653760;
+  // At 1 MHz the degrees of freedom count in eighths. The reduced fit leaves the two radial parts
+  // and (1 - 1/8)^2 / 2 of the arc energy, 11/8 per symbol. The LTF1 estimate enters as four
+  // symbols, and the estimate's share of four averaged symbols is 1/4 (6/64 when smoothed).
+  localparam logic [DOF_W-1:0] DOF_STEP_1MHZ = DOF_W'(11);
+  localparam logic [DOF_W-1:0] DOF_PRIOR_1MHZ = DOF_W'(44);
+  localparam logic [DOF_W-1:0] DOF_LIMIT_1MHZ = DOF_W'(8180);
+  localparam logic [47:0] ENERGY_PRIOR_1MHZ = 48'd1000941568;
+  localparam logic [31:0] TRAVELING_EXCESS_1MHZ = 32'd7108960;
+  localparam logic [31:0] TRAVELING_EXCESS_SMOOTHED_1MHZ = 32'd2665860;
+  // Slope loop gain at 1 MHz as a right shift, 1/8
+  localparam int unsigned SLOPE_LOOP_SHIFT = 3;
   // 2^8 * 10^6 * N / (N + G) / 2^24 in Q8, normal and short guard interval
   localparam logic [11:0] SFO_NORMAL = 12'd3125;
   localparam logic [11:0] SFO_SHORT = 12'd3472;
@@ -143,6 +154,9 @@ module kd_eq_pilot
   logic                             last_data;
   logic                             first_data;
   logic                             sgi;
+  logic                             narrow;
+  logic                             loop;
+  logic                             common_step;
   logic        [               3:0] size_log2;
   logic        [        SLOT_W-1:0] count;
   logic signed [  SUBCARRIER_W-1:0] pilot             [   DATA_PILOTS];
@@ -206,6 +220,10 @@ module kd_eq_pilot
   logic signed [   NUMERATOR_W-1:0] numerator_slope;
   logic signed [   PHASE_ACC_W-1:0] phase_step;
   logic signed [   PHASE_ACC_W-1:0] slope_step;
+  logic signed [   PHASE_ACC_W-1:0] loop_slope_step;
+  logic signed [   PHASE_ACC_W-1:0] measured_slope;
+  logic signed [   PHASE_ACC_W-1:0] error_slope;
+  logic signed [   NUMERATOR_W-1:0] numerator_common;
 
   // Noise step
   logic        [        SLOT_W-1:0] noise_slot;
@@ -228,6 +246,7 @@ module kd_eq_pilot
   logic        [      ENERGY_W-1:0] energy_net;
   logic        [         DOF_W-1:0] dof;
   logic signed [   PHASE_ACC_W-1:0] first_slope;
+  logic signed [   PHASE_ACC_W-1:0] last_slope;
 
   // Walk the request
   always_ff @(posedge clk) begin
@@ -255,7 +274,7 @@ module kd_eq_pilot
         end
         ST_MEASURE: if (measured == count) state <= ST_FIT_RECIP;
         ST_FIT_RECIP: if (recip_valid) state <= ST_SOLVE;
-        ST_SOLVE: state <= ST_UPDATE;
+        ST_SOLVE: state <= (loop && !common_step) ? ST_FIT_RECIP : ST_UPDATE;
         ST_SIG_SUM: state <= ST_SIG_VECTOR;
         ST_SIG_VECTOR: state <= ST_SIG_ANGLE;
         ST_SIG_ANGLE: if (vector_valid) state <= ST_UPDATE;
@@ -303,7 +322,10 @@ module kd_eq_pilot
       first_data <= start_first_data;
       sgi <= start_sgi;
       size_log2 <= start_size_log2;
-      count <= start_sig ? SLOT_W'(4 << (start_size_log2 - 4'd6)) : SLOT_W'(start_pilot_count);
+      narrow <= start_size_log2 == 4'd5;
+      loop <= start_size_log2 == 4'd5 && !start_sig;
+      count <= (start_sig && start_size_log2 != 4'd5) ? SLOT_W'(4 << (start_size_log2 - 4'd6)) :
+          SLOT_W'(start_pilot_count);
       pilot <= start_pilot;
       negative <= start_negative;
       reference <= start_traveling ? TRAVELING_MAGNITUDE : UNIT_MAGNITUDE;
@@ -315,7 +337,7 @@ module kd_eq_pilot
   always_comb begin
     read_subcarrier = sig_pilot(4'(read_slot), size_log2);
     read_negative   = (read_slot[1:0] == 2'd3);
-    if (!sig) begin
+    if (!sig || narrow) begin
       read_subcarrier = '0;
       read_negative   = 1'b0;
       for (int slot = 0; slot < DATA_PILOTS; slot++) begin
@@ -492,6 +514,9 @@ module kd_eq_pilot
     if (state == ST_MEASURE && measured == count) begin
       recip_in_valid = 1'b1;
       recip_value = RECIP_W'(delta);
+    end else if (state == ST_SOLVE && loop && !common_step) begin
+      recip_in_valid = 1'b1;
+      recip_value = RECIP_W'(sum_weight);
     end else if (state == ST_NOISE_DRAIN && noise_track == '0) begin
       recip_in_valid = 1'b1;
       recip_value = energy_net;
@@ -520,13 +545,48 @@ module kd_eq_pilot
   always_ff @(posedge clk) begin
     if (enable && state == ST_FIT_RECIP && recip_valid) begin
       fit_mantissa <= recip_mantissa;
-      fit_exponent <= recip_exponent;
-      numerator_phase <= NUMERATOR_W'(NUMERATOR_W'(sum_kk) * NUMERATOR_W'(sum_phi)) -
-          NUMERATOR_W'(NUMERATOR_W'(sum_k) * NUMERATOR_W'(sum_kphi));
-      numerator_slope <= NUMERATOR_W'(NUMERATOR_W'(sum_weight) * NUMERATOR_W'(sum_kphi)) -
-          NUMERATOR_W'(NUMERATOR_W'(sum_k) * NUMERATOR_W'(sum_phi));
+      if (common_step) begin
+        fit_exponent <= recip_exponent + RECIP_EXP_W'(PHASE_ACC_W - ANGLE_W);
+        numerator_phase <= numerator_common;
+      end else begin
+        fit_exponent <= recip_exponent;
+        numerator_phase <= NUMERATOR_W'(NUMERATOR_W'(sum_kk) * NUMERATOR_W'(sum_phi)) -
+            NUMERATOR_W'(NUMERATOR_W'(sum_k) * NUMERATOR_W'(sum_kphi));
+        numerator_slope <= NUMERATOR_W'(NUMERATOR_W'(sum_weight) * NUMERATOR_W'(sum_kphi)) -
+            NUMERATOR_W'(NUMERATOR_W'(sum_k) * NUMERATOR_W'(sum_phi));
+      end
     end
   end
+
+  // At 1 MHz the two pilots fit an affine phase exactly. Move the slope by an eighth of the fitted
+  // step, then solve the common phase through the weighted centroid of the pilots against that
+  // slope, (sum_phi - slope * sum_k) / sum_weight.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      common_step <= 1'b0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE) begin
+        common_step <= 1'b0;
+      end else if (state == ST_SOLVE && loop) begin
+        common_step <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && state == ST_SOLVE && loop && !common_step) begin
+      if (sum_count > SLOT_W'(1) && delta > 0) begin
+        loop_slope_step <= slope_step >>> SLOPE_LOOP_SHIFT;
+        measured_slope  <= slope + slope_step;
+      end else begin
+        loop_slope_step <= '0;
+        measured_slope  <= slope;
+      end
+    end
+  end
+
+  assign numerator_common = (NUMERATOR_W'(sum_phi) <<< (PHASE_ACC_W - ANGLE_W)) -
+      NUMERATOR_W'(NUMERATOR_W'(loop_slope_step) * NUMERATOR_W'(sum_k));
 
   assign phase_step = PHASE_ACC_W'((FIT_PRODUCT_W'(numerator_phase) * $signed(
       {1'b0, fit_mantissa}
@@ -548,6 +608,11 @@ module kd_eq_pilot
       end else if (state == ST_SIG_ANGLE && vector_valid) begin
         phase <= {vector_angle, (PHASE_ACC_W - ANGLE_W)'(0)};
         slope <= '0;
+      end else if (state == ST_SOLVE && loop) begin
+        if (common_step) begin
+          phase <= phase + phase_step;
+          slope <= slope + loop_slope_step;
+        end
       end else if (state == ST_SOLVE && sum_count > SLOT_W'(1) && delta > 0) begin
         phase <= phase + phase_step;
         slope <= slope + slope_step;
@@ -557,13 +622,14 @@ module kd_eq_pilot
 
   // Walk the kept pilots once the fit is known
   assign noise_issue = enable && state == ST_NOISE;
+  assign error_slope = loop ? loop_slope_step : slope_step;
 
   always_comb begin
     error_angle = '0;
     for (int slot = 0; slot < DATA_PILOTS; slot++) begin
       if (noise_slot == SLOT_W'(slot)) begin
         error_angle = slot_residual[slot] - ANGLE_W'((phase_step + PHASE_ACC_W'(
-            slope_step * PHASE_ACC_W'(slot_subcarrier[slot]))) >>> (PHASE_ACC_W - ANGLE_W));
+            error_slope * PHASE_ACC_W'(slot_subcarrier[slot]))) >>> (PHASE_ACC_W - ANGLE_W));
       end
     end
   end
@@ -632,14 +698,23 @@ module kd_eq_pilot
     logic [ENERGY_W-1:0] term;
     logic [ENERGY_W-1:0] step;
     term = (term_q4 > TERM_W'({ENERGY_W{1'b1}})) ? '1 : ENERGY_W'(term_q4);
-    step = ENERGY_W'(count - 1'b1) *
-        ENERGY_W'(smoothing ? TRAVELING_EXCESS_SMOOTHED : TRAVELING_EXCESS);
+    if (narrow) begin
+      step = ENERGY_W'(DOF_STEP_1MHZ) *
+          ENERGY_W'(smoothing ? TRAVELING_EXCESS_SMOOTHED_1MHZ : TRAVELING_EXCESS_1MHZ);
+    end else begin
+      step = ENERGY_W'(count - 1'b1) *
+          ENERGY_W'(smoothing ? TRAVELING_EXCESS_SMOOTHED : TRAVELING_EXCESS);
+    end
     if (!rst_n || flush) begin
       energy <= '0;
       excess <= '0;
       dof <= '0;
     end else if (enable) begin
-      if (start && state == ST_IDLE && (start_sig || start_first_data)) begin
+      if (start && state == ST_IDLE && start_first_data && start_size_log2 == 4'd5) begin
+        energy <= ENERGY_PRIOR_1MHZ;
+        excess <= '0;
+        dof <= DOF_PRIOR_1MHZ;
+      end else if (start && state == ST_IDLE && (start_sig || start_first_data)) begin
         energy <= '0;
         excess <= '0;
         dof <= '0;
@@ -647,7 +722,10 @@ module kd_eq_pilot
         if (noise_track[3]) begin
           energy <= (energy > ~term) ? '1 : energy + term;
         end
-        if (state == ST_UPDATE && !sig && dof < ~DOF_W'(8)) begin
+        if (state == ST_UPDATE && !sig && narrow && dof < DOF_LIMIT_1MHZ) begin
+          dof <= dof + DOF_STEP_1MHZ;
+          if (traveling) excess <= excess + step;
+        end else if (state == ST_UPDATE && !sig && !narrow && dof < ~DOF_W'(8)) begin
           dof <= dof + DOF_W'(count) - DOF_W'(1);
           if (traveling) excess <= excess + step;
         end
@@ -660,10 +738,12 @@ module kd_eq_pilot
   assign energy_net = (energy - excess > (energy >> 3) && energy > excess) ? energy - excess :
       (energy >> 3);
 
-  // Scale, Q8.8, is the expected pilot energy over the measured one
+  // Scale, Q8.8, is the expected pilot energy over the measured one, with the degrees of freedom
+  // in eighths at 1 MHz
   always_ff @(posedge clk) begin
     logic [SCALE_PRODUCT_W-1:0] product;
     logic [SCALE_PRODUCT_W-1:0] shifted;
+    logic [RECIP_EXP_W-1:0] scale_shift;
     if (!rst_n || flush) begin
       scale <= SCALE_W'(256);
     end else if (enable) begin
@@ -672,10 +752,11 @@ module kd_eq_pilot
       end else if (state == ST_SCALE_RECIP && recip_valid) begin
         product = SCALE_PRODUCT_W'(dof) * SCALE_PRODUCT_W'(NOISE_UNIT) *
             SCALE_PRODUCT_W'(recip_mantissa);
-        if (recip_exponent < RECIP_EXP_W'(5)) begin
+        scale_shift = narrow ? RECIP_EXP_W'(2) : RECIP_EXP_W'(5);
+        if (recip_exponent < scale_shift) begin
           shifted = (product == '0) ? '0 : '1;
         end else begin
-          shifted = product >> (recip_exponent - RECIP_EXP_W'(5));
+          shifted = product >> (recip_exponent - scale_shift);
         end
         scale <= (shifted > SCALE_PRODUCT_W'({SCALE_W{1'b1}})) ? '1 : SCALE_W'(shifted);
       end
@@ -685,9 +766,11 @@ module kd_eq_pilot
   // Slope drift per symbol gives the sampling offset
   always_ff @(posedge clk) begin
     if (enable && state == ST_SCALE && first_data) begin
-      first_slope <= slope;
+      first_slope <= narrow ? measured_slope : slope;
     end
   end
+
+  assign last_slope = narrow ? measured_slope : slope;
 
   always_ff @(posedge clk) begin
     logic signed [SFO_PRODUCT_W-1:0] product;
@@ -697,7 +780,8 @@ module kd_eq_pilot
     end else if (enable && state == ST_SCALE && last_data && n_sym <= NSYM_W'(1)) begin
       sfo <= '0;
     end else if (enable && state == ST_DRIFT_RECIP && recip_valid) begin
-      product = SFO_PRODUCT_W'(first_slope - slope) * $signed({1'b0, sgi ? SFO_SHORT : SFO_NORMAL});
+      product = SFO_PRODUCT_W'(first_slope - last_slope) *
+          $signed({1'b0, sgi ? SFO_SHORT : SFO_NORMAL});
       product = product * $signed({1'b0, recip_mantissa});
       drift = product >>> (23 + int'(recip_exponent));
       sfo <= (drift > SFO_PRODUCT_W'(32767)) ? SFO_W'(32767) :

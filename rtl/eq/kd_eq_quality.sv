@@ -21,6 +21,7 @@ module kd_eq_quality
     // Fitted symbol
     input logic                      applying,
     input logic                      fit_sig,
+    input logic                      fit_narrow,
     input kd_sym_tag_t               fit_tag,
     input logic        [ NSYM_W-1:0] n_sym,
     input logic                      long_format,
@@ -65,7 +66,7 @@ module kd_eq_quality
       status.quality_valid <= 1'b0;
       if (applying && fit_tag.sym == SYM_SIG2) begin
         status.format_valid <= 1'b1;
-        status.format <= long_format ? FMT_LONG : FMT_SHORT;
+        status.format <= fit_narrow ? FMT_1M : long_format ? FMT_LONG : FMT_SHORT;
         status.tag <= fit_tag.tag;
       end
       if (applying && last_data) begin

@@ -161,17 +161,19 @@ module kd_eq_reorder
       pilot_count <= start_pilot_count;
       modulation <= start_modulation;
       tag <= start_tag;
-      if (start_sig) begin
+      if (start_sig && start_size_log2 != 4'd5) begin
         rows <= 8'd3;
         columns <= 8'd16;
         copies_log2 <= (start_size_log2 == 4'd6) ? 2'd0 : (start_size_log2 == 4'd7) ? 2'd1 : 2'd2;
       end else begin
         copies_log2 <= 2'd0;
         rows <= 8'(tones_per_column(
-            start_size_log2 == 4'd6 ? BW_2MHZ : start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
+            start_size_log2 == 4'd5 ? BW_1MHZ : start_size_log2 == 4'd6 ? BW_2MHZ :
+            start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
         ));
         columns <= 8'(n_columns(
-            start_size_log2 == 4'd6 ? BW_2MHZ : start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
+            start_size_log2 == 4'd5 ? BW_1MHZ : start_size_log2 == 4'd6 ? BW_2MHZ :
+            start_size_log2 == 4'd7 ? BW_4MHZ : BW_8MHZ
         ));
       end
     end
@@ -244,9 +246,9 @@ module kd_eq_reorder
     end
   end
 
-  // Map the tone to its subcarrier
+  // Map the tone to its subcarrier. A 1 MHz SIG symbol has the tone plan of the data.
   always_comb begin
-    if (sig) begin
+    if (sig && size_log2 != 4'd5) begin
       case (size_log2)
         4'd7: subcarrier = sig_tone(6'(tone)) + (copy[0] ? 9'sd32 : -9'sd32);
         4'd8: begin
@@ -261,6 +263,9 @@ module kd_eq_reorder
       endcase
     end else begin
       case (size_log2)
+        4'd5:
+        subcarrier = (used_index < 9'd13) ? $signed(used_index) - 9'sd13 :
+            $signed(used_index) - 9'sd12;
         4'd6:
         subcarrier = (used_index < 9'd28) ? $signed(used_index) - 9'sd28 :
             $signed(used_index) - 9'sd27;

@@ -27,6 +27,7 @@ module kd_eq_rotation
     input logic                          queue_fit,
     input kd_sym_e                       fit_symbol,
     input logic signed [PHASE_ACC_W-1:0] fit_phase,
+    input logic                          fit_narrow,
 
     // Test result, latched when the symbol is queued for pass 2
     output logic long_format,
@@ -85,8 +86,9 @@ module kd_eq_rotation
     endcase
   endfunction
 
-  assign symbol_start = enable && tone_valid && tone_first &&
-      (tone_symbol == SYM_SIG1 || tone_symbol == SYM_SIG2 || tone_symbol == SYM_DATA);
+  assign symbol_start = enable && tone_valid && tone_first && (is_sig_symbol(
+      tone_symbol
+  ) || tone_symbol == SYM_DATA);
 
   // Sum the squares of the SIG data tones, weighted by their CSI
   assign sig_weight = csi_saturated(scaled_csi);
@@ -148,11 +150,12 @@ module kd_eq_rotation
     rotation_long = real_excess > 0;
   end
 
-  // Latch the decision with the queued symbol
+  // Latch the decision with the queued symbol. Every 1 MHz SIG symbol is BPSK.
   always_ff @(posedge clk) begin
     if (queue_fit) begin
-      quarter_turn <= (fit_symbol == SYM_SIG1) || (fit_symbol == SYM_SIG2 && !rotation_long);
-      long_format  <= rotation_long;
+      quarter_turn <= !fit_narrow &&
+          ((fit_symbol == SYM_SIG1) || (fit_symbol == SYM_SIG2 && !rotation_long));
+      long_format <= !fit_narrow && rotation_long;
     end
   end
 

@@ -97,6 +97,7 @@ module kd_eq_schedule
   };
 
   // Pilot rotation Psi per width, bit j set where Psi_j = -1
+  localparam logic [7:0] PSI_1MHZ = 8'b0000_0010;
   localparam logic [7:0] PSI_2MHZ = 8'b0000_1000;
   localparam logic [7:0] PSI_4MHZ = 8'b0001_1000;
   localparam logic [7:0] PSI_8MHZ = 8'b0001_1000;
@@ -115,6 +116,9 @@ module kd_eq_schedule
   logic                           fit_busy;
   logic        [             3:0] psi_phase;
   logic        [             6:0] polarity_index;
+  logic        [             3:0] sequence_phase;
+  logic        [             6:0] sequence_index;
+  logic                           narrow;
   logic        [TP_PATTERN_W-1:0] pattern_index;
   logic        [  TP_PATTERN_W:0] pattern_count;
   logic signed [SUBCARRIER_W-1:0] pattern_pilot  [DATA_PILOTS];
@@ -132,6 +136,7 @@ module kd_eq_schedule
     table_4mhz = '{-9'sd53, -9'sd25, -9'sd11, 9'sd11, 9'sd25, 9'sd53, 9'sd0, 9'sd0};
     table_8mhz = '{-9'sd103, -9'sd75, -9'sd39, -9'sd11, 9'sd11, 9'sd39, 9'sd75, 9'sd103};
     case (size_log2)
+      4'd5: return index[0] ? 9'sd7 : -9'sd7;
       4'd6: return table_2mhz[index[1:0]];
       4'd7: return table_4mhz[index];
       default: return table_8mhz[index];
@@ -141,6 +146,7 @@ module kd_eq_schedule
   function automatic logic [8:0] used_index(logic [3:0] size_log2,
                                             logic signed [SUBCARRIER_W-1:0] subcarrier);
     case (size_log2)
+      4'd5: return 9'(subcarrier + ((subcarrier < 0) ? 9'sd13 : 9'sd12));
       4'd6: return 9'(subcarrier + ((subcarrier < 0) ? 9'sd28 : 9'sd27));
       4'd7: return 9'(subcarrier + ((subcarrier < 0) ? 9'sd58 : 9'sd55));
       default: return 9'(subcarrier + ((subcarrier < 0) ? 9'sd122 : 9'sd119));
@@ -148,8 +154,7 @@ module kd_eq_schedule
   endfunction
 
   // Decode the input tones
-  assign accept = enable && tone_valid &&
-      (tone_symbol == SYM_SIG1 || tone_symbol == SYM_SIG2 || tone_symbol == SYM_DATA);
+  assign accept = enable && tone_valid && (is_sig_symbol(tone_symbol) || tone_symbol == SYM_DATA);
   assign ppdu_start = accept && tone_first && tone_symbol == SYM_SIG1;
 
   // Note the SIG result of this PPDU, data pilots depend on it
@@ -204,13 +209,15 @@ module kd_eq_schedule
   assign fit_traveling = !fit_sig && sig_traveling;
   assign fit_last_data = !fit_sig && NSYM_W'(fit_tag.data_index) == sig_n_sym - 1'b1;
   assign fit_first_data = !fit_sig && fit_tag.data_index == '0;
+  assign narrow = fit_size_log2 == 4'd5;
   assign fit_restart = fit_tag.sym == SYM_SIG1 ||
-      (fit_tag.sym == SYM_DATA && fit_tag.data_index == '0 && format == FMT_LONG);
+      (fit_tag.sym == SYM_DATA && fit_tag.data_index == '0 && (format == FMT_LONG || narrow));
   assign pilot_start = enable && state == ST_WAIT && (fit_sig || context_known);
 
   // Step the pilot sequences after each data symbol
   always_comb begin
     case (fit_size_log2)
+      4'd5: pilot_count = 4'd2;
       4'd6: pilot_count = 4'd4;
       4'd7: pilot_count = 4'd6;
       default: pilot_count = 4'd8;
@@ -245,6 +252,7 @@ module kd_eq_schedule
   // Prefetch the next traveling-pilot pattern between symbols
   always_comb begin
     case (fit_size_log2)
+      4'd5: pattern_count = tables.tp_count[width_index(BW_1MHZ)];
       4'd6: pattern_count = tables.tp_count[0];
       4'd7: pattern_count = tables.tp_count[1];
       default: pattern_count = tables.tp_count[2];
@@ -252,7 +260,7 @@ module kd_eq_schedule
   end
 
   assign tables.tp_read = enable && !input_valid && !accept;
-  assign tables.tp_bw = (fit_size_log2 == 4'd6) ? BW_2MHZ :
+  assign tables.tp_bw = narrow ? BW_1MHZ : (fit_size_log2 == 4'd6) ? BW_2MHZ :
       (fit_size_log2 == 4'd7) ? BW_4MHZ : BW_8MHZ;
   assign tables.tp_pattern = pattern_index;
 
@@ -272,6 +280,27 @@ module kd_eq_schedule
     end
   end
 
+  // Index the sequences at 1 MHz by the six SIG symbols, p_i for SIG symbol i and p_(n+6) for
+  // data symbol n
+  always_comb begin
+    sequence_phase = psi_phase;
+    sequence_index = polarity_index;
+    if (narrow) begin
+      sequence_index = (polarity_index >= 7'd123) ? polarity_index - 7'd123 : polarity_index + 7'd4;
+      if (fit_sig) begin
+        case (fit_tag.sym)
+          SYM_SIG1: sequence_index = 7'd0;
+          SYM_SIG2: sequence_index = 7'd1;
+          SYM_SIG3: sequence_index = 7'd2;
+          SYM_SIG4: sequence_index = 7'd3;
+          SYM_SIG5: sequence_index = 7'd4;
+          default:  sequence_index = 7'd5;
+        endcase
+        sequence_phase = {3'b000, sequence_index[0]};
+      end
+    end
+  end
+
   // Pilot positions and values P_n p_(n+2) of the data symbol
   always_comb begin
     for (int pilot = 0; pilot < DATA_PILOTS; pilot++) begin
@@ -279,14 +308,15 @@ module kd_eq_schedule
       logic psi_negative;
       data_pilot[pilot] = fit_traveling ? pattern_pilot[pilot] :
           fixed_pilot(fit_size_log2, 3'(pilot));
-      rotation = psi_phase + 4'(pilot);
+      rotation = sequence_phase + 4'(pilot);
       if (rotation >= pilot_count) rotation = rotation - pilot_count;
       case (fit_size_log2)
+        4'd5: psi_negative = PSI_1MHZ[rotation[2:0]];
         4'd6: psi_negative = PSI_2MHZ[rotation[2:0]];
         4'd7: psi_negative = PSI_4MHZ[rotation[2:0]];
         default: psi_negative = PSI_8MHZ[rotation[2:0]];
       endcase
-      data_negative[pilot] = psi_negative ^ POLARITY[polarity_index];
+      data_negative[pilot] = psi_negative ^ POLARITY[sequence_index];
     end
   end
 
