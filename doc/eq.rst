@@ -3,9 +3,8 @@ Equalizer
 
 ``kd_eq`` equalizes the SIG and data symbols with the weights of ``kd_chest``, tracks the pilot
 phase, estimates the noise from the pilot residuals and hands tones to the demapper in
-interleaver column order. It takes FFT tones tagged SIG1, SIG2 and DATA. It does not take
-1 MHz symbols yet (SIG3 to SIG6 and 32-point data), and ``doc/known_issues.rst`` lists what is
-missing.
+interleaver column order. It takes FFT tones tagged SIG1 to SIG6 and DATA. SIG3 to SIG6 occur
+at 1 MHz only, and the 1 MHz differences are described under 1 MHz below.
 
 Pass 1
 ------
@@ -184,15 +183,54 @@ the fit request and the state strobes of ``kd_eq_schedule``, the read data of th
 weight and pattern reads, and ``unit.idle``. Each stage decodes the start of a symbol from the tone
 port itself, so that no start strobe passes through another stage.
 
+1 MHz
+-----
+
+A 32-point symbol selects the 1 MHz mode. The width follows from the symbol size, so no
+configuration is read. The 24 data tones and the pilots at -7 and 7 use the same tone buffer,
+pass 1 and pass 2 as the other widths.
+
+Each of the six SIG symbols is corrected by its common phase only, the angle of the
+CSI-weighted pilot sum with pilot values p_i on tone -7 and -p_i on tone 7 for SIG symbol i
+(signs swapped for odd i). No rotation test is made and no quarter turn is applied, because
+every 1 MHz SIG symbol is BPSK. ``status.format`` reports FMT_1M after SIG2. Pass 2 reads a SIG
+symbol like a data symbol, in the order of the 1 MHz interleaver (rho = 3 and 8 columns).
+
+Data symbol n carries p_(n+6) on tone -7 and -p_(n+6) on tone 7 for even n, with the signs
+swapped for odd n. With two pilots the affine fit is exactly determined, so it cannot be trusted
+for the slope of a single symbol. The fit is solved as at the other widths, and then:
+
+* the slope moves by one eighth of the fitted slope step, which makes a first-order loop filter
+  across symbols,
+* the common phase is solved again through the CSI-weighted centroid of the two pilots against
+  that slope, (sum_phi - slope * sum_k) / sum_weight, with a second pass through the shared
+  reciprocal.
+
+The first data symbol starts from a phase and slope of zero, as in the model. The 24-bit slope
+accumulator covers the slope of a 684-symbol PPDU at 25 ppm (about 1.75 rad at tone 13) many
+times over. The loop lags a constant drift by about eight symbols of slope change, so
+``sfo`` is taken from the unfiltered slopes (the slope before the update plus the fitted step)
+of the first and last data symbols.
+
+The noise update uses the errors of both pilots against the reduced fit. The two radial parts
+are left in full and the arc parts keep (1 - 1/8)^2 / 2 of their energy, so a symbol adds 11/8
+complex degrees of freedom, counted in eighths. The sums start from the LTF1 estimate as four
+such symbols of noise at the LTF level, so a short PPDU still has a scale near 1. With
+traveling pilots the estimate's share of the LTF noise is 1/4 for four averaged symbols (6/64
+when smoothed).
+
+Traveling pilots use pattern n mod 13 of the table row ``width_index(BW_1MHZ)``, and pass 2 skips
+the two current pilots when it maps data tones to bins.
+
 Testbench
 ---------
 
 ``dv/unit/eq/tb_eq.sv`` runs ``kd_chest`` and ``kd_eq`` on FFT-domain tones written by
 ``dv/unit/eq/gen.py``, with random backpressure on ``out``. Each case has its own instance, and
 all run at once. The tones carry a channel (three taps unless stated), a timing error, a phase
-drift of 0.05 rad per data symbol, the phase slope of a -50 ppm sampling offset unless stated,
-and noise. The SIG is
-reported 400 cycles after SIG2.
+drift of 0.05 rad per data symbol unless stated, the phase slope of a -50 ppm sampling offset
+unless stated, and noise. The SIG is reported 400 cycles after its last symbol (SIG2, or SIG6 at
+1 MHz).
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +274,17 @@ reported 400 cycles after SIG2.
    * - ``w2_faded_sig_pilot``
      - 2 MHz, the channel on pilot 7 lowered by 8 dB and the value of that pilot turned by
        3 rad in both SIG symbols
+   * - ``w1_clean``
+     - 1 MHz, one chain, six SIG symbols and 16 data symbols, no sampling offset, SNR about
+       50 dB
+   * - ``w1_sfo_mrc``
+     - 1 MHz, two chains, 40 data symbols, +25 ppm, a phase drift of 0.2 rad per data symbol,
+       noise 30 dB below a unit tone
+   * - ``w1_traveling``
+     - 1 MHz, one chain, 30 data symbols with traveling pilots, noise 30 dB below a unit tone
+   * - ``w1_long``
+     - 1 MHz, one chain, 684 data symbols (the longest PPDU) with traveling pilots, -25 ppm,
+       noise 30 dB below a unit tone
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on

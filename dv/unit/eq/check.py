@@ -113,8 +113,9 @@ def check(out_dir, name):
         failures += fail(name, "SIG decisions")
 
     # Common phase of each SIG symbol against the model's, the angle of the weighted pilot sum
-    if len(sig_phase) != 2:
-        failures += fail(name, f"SIG phase compared on {len(sig_phase)} SIG symbols, expected 2")
+    if len(sig_phase) != limits["sig_symbols"]:
+        failures += fail(name, f"SIG phase compared on {len(sig_phase)} SIG symbols, expected "
+                         f"{limits['sig_symbols']}")
     for symbol, product in sorted(sig_phase.items()):
         difference = float(np.degrees(np.angle(product)))
         print(f"check: {name}: SIG symbol {symbol} common phase against the model's rule "
@@ -153,8 +154,8 @@ def check(out_dir, name):
     if offsets != [limits["offset"]]:
         failures += fail(name, "timing offset")
     formats = [value[0] for value in status["format"]]
-    print(f"check: {name}: format {formats}, expected {int(limits['long'])}")
-    if formats != [int(limits["long"])]:
+    print(f"check: {name}: format {formats}, expected {limits['format']}")
+    if formats != [limits["format"]]:
         failures += fail(name, "format")
 
     # The quantization floor adds to the noise that the pilots measure

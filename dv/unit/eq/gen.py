@@ -10,7 +10,10 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 from kdmodel import phy, rx, tables  # noqa: E402
 
-SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA": 7}
+SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA": 7, "LTF1C": 8,
+       "LTF1D": 9}
+SIG_SYM_1MHZ = (2, 3, 10, 11, 12, 13)
+FORMAT = {"short": 0, "long": 1, "1m": 2}
 
 # Bench cases: width, chains, format, timing error in samples, data symbols, noise power of the
 # training and SIG symbols, noise power of the data symbols (the same unless given), sampling
@@ -55,8 +58,20 @@ CASES = (
      "n_data": 16, "noise": 1e-2, "seed": 16, "traveling": True, "sig_smoothing": True},
     {"name": "w2_faded_sig_pilot", "width": 2, "chains": 1, "fmt": "short", "error": 0.7,
      "n_data": 6, "noise": 1e-4, "seed": 17, "faded_pilot": (7, 0.4, 3.0)},
+    {"name": "w1_clean", "width": 1, "chains": 1, "fmt": "1m", "error": 1.3, "n_data": 16,
+     "noise": 8e-6, "seed": 18, "sfo_ppm": 0.0},
+    {"name": "w1_sfo_mrc", "width": 1, "chains": 2, "fmt": "1m", "error": -2.2, "n_data": 40,
+     "noise": 1e-3, "seed": 19, "sfo_ppm": 25.0, "drift": 0.2},
+    {"name": "w1_traveling", "width": 1, "chains": 1, "fmt": "1m", "error": 0.4, "n_data": 30,
+     "noise": 1e-3, "seed": 20, "traveling": True},
+    {"name": "w1_long", "width": 1, "chains": 1, "fmt": "1m", "error": 0.9, "n_data": 684,
+     "noise": 1e-3, "seed": 21, "traveling": True, "sfo_ppm": -25.0},
 )
 SFO_PPM = -50.0
+PHASE_DRIFT = 0.05
+# Degrees of freedom of the 1 MHz noise rule, in complex units
+DOF_STEP_1MHZ = 11 / 8
+DOF_PRIOR_1MHZ = 4 * DOF_STEP_1MHZ
 TABLES = tables.load()
 
 AMPLITUDE = 1500.0
@@ -82,6 +97,15 @@ def channel(rng, plan, chains, taps, faded=None):
     return out
 
 
+def sig_tones_1mhz(plan, rng, index):
+    bits = rng.integers(0, 2, 24)
+    values = 2.0 * bits - 1.0
+    data = [k for k in plan.used if k not in plan.pilots]
+    tones = dict(zip(data, values))
+    tones.update(zip(plan.pilots, phy.sig_1mhz_pilots(index)))
+    return tones, bits
+
+
 def sig_tones(plan, rng, rotation, faded=None):
     bits = rng.integers(0, 2, 48)
     values = (2.0 * bits - 1.0) * rotation
@@ -97,7 +121,7 @@ def sig_tones(plan, rng, rotation, faded=None):
 
 
 def data_tones(plan, rng, n, traveling):
-    pilots = TABLES.pilots(phy.WIDTH_CODE[plan.width], n) if traveling else plan.pilots
+    pilots = TABLES.pilots(phy.TABLE_INDEX[plan.width], n) if traveling else plan.pilots
     data = [k for k in plan.used if k not in pilots]
     values = QPSK[rng.integers(0, 4, len(data))]
     tones = dict(zip(data, values))
@@ -119,37 +143,64 @@ def smooth(plan, channel):
     return out * np.exp(-2j * np.pi * np.array(used) * (n_fft / 16) / n_fft)[:, None]
 
 
-def reference(case, plan, training, shift, symbols):
-    """The model's floating-point equalizer on the same quantized tones: its EVM, and the noise
-    scale and SNR that the rule of doc/eq.rst gives on its pilots."""
+def estimate(case, plan, training, shift):
+    """The estimator's chain weights, unsmoothed channel and LTF noise on the same tones. At
+    1 MHz the A/B average is turned by the offset and averaged with LTF1C and LTF1D, and the
+    noise is the difference energy of both pairs over 4 U."""
     receiver = rx.Receiver(rx.RxConfig(width=case["width"]), TABLES)
     n_fft = plan.n_fft
     used = np.array(plan.used)
     ltf_values = np.array([plan.ltf[k] for k in plan.used])[:, None]
-    first, second = (spectrum[used % n_fft] for spectrum in training)
-    receiver.chain_weight = receiver._chain_weights(first, second)
-    quiet = np.min(np.sum(np.abs(first - second) ** 2, axis=0)) / (2 * len(used))
+    spectra = [spectrum[used % n_fft] for spectrum in training]
+    first, second = spectra[:2]
     channel = 0.5 * (first + second) / ltf_values
     channel = channel * np.exp(2j * np.pi * used * shift / n_fft)[:, None]
+    if len(spectra) == 4:
+        third, fourth = spectra[2:]
+        difference = (np.sum(np.abs(first - second) ** 2, axis=0)
+                      + np.sum(np.abs(third - fourth) ** 2, axis=0))
+        difference = np.where(difference > 0, difference, 1.0)
+        receiver.chain_weight = difference.min() / difference
+        quiet = difference.min() / (4 * len(used))
+        channel = 0.5 * (channel + 0.5 * (third + fourth) / ltf_values)
+    else:
+        receiver.chain_weight = receiver._chain_weights(first, second)
+        quiet = np.min(np.sum(np.abs(first - second) ** 2, axis=0)) / (2 * len(used))
+    return receiver, channel, quiet
+
+
+def reference(case, plan, training, shift, symbols):
+    """The model's floating-point equalizer on the same quantized tones: its EVM, and the noise
+    scale and SNR that the rule of doc/eq.rst gives on its pilots."""
+    receiver, channel, quiet = estimate(case, plan, training, shift)
     smoothing = case.get("smoothing", False)
     if smoothing:
         channel = smooth(plan, channel)
     traveling = case.get("traveling", False)
     amplitude = 1.5 if traveling else 1.0
-    excess_per_dof = (amplitude ** 2 - 1) * 0.5 * (6.0 / 16.0 if smoothing else 1.0)
-    width_code = phy.WIDTH_CODE[plan.width]
+    narrow = plan.width == 1
+    share = 0.25 if narrow else 0.5
+    excess_per_dof = (amplitude ** 2 - 1) * share * (6.0 / 16.0 if smoothing else 1.0)
+    width_code = phy.TABLE_INDEX[plan.width]
     q = np.zeros(2)
     errors = []
     csi = []
-    energy = 0.0
-    dof = 0
+    # At 1 MHz the LTF noise enters as four symbols of 11/8 degrees of freedom each
+    energy = DOF_PRIOR_1MHZ if narrow else 0.0
+    dof = DOF_PRIOR_1MHZ if narrow else 0
     for index, (spectrum, values) in enumerate(symbols):
         pilots = np.array(TABLES.pilots(width_code, index) if traveling else plan.pilots)
         reference_values = phy.pilot_values(plan, index, traveling)
         observed, weights = receiver._combine(spectrum, pilots, channel)
         phases = np.angle(observed / reference_values * np.exp(-1j * (q[0] + q[1] * pilots)))
         design = np.stack((np.ones(len(pilots)), pilots), axis=1) * np.sqrt(weights)[:, None]
-        q = q + np.linalg.lstsq(design, phases * np.sqrt(weights), rcond=None)[0]
+        fit = np.linalg.lstsq(design, phases * np.sqrt(weights), rcond=None)[0]
+        if narrow:
+            common = np.sum(phases * weights) / np.sum(weights)
+            centroid = np.sum(pilots * weights) / np.sum(weights)
+            fit = np.array([common - fit[1] * rx.SLOPE_LOOP_GAIN * centroid,
+                            fit[1] * rx.SLOPE_LOOP_GAIN])
+        q = q + fit
         pilot_set = set(pilots.tolist())
         data = np.array([k for k in plan.used if k not in pilot_set])
         equalized, data_weights = receiver._combine(spectrum, data, channel)
@@ -162,8 +213,8 @@ def reference(case, plan, training, shift, symbols):
         radial = np.abs(turned) - amplitude
         arc = np.abs(turned) * angle
         energy += np.sum((radial ** 2 + arc ** 2) * weights / quiet)
-        dof += len(pilots) - 1
-    net = max(energy - excess_per_dof * dof, energy / 8)
+        dof += DOF_STEP_1MHZ if narrow else len(pilots) - 1
+    net = max(energy - excess_per_dof * (dof - (DOF_PRIOR_1MHZ if narrow else 0)), energy / 8)
     scale = dof / net
     return {
         "model_evm_db": 10 * np.log10(np.mean(np.concatenate(errors))),
@@ -175,18 +226,18 @@ def reference(case, plan, training, shift, symbols):
 def sig_reference(case, plan, training, shift, spectra):
     """The model's SIG equalizer on the same quantized tones, with the unsmoothed estimate that
     the SIG symbols see. Its common phase is the angle of the CSI-weighted pilot sum."""
-    receiver = rx.Receiver(rx.RxConfig(width=case["width"]), TABLES)
-    n_fft = plan.n_fft
-    used = np.array(plan.used)
-    ltf_values = np.array([plan.ltf[k] for k in plan.used])[:, None]
-    first, second = (spectrum[used % n_fft] for spectrum in training)
-    receiver.chain_weight = receiver._chain_weights(first, second)
-    channel = 0.5 * (first + second) / ltf_values
-    channel = channel * np.exp(2j * np.pi * used * shift / n_fft)[:, None]
+    receiver, channel, _ = estimate(case, plan, training, shift)
     out = []
     for index, (spectrum, turned) in enumerate(spectra):
-        values, _ = receiver._sig_equalize(spectrum, channel, index)
-        out.append(values * (-1j if turned else 1.0))
+        if plan.width == 1:
+            data = [k for k in plan.used if k not in plan.pilots]
+            values, _ = receiver._combine(spectrum, data, channel)
+            pilots, pilot_weights = receiver._combine(spectrum, list(plan.pilots), channel)
+            pilot_sum = np.sum(pilots * pilot_weights * phy.sig_1mhz_pilots(index))
+            out.append(values * np.exp(-1j * np.angle(pilot_sum)))
+        else:
+            values, _ = receiver._sig_equalize(spectrum, channel, index)
+            out.append(values * (-1j if turned else 1.0))
     return out
 
 
@@ -209,7 +260,10 @@ def limits(case, plan, responses, pilot_sets, slope_step, noise, equalized_noise
     # pilots - 1 complex degrees of freedom per symbol. The estimate error repeats on every visit
     # of a tone, so that part averages over the distinct pilot tones only. The traveling-pilot
     # correction is taken off with the LTF noise, known to 1/sqrt(used tones).
-    pilot_dof = n_data * (len(pilot_sets[0]) - 1)
+    if plan.width == 1:
+        pilot_dof = n_data * DOF_STEP_1MHZ + DOF_PRIOR_1MHZ
+    else:
+        pilot_dof = n_data * (len(pilot_sets[0]) - 1)
     distinct = len(set(k for pilots in pilot_sets for k in pilots))
     share = (equalized_noise - case.get("data_noise", noise)) / equalized_noise
     excess = (amplitude ** 2 - 1) * share
@@ -224,7 +278,8 @@ def limits(case, plan, responses, pilot_sets, slope_step, noise, equalized_noise
         "snr_db": 10 * np.log10(snr),
         "noise_tolerance_db": 4 * noise_sigma + 0.5,
         "csi_tolerance_db": 4 * csi_sigma + 0.5,
-        "long": case["fmt"] == "long",
+        "format": FORMAT[case["fmt"]],
+        "sig_symbols": 6 if plan.width == 1 else 2,
     }
 
 
@@ -271,9 +326,11 @@ def build(case, out_dir):
     symbols = []
     lines = []
 
-    # An equalized tone also carries the noise of the estimate: two LTF symbols averaged, and the
-    # (1, 2, 1) / 4 filter keeps 6/16 of that when smoothing is on
-    estimate_share = 0.5 * (6.0 / 16.0 if case.get("smoothing", False) else 1.0)
+    # An equalized tone also carries the noise of the estimate: two LTF symbols averaged (four at
+    # 1 MHz), and the (1, 2, 1) / 4 filter keeps 6/16 of that when smoothing is on
+    narrow = case["width"] == 1
+    estimate_share = (0.25 if narrow else 0.5) * (6.0 / 16.0 if case.get("smoothing", False)
+                                                  else 1.0)
     equalized_noise = data_noise + estimate_share * noise
     expected = []
     ltf = dict(plan.ltf)
@@ -289,25 +346,41 @@ def build(case, out_dir):
     correlation = sum(np.sum(estimate[row[k + 1]] * np.conj(estimate[row[k]]))
                       for k in plan.used if k % 2 == 0 and k + 1 in row)
     offset = -int(np.round(np.angle(correlation) * n_fft / (2 * np.pi) + n_fft / 8))
+    if narrow and offset < -8:
+        offset += 32
     later_delay = -n_fft / 16 + error + offset
     shift = later_delay - ltf_delay
+    if narrow:
+        training += [emit(lines, plan, chains, responses, ltf, SYM[sym], 0, later_delay, 0, 0, rng,
+                          noise, AMPLITUDE) for sym in ("LTF1C", "LTF1D")]
     rotations = (1j, 1j) if case["fmt"] == "short" else (1j, 1.0)
     phase = 0.0
     slope = 0.0
     # The CSI is the combined channel power over the LTF noise. The copies of a SIG tone combine
     # to the sum of their CSI, each copy and the sum saturated.
     sig_csi = []
-    for k in phy.SIG_DATA_TONES:
-        copies = [min(sum(abs(r[offset + k]) ** 2 for r in responses) / noise, CSI_MAX)
-                  for offset in plan.sig_offsets]
-        sig_csi.append(min(sum(copies), CSI_MAX))
+    if narrow:
+        for k in plan.used:
+            if k not in plan.pilots:
+                sig_csi.append(min(sum(abs(r[k]) ** 2 for r in responses) / noise, CSI_MAX))
+    else:
+        for k in phy.SIG_DATA_TONES:
+            copies = [min(sum(abs(r[offset + k]) ** 2 for r in responses) / noise, CSI_MAX)
+                      for offset in plan.sig_offsets]
+            sig_csi.append(min(sum(copies), CSI_MAX))
     sig_spectra = []
+    if narrow:
+        rotations = (1.0,) * 6
     for index, rotation in enumerate(rotations):
-        tones, bits = sig_tones(plan, rng, rotation, faded)
+        if narrow:
+            tones, bits = sig_tones_1mhz(plan, rng, index)
+            sym = SIG_SYM_1MHZ[index]
+        else:
+            tones, bits = sig_tones(plan, rng, rotation, faded)
+            sym = SYM["SIG1"] + index
         phase += 0.03
-        sig_spectra.append((emit(lines, plan, chains, responses, tones, SYM["SIG1"] + index, 0,
-                                 later_delay, phase, 0.0, rng, noise, AMPLITUDE),
-                            rotation == 1j))
+        sig_spectra.append((emit(lines, plan, chains, responses, tones, sym, 0, later_delay, phase,
+                                 0.0, rng, noise, AMPLITUDE), rotation == 1j))
         expected.append(("sig", list(zip([2.0 * b - 1.0 for b in bits], sig_csi))))
     sig_values = iter(sig_reference(case, plan, training, shift, sig_spectra))
     if case["fmt"] == "long":
@@ -318,7 +391,7 @@ def build(case, out_dir):
     for n in range(case["n_data"]):
         tones, values, data, pilots = data_tones(plan, rng, n, traveling)
         pilot_sets.append(list(pilots))
-        phase += 0.05
+        phase += case.get("drift", PHASE_DRIFT)
         slope += slope_step
         symbols.append((emit(lines, plan, chains, responses, tones, SYM["DATA"], n, later_delay, phase,
                              slope, rng, data_noise, AMPLITUDE), values))
@@ -337,14 +410,15 @@ def build(case, out_dir):
     data_index = 0
     for kind, values in expected:
         if kind == "sig":
-            order = [3 * c + b for b in range(3) for c in range(16)]
+            columns = 8 if narrow else 16
+            order = [3 * c + b for b in range(3) for c in range(columns)]
             model = next(sig_values)
             for t in order:
                 value, csi = values[t]
                 rows.append(f"sig {value:.6f} 0 {csi:.3f} {model[t].real:.6f} "
                             f"{model[t].imag:.6f}")
         else:
-            rho = {2: 4, 4: 6, 8: 9}[case["width"]]
+            rho = {1: 3, 2: 4, 4: 6, 8: 9}[case["width"]]
             columns = plan.n_columns
             order = [rho * c + b for b in range(rho) for c in range(columns)]
             for t in order:
@@ -358,7 +432,7 @@ def build(case, out_dir):
     smoothing = case.get("smoothing", False)
     sig_smoothing = case.get("sig_smoothing", smoothing)
     with open(os.path.join(out_dir, f"{case['name']}.config"), "w") as handle:
-        handle.write(f"{chains} {offset} {case['n_data']} {int(case['fmt'] == 'long')} "
+        handle.write(f"{chains} {offset} {case['n_data']} {FORMAT[case['fmt']]} "
                      f"{len(lines)} {int(traveling)} {int(smoothing)} {int(sig_smoothing)}\n")
     with open(os.path.join(out_dir, f"{case['name']}.limits"), "w") as handle:
         json.dump(dict(limits(case, plan, responses, pilot_sets, slope_step, noise,
@@ -372,7 +446,7 @@ def main():
     os.makedirs(out_dir, exist_ok=True)
     print("gen: writing the traveling-pilot patterns of the boot table file")
     with open(os.path.join(out_dir, "tp_patterns.txt"), "w") as handle:
-        for width_code in range(3):
+        for width_code in range(4):
             patterns = TABLES.tp_patterns[width_code]
             handle.write(f"{width_code} {len(patterns)}\n")
             for pattern in patterns:

@@ -34,8 +34,8 @@ module tb_eq_harness
   logic traveling;
   logic smoothing;
   logic sig_smoothing;
-  int   pattern_total [3];
-  int   pattern_table [3] [32][8];
+  int   pattern_total [4];
+  int   pattern_table [4] [32][8];
 
   assign local_rst_n = rst_n && !disturb_reset;
 
@@ -141,7 +141,7 @@ module tb_eq_harness
     int width;
     int total;
     handle = $fopen({build_dir_at_start(), "/tp_patterns.txt"}, "r");
-    for (int row = 0; row < 3; row++) begin
+    for (int row = 0; row < 4; row++) begin
       count = $fscanf(handle, "%d %d", width, total);
       pattern_total[row] = total;
       tables.tp_count[row] = (TP_PATTERN_W + 1)'(total);
@@ -157,7 +157,7 @@ module tb_eq_harness
   always @(posedge clk) begin
     if (tables.tp_read) begin
       for (int pilot = 0; pilot < TP_MAX_PILOTS; pilot++) begin
-        tables.tp_pilot[pilot] <= SUBCARRIER_W'(pattern_table[int'(tables.tp_bw)][tables.tp_pattern][pilot]);
+        tables.tp_pilot[pilot] <= SUBCARRIER_W'(pattern_table[int'(width_index(tables.tp_bw))][tables.tp_pattern][pilot]);
       end
     end
   end
@@ -235,8 +235,9 @@ module tb_eq_harness
       );
       if (fields[3] == 1) begin
         tones.valid <= 1'b0;
-        if (previous_sym == int'(SYM_SIG2)) begin
-          // Report the SIG a decoding time after SIG2, as the SIG parser would
+        if ((previous_sym == int'(SYM_SIG2) && fields[6] != 5) ||
+            previous_sym == int'(SYM_SIG6)) begin
+          // Report the SIG a decoding time after its last symbol, as the SIG parser would
           repeat (SIG_DONE_CYCLES) @(posedge clk);
           sig_result.done <= 1'b1;
           @(posedge clk);
@@ -444,7 +445,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 17;
+  localparam int unsigned CASES = 21;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -725,9 +726,73 @@ module tb_eq;
       .errors(errors[16])
   );
 
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_clean"),
+      .SEED(18),
+      .MODE(0)
+  ) u_case_17 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[17]),
+      .errors(errors[17])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(2),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_sfo_mrc"),
+      .SEED(19),
+      .MODE(0)
+  ) u_case_18 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[18]),
+      .errors(errors[18])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_traveling"),
+      .SEED(20),
+      .MODE(0)
+  ) u_case_19 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[19]),
+      .errors(errors[19])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_long"),
+      .SEED(21),
+      .MODE(0)
+  ) u_case_20 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[20]),
+      .errors(errors[20])
+  );
+
   // Cycle watchdog
   initial begin
-    repeat (400000) @(posedge clk);
+    repeat (1000000) @(posedge clk);
     $fatal(1, "tb_eq: watchdog expired");
   end
 
