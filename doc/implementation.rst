@@ -3359,6 +3359,67 @@ layout, and the station block's hold slack at ``BC`` fell from 15 to 5 ps. Their
 were laid out on commit ``c73d44cf8``, and the only change to their sources since then is the
 reset value of the 2 MHz iteration cap in ``rtl/pkg/kd_pkg.sv``, lowered from 12 to 11.
 
+Blocks after release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fixes after release 1.1 changed the RTL of ``kd_agc`` (start rule, energy detect while
+disabled), ``kd_ctl`` (held back-end configuration, pilot-table port) and ``kd_mpdu`` (start queue,
+A-MPDU address filter). Their five blocks were laid out again by ``make pnr-<block>
+PNR_CORES=4``, one at a time: the ``kd_agc`` and ``kd_mpdu`` blocks on commit ``aadf2ef`` and the
+``kd_ctl`` blocks on ``86c248b``. The 1 MHz modes of the same units are part of these sources.
+Each block was routed with no DRC error and no unrouted net, met setup and hold at ``WC`` and
+``BC``, and was proven equivalent to its RTL.
+
+The first ``kd_ctl`` run routed clean but made no equivalence check, because the reference
+writer found a read past the end of the SIG layout table (the format index has two bits and the
+table three formats). The table is now read and written through a loop over its formats, and the
+second run passed.
+
+.. list-table:: Blocks laid out after release 1.1 (``make pnr-<block>``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Standard cells after layout
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - Equivalence
+   * - ``kd_agc_ap_pnr``
+     - 5,738
+     - 6,716
+     - 5,874.2, 52.9
+     - 5,915.1, 13.2
+     - proven
+   * - ``kd_agc_sta_pnr``
+     - 3,114
+     - 3,740
+     - 5,871.4, 51.3
+     - 5,913.7, 13.6
+     - proven
+   * - ``kd_ctl_ap_pnr``
+     - 11,151
+     - 18,559
+     - 4,841.0, 63.9
+     - 5,413.5, 18.8
+     - proven
+   * - ``kd_ctl_sta_pnr``
+     - 11,175
+     - 18,444
+     - 4,794.2, 56.5
+     - 5,401.7, 14.0
+     - proven
+   * - ``kd_mpdu_pnr``
+     - 5,133
+     - 9,334
+     - 14,710.7, 68.6
+     - 16,647.6, 6.1
+     - proven
+
+No other block was laid out again. Every block reads ``kd_pkg``, whose width, format and symbol
+types grew for 1 MHz, and the blocks of ``kd_det``, ``kd_sync``, ``kd_chest``, ``kd_eq``,
+``kd_demap``, ``kd_dint``, ``kd_vit``, ``kd_sig`` and ``kd_ldpc_handoff`` changed themselves for
+1 MHz and the width check, so ``make pnr-status`` lists every other block as stale.
+
 Blocks after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
