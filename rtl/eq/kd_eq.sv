@@ -85,6 +85,7 @@ module kd_eq
   logic        [             8:0] pending_pilot_used  [DATA_PILOTS];
   logic        [             3:0] pending_pilot_count;
   kd_mod_e                        pending_modulation;
+  logic                           pending_ldpc;
   logic        [     SCALE_W-1:0] pending_scale;
   logic                           pending_scale_known;
   kd_sym_tag_t                    pending_tag;
@@ -182,6 +183,7 @@ module kd_eq
       .sig_traveling(sig_result.ctx.traveling),
       .sig_n_sym(sig_result.ctx.n_sym),
       .sig_modulation(sig_result.ctx.modulation),
+      .sig_ldpc(sig_result.ctx.ldpc),
       .tone_valid(tones.valid),
       .tone_first(tones.first),
       .tone_symbol(tones.tag.sym),
@@ -227,6 +229,7 @@ module kd_eq
       .pending_pilot_used(pending_pilot_used),
       .pending_pilot_count(pending_pilot_count),
       .pending_modulation(pending_modulation),
+      .pending_ldpc(pending_ldpc),
       .pending_scale(pending_scale),
       .pending_scale_known(pending_scale_known),
       .pending_tag(pending_tag),
@@ -290,6 +293,7 @@ module kd_eq
       .start_pilot_used(pending_pilot_used),
       .start_pilot_count(pending_pilot_count),
       .start_modulation(pending_modulation),
+      .start_ldpc(pending_ldpc),
       .start_scale(pending_scale),
       .start_scale_known(pending_scale_known),
       .scale_load(scale_load),

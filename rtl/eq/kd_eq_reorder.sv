@@ -24,6 +24,7 @@ module kd_eq_reorder
     input  logic        [            8:0] start_pilot_used [DATA_PILOTS],
     input  logic        [            3:0] start_pilot_count,
     input  kd_mod_e                       start_modulation,
+    input  logic                          start_ldpc,
     input  logic        [    SCALE_W-1:0] start_scale,
     input  logic                          start_scale_known,
     input  kd_sym_tag_t                   start_tag,
@@ -161,7 +162,13 @@ module kd_eq_reorder
       pilot_count <= start_pilot_count;
       modulation <= start_modulation;
       tag <= start_tag;
-      if (start_sig && start_size_log2 != 4'd5) begin
+      // The LDPC tone mapper at 1 MHz (D_TM 8) differs from the interleaver's column order,
+      // which at the other widths it equals
+      if (start_ldpc && start_size_log2 == 4'd5) begin
+        copies_log2 <= 2'd0;
+        rows <= 8'd8;
+        columns <= 8'd3;
+      end else if (start_sig && start_size_log2 != 4'd5) begin
         rows <= 8'd3;
         columns <= 8'd16;
         copies_log2 <= (start_size_log2 == 4'd6) ? 2'd0 : (start_size_log2 == 4'd7) ? 2'd1 : 2'd2;

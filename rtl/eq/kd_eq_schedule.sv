@@ -20,6 +20,7 @@ module kd_eq_schedule
     input logic                 sig_traveling,
     input logic    [NSYM_W-1:0] sig_n_sym,
     input kd_mod_e              sig_modulation,
+    input logic                 sig_ldpc,
 
     // Tones at the input
     input logic    tone_valid,
@@ -77,6 +78,7 @@ module kd_eq_schedule
     output logic        [            8:0] pending_pilot_used [DATA_PILOTS],
     output logic        [            3:0] pending_pilot_count,
     output kd_mod_e                       pending_modulation,
+    output logic                          pending_ldpc,
     output logic        [    SCALE_W-1:0] pending_scale,
     output logic                          pending_scale_known,
     output kd_sym_tag_t                   pending_tag,
@@ -343,6 +345,7 @@ module kd_eq_schedule
       pending_phase <= fit_phase;
       pending_slope <= fit_slope;
       pending_modulation <= fit_sig ? MOD_BPSK : sig_modulation;
+      pending_ldpc <= !fit_sig && sig_ldpc;
       pending_tag <= fit_tag;
       pending_size_log2 <= fit_size_log2;
       pending_pilot_count <= pilot_count;
