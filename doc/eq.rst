@@ -222,6 +222,10 @@ when smoothed).
 Traveling pilots use pattern n mod 13 of the table row ``width_index(BW_1MHZ)``, and pass 2 skips
 the two current pilots when it maps data tones to bins.
 
+At 2, 4 and 8 MHz the column order of pass 2 is also the order of the LDPC tone mapper, because
+D_TM equals rho there. At 1 MHz D_TM is 8, so for a PPDU whose ``sig_result.ctx.ldpc`` is set,
+pass 2 reads data tone 8 c + b for b = 0 to 7 and c = 0 to 2 instead.
+
 Testbench
 ---------
 
@@ -285,6 +289,9 @@ unless stated, and noise. The SIG is reported 400 cycles after its last symbol (
    * - ``w1_long``
      - 1 MHz, one chain, 684 data symbols (the longest PPDU) with traveling pilots, -25 ppm,
        noise 30 dB below a unit tone
+   * - ``w1_ldpc``
+     - 1 MHz, one chain, 12 data symbols of an LDPC PPDU, expected in the order of the LDPC
+       tone mapper, noise 30 dB below a unit tone
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on

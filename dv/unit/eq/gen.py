@@ -8,7 +8,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
-from kdmodel import phy, rx, tables  # noqa: E402
+from kdmodel import ldpc, phy, rx, tables  # noqa: E402
 
 SYM = {"LTF1A": 0, "LTF1B": 1, "SIG1": 2, "SIG2": 3, "DLTF": 5, "SIGB": 6, "DATA": 7, "LTF1C": 8,
        "LTF1D": 9}
@@ -66,6 +66,8 @@ CASES = (
      "noise": 1e-3, "seed": 20, "traveling": True},
     {"name": "w1_long", "width": 1, "chains": 1, "fmt": "1m", "error": 0.9, "n_data": 684,
      "noise": 1e-3, "seed": 21, "traveling": True, "sfo_ppm": -25.0},
+    {"name": "w1_ldpc", "width": 1, "chains": 1, "fmt": "1m", "error": -0.6, "n_data": 12,
+     "noise": 1e-3, "seed": 22, "ldpc": True},
 )
 SFO_PPM = -50.0
 PHASE_DRIFT = 0.05
@@ -421,6 +423,9 @@ def build(case, out_dir):
             rho = {1: 3, 2: 4, 4: 6, 8: 9}[case["width"]]
             columns = plan.n_columns
             order = [rho * c + b for b in range(rho) for c in range(columns)]
+            if case.get("ldpc", False):
+                # LDPC tone mapper: point k on data tone D_TM (k mod (N_SD / D_TM)) + k D_TM / N_SD
+                order = list(ldpc.tone_map(plan.n_data, ldpc.D_TM[plan.width]))
             for t in order:
                 value, snr, weight = values[t]
                 csi = tone_csi[data_index][t] * CSI_ONE
@@ -433,7 +438,8 @@ def build(case, out_dir):
     sig_smoothing = case.get("sig_smoothing", smoothing)
     with open(os.path.join(out_dir, f"{case['name']}.config"), "w") as handle:
         handle.write(f"{chains} {offset} {case['n_data']} {FORMAT[case['fmt']]} "
-                     f"{len(lines)} {int(traveling)} {int(smoothing)} {int(sig_smoothing)}\n")
+                     f"{len(lines)} {int(traveling)} {int(smoothing)} {int(sig_smoothing)} "
+                     f"{int(case.get('ldpc', False))}\n")
     with open(os.path.join(out_dir, f"{case['name']}.limits"), "w") as handle:
         json.dump(dict(limits(case, plan, responses, pilot_sets, slope_step, noise,
                               equalized_noise),

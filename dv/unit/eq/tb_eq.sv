@@ -34,6 +34,7 @@ module tb_eq_harness
   logic traveling;
   logic smoothing;
   logic sig_smoothing;
+  logic ldpc;
   int   pattern_total [4];
   int   pattern_table [4] [32][8];
 
@@ -304,7 +305,7 @@ module tb_eq_harness
     if (handle == 0) $fatal(1, "tb_eq: no config for %s", CASE_NAME);
     count = $fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d",
         config_chains,
         expected_offset,
         n_data,
@@ -312,12 +313,14 @@ module tb_eq_harness
         tone_count,
         traveling,
         smoothing,
-        sig_smoothing
+        sig_smoothing,
+        ldpc
     );
     $fclose(handle);
     sig_result.ctx.n_sym = NSYM_W'(n_data);
     sig_result.ctx.traveling = traveling;
     sig_result.ctx.smoothing = sig_smoothing;
+    sig_result.ctx.ldpc = ldpc;
     cfg.smoothing_enable = smoothing;
     // Flush and reset disturb the first pass, enable holds disturb the checked second pass
     if (MODE != 0) begin
@@ -445,7 +448,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 21;
+  localparam int unsigned CASES = 22;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -788,6 +791,22 @@ module tb_eq;
       .go(go),
       .finished(finished[20]),
       .errors(errors[20])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_ldpc"),
+      .SEED(22),
+      .MODE(0)
+  ) u_case_21 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[21]),
+      .errors(errors[21])
   );
 
   // Cycle watchdog
