@@ -166,8 +166,6 @@ module kd_eq
       .quarter_turn(quarter_turn)
   );
 
-  assign fit_narrow = fit_size_log2 == 4'd5;
-
   kd_eq_schedule #(
       .MAX_BW(MAX_BW),
       .PHASE_ACC_W(PHASE_ACC_W)
@@ -209,6 +207,7 @@ module kd_eq
       .fit_traveling(fit_traveling),
       .fit_smoothed(fit_smoothed),
       .fit_size_log2(fit_size_log2),
+      .fit_narrow(fit_narrow),
       .pilot_count(pilot_count),
       .data_pilot(data_pilot),
       .data_negative(data_negative),

@@ -54,6 +54,7 @@ module kd_eq_schedule
     output logic                           fit_traveling,
     output logic                           fit_smoothed,
     output logic        [             3:0] fit_size_log2,
+    output logic                           fit_narrow,
     output logic        [             3:0] pilot_count,
     output logic signed [SUBCARRIER_W-1:0] data_pilot    [DATA_PILOTS],
     output logic        [ DATA_PILOTS-1:0] data_negative,
@@ -212,6 +213,7 @@ module kd_eq_schedule
   assign fit_last_data = !fit_sig && NSYM_W'(fit_tag.data_index) == sig_n_sym - 1'b1;
   assign fit_first_data = !fit_sig && fit_tag.data_index == '0;
   assign narrow = fit_size_log2 == 4'd5;
+  assign fit_narrow = narrow;
   assign fit_restart = fit_tag.sym == SYM_SIG1 ||
       (fit_tag.sym == SYM_DATA && fit_tag.data_index == '0 && (format == FMT_LONG || narrow));
   assign pilot_start = enable && state == ST_WAIT && (fit_sig || context_known);

@@ -22,6 +22,7 @@ module kd_eq_rotation_sta_pnr
     input  logic                          queue_fit,
     input  kd_sym_e                       fit_symbol,
     input  logic signed [PHASE_ACC_W-1:0] fit_phase,
+    input  logic                          fit_narrow,
     output logic                          long_format,
     output logic                          quarter_turn
 );
@@ -45,6 +46,7 @@ module kd_eq_rotation_sta_pnr
       .queue_fit(queue_fit),
       .fit_symbol(fit_symbol),
       .fit_phase(fit_phase),
+      .fit_narrow(fit_narrow),
       .long_format(long_format),
       .quarter_turn(quarter_turn)
   );
