@@ -202,9 +202,9 @@ for the slope of a single symbol. The fit is solved as at the other widths, and 
 
 * the slope moves by one eighth of the fitted slope step, which makes a first-order loop filter
   across symbols,
-* the common phase is solved again through the CSI-weighted centroid of the two pilots against
-  that slope, (sum_phi - slope * sum_k) / sum_weight, with a second pass through the shared
-  reciprocal.
+* the common phase step is solved again through the CSI-weighted centroid of the two pilots
+  against that slope step s, as (sum_phi - s * sum_k) / sum_weight, with a second pass through
+  the shared reciprocal.
 
 The first data symbol starts from a phase and slope of zero, as in the model. The 24-bit slope
 accumulator covers the slope of a 684-symbol PPDU at 25 ppm (about 1.75 rad at tone 13) many
