@@ -20,6 +20,7 @@ module kd_eq_schedule
     input logic                 sig_traveling,
     input logic    [NSYM_W-1:0] sig_n_sym,
     input kd_mod_e              sig_modulation,
+    input logic                 sig_ldpc,
 
     // Tones at the input
     input logic    tone_valid,
@@ -53,6 +54,7 @@ module kd_eq_schedule
     output logic                           fit_traveling,
     output logic                           fit_smoothed,
     output logic        [             3:0] fit_size_log2,
+    output logic                           fit_narrow,
     output logic        [             3:0] pilot_count,
     output logic signed [SUBCARRIER_W-1:0] data_pilot    [DATA_PILOTS],
     output logic        [ DATA_PILOTS-1:0] data_negative,
@@ -77,6 +79,7 @@ module kd_eq_schedule
     output logic        [            8:0] pending_pilot_used [DATA_PILOTS],
     output logic        [            3:0] pending_pilot_count,
     output kd_mod_e                       pending_modulation,
+    output logic                          pending_ldpc,
     output logic        [    SCALE_W-1:0] pending_scale,
     output logic                          pending_scale_known,
     output kd_sym_tag_t                   pending_tag,
@@ -210,6 +213,7 @@ module kd_eq_schedule
   assign fit_last_data = !fit_sig && NSYM_W'(fit_tag.data_index) == sig_n_sym - 1'b1;
   assign fit_first_data = !fit_sig && fit_tag.data_index == '0;
   assign narrow = fit_size_log2 == 4'd5;
+  assign fit_narrow = narrow;
   assign fit_restart = fit_tag.sym == SYM_SIG1 ||
       (fit_tag.sym == SYM_DATA && fit_tag.data_index == '0 && (format == FMT_LONG || narrow));
   assign pilot_start = enable && state == ST_WAIT && (fit_sig || context_known);
@@ -343,6 +347,7 @@ module kd_eq_schedule
       pending_phase <= fit_phase;
       pending_slope <= fit_slope;
       pending_modulation <= fit_sig ? MOD_BPSK : sig_modulation;
+      pending_ldpc <= !fit_sig && sig_ldpc;
       pending_tag <= fit_tag;
       pending_size_log2 <= fit_size_log2;
       pending_pilot_count <= pilot_count;
