@@ -100,59 +100,15 @@ Failing tests
        cycles.
    * - ``sim4/sta_rx_en_stop_bcc``
      - The same for the station build.
-   * - ``top/w1_sweep``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_sweep``
-     - 1 MHz receiver path not complete.
    * - ``top/w1_sweep_mcs8_9``
      - 1 MHz receiver path not complete.
-   * - ``top/w1_ldpc_sweep``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_ldpc_sweep``
-     - 1 MHz receiver path not complete.
    * - ``top/w1_ldpc_mcs8_9``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_ampdu_tp``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_ampdu_tp``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_long_mcs10``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_long_mcs10``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_long_mcs10_ldpc``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_long_mcs10_ldpc``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_early_timing``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_early_timing``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_rx_w2_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_rx_w2_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_ampdu_ra``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_ampdu_ra``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_sig_errors``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_sig_errors``
      - 1 MHz receiver path not complete.
    * - ``top/w1_ra_filter``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_ra_filter``
      - 1 MHz receiver path not complete.
    * - ``top/sta_w1_mcs8_unsupported``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_carrier_lost``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_carrier_lost``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_stop_mid_data``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_stop_mid_data``
      - 1 MHz receiver path not complete.
    * - ``top/w1_overflow``
      - 1 MHz receiver path not complete.
