@@ -187,11 +187,12 @@ separates PPDUs by ``seq``.
    * - ``rxv_format``
      - 2
      - ``rxv_sig_valid``
-     - 0 S1G_SHORT, 1 S1G_LONG. The value 2 is kept for S1G_1M.
+     - 0 S1G_SHORT, 1 S1G_LONG, 2 S1G_1M.
    * - ``rxv_bw``
      - 2
      - ``rxv_sig_valid``
-     - SIG bandwidth field: 0 2 MHz, 1 4 MHz, 2 8 MHz, 3 16 MHz.
+     - SIG bandwidth field: 0 2 MHz, 1 4 MHz, 2 8 MHz, 3 16 MHz. An S1G_1M SIG has no such
+       field, and the port reads 0.
    * - ``rxv_mcs``, ``rxv_length``, ``rxv_aggregated``, ``rxv_short_gi``,
        ``rxv_id``, ``rxv_uplink``, ``rxv_smoothing``,
        ``rxv_traveling_pilots``, ``rxv_response``
@@ -420,7 +421,7 @@ the PPDU term of ``cca_busy`` falls between 1 and 4 cycles after the strobe of
 the sample at the computed end.
 
 Energy detect compares the antenna-referred power of the stronger chain,
-measured over half an STF period (8, 16 or 32 samples at 2, 4 and 8 MHz,
+measured over half an STF period (4, 8, 16 or 32 samples at 1, 2, 4 and 8 MHz,
 128 cycles at every width), with the threshold in ``AGC_CFG`` bits [14:8]
 and is updated every 64 cycles. When only noise follows a PPDU,
 ``cca_busy`` therefore falls within 192 cycles of the computed end, provided
