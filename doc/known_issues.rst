@@ -9,44 +9,8 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top/w1_sweep_mcs8_9``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_ldpc_mcs8_9``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_ra_filter``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_ra_filter``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_mcs8_unsupported``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_overflow``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_overflow``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_backpressure``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_reset_mid_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_reset_mid_ppdu``
-     - 1 MHz receiver path not complete.
-   * - ``top/w1_width_change``
-     - 1 MHz receiver path not complete.
-   * - ``top/sta_w1_width_change``
-     - 1 MHz receiver path not complete.
-   * - ``top/random_ap_w1_s1``
-     - 1 MHz receiver path not complete.
-   * - ``top/random_sta_w1_s1``
-     - 1 MHz receiver path not complete.
-   * - ``top/random_ldpc_ap_w1_s1``
-     - 1 MHz receiver path not complete.
-   * - ``top/random_ldpc_sta_w1_s1``
-     - 1 MHz receiver path not complete.
+No test is listed. When a test fails, it is entered here in a table of two columns, the test
+(``top/<name>``, ``sim4/<name>`` or ``unit/<bench>:<case>``) and the reason.
 
 Missed targets and checks not run
 ---------------------------------
@@ -59,9 +23,8 @@ Missed targets and checks not run
      - Reason
    * - 1 MHz LDPC iteration cap
      - The reset value of 11 for the 1 MHz cap of ``LDPC_CFG`` is reasoned from the 2 MHz
-       measurement in ``doc/ldpc.rst`` (1 MHz channels), not measured. The 1 MHz receive
-       path is not complete in this tree, so ``make latency`` has not run at 1 MHz, and a
-       cap of 12 might also meet the 768-cycle limit there.
+       measurement in ``doc/ldpc.rst`` (1 MHz channels), not measured. ``make latency`` has not
+       run at 1 MHz, and a cap of 12 might also meet the 768-cycle limit there.
    * - Latency budget per stage
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
@@ -311,8 +274,8 @@ Weaknesses found by reasoning or by probes
        (``make sensitivity`` was not run). The combiner takes tone i of a repeated symbol as
        coded bit i, which holds only if the equalizer delivers 1 MHz BPSK tones in the
        8-column order and LDPC tones after the D_TM = 8 mapping, and a repeated symbol must
-       arrive whole. The unit benches play that order, but no top-level 1 MHz test has passed
-       through the combiner, because the 1 MHz equalizer is not built yet.
+       arrive whole. The 1 MHz top-level tests pass through it with both codes, on the
+       equalizer's order as it is.
    * - 36-bit SIG in the Viterbi decoder
      - ``kd_vit`` starts every SIG stream at 48 steps and cuts it to 36 at the first beat
        tagged ``SYM_SIG3`` to ``SYM_SIG6``. A 1 MHz SIG whose later symbols carried other tags

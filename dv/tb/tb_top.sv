@@ -2025,7 +2025,7 @@ module tb_top;
     end else if (m_axis_tready !== 1'b1) begin
       if (low_since < 0) low_since = cycle;
       stalled_beats = u_sink.beats;
-      if (drain_counting) finish_drain("tready fell");
+      if (drain_counting) finish_drain("tready fell", 1'b0);
     end else begin
       if (low_since >= 0 && cycle - low_since >= 256) begin
         drain_waiting = waiting_words(cycle - 3);
@@ -2036,15 +2036,16 @@ module tb_top;
       low_since = -1;
       if (drain_counting) begin
         if (m_axis_tvalid === 1'b1) drain_beats++;
-        else finish_drain("tvalid fell");
+        else finish_drain("tvalid fell", 1'b1);
       end
     end
   end
 
-  function automatic void finish_drain(string why);
+  // A fall of tready ends the count with no gap, so only a fall of tvalid can fail it
+  function automatic void finish_drain(string why, bit gap);
     int wanted = drain_waiting + corrupt("drain_rate");
     drain_counting = 1'b0;
-    check(drain_beats >= wanted, "drain_rate",
+    check(!gap || drain_beats >= wanted, "drain_rate",
           $sformatf("%0d beats back to back after the release until %s, %0d words of ended PPDUs were waiting",
                     drain_beats, why, wanted));
     note($sformatf("%0d beats back to back after the release, %0d words of ended PPDUs were waiting", drain_beats,
