@@ -51,7 +51,7 @@ Missed targets and checks not run
        (commit e389405) it passed 162 of 162 in 17 minutes, before
        ``top/reset_sens_mcs0_ppdu0`` was added, so a change that only the
        four-state simulator shows in one of the other tests is found only when
-       it is run again.
+       it is run again. ``make test-sim`` was not run on the RTL after release 1.1.
    * - Conditions the target runs leave out
      - ``make sensitivity`` runs with the gain loop only, not at the manual
        gain, and does not split the LDPC losses by cause. At 2 MHz MCS 0 the
@@ -593,14 +593,18 @@ Features not yet built or not shown
        MHz channel of a 2 MHz or wider channel is not received, because selecting and
        decimating it belongs to the digital front end. At 2 MHz such a PPDU ends unsupported
        by the width check (``top/w2_rx_w1_ppdu``).
-   * - ``kd_eq`` at 1 MHz
-     - Built and run in ``unit/eq`` (``w1_clean``, ``w1_sfo_mrc``, ``w1_traveling``,
-       ``w1_long``, ``w1_ldpc``). Not shown: synthesis of the 1 MHz additions (no
-       ``make synth`` run, so their cells against the 15,000-cell budget are unknown), a
-       1 MHz case with smoothing, and the mutant rows for the new logic.
-   * - Traveling pilots at 4 and 8 MHz
+   * - Closure of the 1 MHz channel
+     - Built in every unit and shown by the 1 MHz top-level tests of both builds and the unit
+       benches. Not run: ``make sensitivity``, ``make latency``, ``make false-detect`` and
+       ``make listen-power`` at 1 MHz (and the 2, 4 and 8 MHz targets again on this RTL), mutant
+       rows on the 1 MHz logic, cover points for the 1 MHz modes (no 1 MHz cover group exists, and
+       S1G_1M PPDUs are kept out of the width and MCS group), and the layout of the blocks that
+       changed for 1 MHz. ``unit/eq`` has no 1 MHz case with smoothing, and the 1 MHz cases carry
+       no quality line, so ``rxv_snr`` and ``rxv_sfo`` are unchecked at 1 MHz at the top level.
+   * - Traveling pilots at 1, 4 and 8 MHz
      - Built, and decoded between the model and the RTL, but with stand-in
-       patterns in place of the standard's tables (see Boot tables above).
+       patterns in place of the standard's tables (see Boot tables above, and
+       ``doc/format_1m.rst`` for 1 MHz).
    * - LDPC targets
      - Every target of ``doc/results.rst`` runs LDPC PPDUs and met its figure
        on the RTL of release 1.1. The LDPC latency files were run clean and with
