@@ -3359,6 +3359,144 @@ layout, and the station block's hold slack at ``BC`` fell from 15 to 5 ps. Their
 were laid out on commit ``c73d44cf8``, and the only change to their sources since then is the
 reset value of the 2 MHz iteration cap in ``rtl/pkg/kd_pkg.sv``, lowered from 12 to 11.
 
+Synthesis after release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran on commit ``5aa2f40``, whose RTL is that of the fixes after release 1.1 and of
+the 1 MHz channel. Both builds meet timing at 32 MHz: the worst setup slack is 4,143 ps at a port
+and 14,993 ps inside the access-point build, and 4,431 and 14,560 ps in the station build. The
+access-point build has 562,214 cells, 81,394 register bits and 122 macros (97,221 um2, 16,310 of
+it in macros), and the station build 433,063 cells, 78,912 register bits and 108 macros (75,841
+um2, 12,136 in macros). The table compares each unit with the run of ``e389405`` above. The plan
+gives the 1 MHz channel a budget of 15,000 cells in either build. The builds grew by 6,355 and
+7,602 cells, and that growth also holds the fixes (about 1,100 cells of the MPDU start queue and
+address filter, and the held configuration and pilot word of ``kd_ctl``). A move of a few hundred
+cells in a unit whose logic did not change (``kd_fft``, whose checker alone changed) is the
+redraw of gate order that a change of text elsewhere causes, as described above.
+
+.. list-table:: Cells of each unit before and after (``make synth``, ``e389405`` and ``5aa2f40``)
+   :header-rows: 1
+
+   * - Unit
+     - Access point, before
+     - After
+     - Change
+     - Station, before
+     - After
+     - Change
+   * - ``kd_ldpc``
+     - 264,655
+     - 263,579
+     - -1,076
+     - 195,675
+     - 195,031
+     - -644
+   * - ``kd_eq``
+     - 60,010
+     - 60,497
+     - +487
+     - 56,157
+     - 56,860
+     - +703
+   * - ``kd_fft``
+     - 51,765
+     - 51,151
+     - -614
+     - 35,123
+     - 36,381
+     - +1,258
+   * - ``kd_chest``
+     - 46,691
+     - 50,415
+     - +3,724
+     - 39,913
+     - 42,125
+     - +2,212
+   * - ``kd_vit``
+     - 32,741
+     - 32,738
+     - -3
+     - 21,095
+     - 20,998
+     - -97
+   * - ``kd_sync``
+     - 27,122
+     - 27,026
+     - -96
+     - 17,592
+     - 17,615
+     - +23
+   * - ``kd_det``
+     - 20,905
+     - 20,676
+     - -229
+     - 15,581
+     - 15,807
+     - +226
+   * - ``kd_dint``
+     - 11,961
+     - 12,025
+     - +64
+     - 7,730
+     - 7,741
+     - +11
+   * - ``kd_sig``
+     - 10,174
+     - 10,849
+     - +675
+     - 10,348
+     - 10,857
+     - +509
+   * - ``kd_demap``
+     - 8,384
+     - 8,496
+     - +112
+     - 8,264
+     - 8,427
+     - +163
+   * - ``kd_ctl``
+     - 7,318
+     - 8,894
+     - +1,576
+     - 7,429
+     - 8,735
+     - +1,306
+   * - ``kd_agc``
+     - 5,775
+     - 6,140
+     - +365
+     - 3,087
+     - 3,232
+     - +145
+   * - ``kd_mpdu``
+     - 3,740
+     - 4,830
+     - +1,090
+     - 3,738
+     - 5,051
+     - +1,313
+   * - ``kd_ring``
+     - 1,118
+     - 1,139
+     - +21
+     - 609
+     - 632
+     - +23
+   * - ``kd_rx_core`` and the top, own cells
+     - 3,500
+     - 3,759
+     - +259
+     - 3,120
+     - 3,571
+     - +451
+   * - Whole build
+     - 555,859
+     - 562,214
+     - +6,355
+     - 425,461
+     - 433,063
+     - +7,602
+
 Blocks after release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -4607,3 +4745,9 @@ shared machine.
      - none fired
      - 141 and 141
      - pass
+
+After release 1.1, ``make gate-sim`` ran the same four tests on the netlists of ``make synth`` at
+commit ``10f889b``, and each passed with no failed check (1,064, 1,001, 1,048 and 985 passed).
+That RTL differs from the final one only in ``kd_eq``, which later read 1 MHz LDPC tones in the
+LDPC order and moved one flag between its stage modules, so the netlists of the synthesis above
+(``5aa2f40``) were not run at gate level. No 1 MHz test ran on a netlist.
