@@ -633,10 +633,9 @@ on banks kept as column groups, and the change was reviewed in the same way.
 --------------
 
 The plan for 1 MHz channels, S1G_1M and MCS 10 was reviewed in the same way before its design
-work. Each row names the tests that cover it. Until the 1 MHz receiver path is complete, the
-1 MHz tests are listed as failing in ``doc/known_issues.rst``. On the merged tree at
-``865828c`` the 2 MHz half of F5 and the random cases of F3 passed, and the rest failed as
-listed.
+work. Each row names the tests that cover it. Every test named in the rows passed in
+Verilator on commit ``212394f``, whose RTL is the final one (``make test`` on the 1 MHz tests);
+the notes of older runs in the rows say where they failed before the 1 MHz equalizer was built.
 
 .. list-table::
    :header-rows: 1
