@@ -633,9 +633,10 @@ on banks kept as column groups, and the change was reviewed in the same way.
 --------------
 
 The plan for 1 MHz channels, S1G_1M and MCS 10 was reviewed in the same way before its design
-work. Each row names the tests that cover it. Every test named in the rows passed in
-Verilator on commit ``212394f``, whose RTL is the final one (``make test`` on the 1 MHz tests);
-the notes of older runs in the rows say where they failed before the 1 MHz equalizer was built.
+work. Each row names the tests that cover it. Every top-level test named in the rows passed in
+Verilator on commit ``212394f``, whose RTL is the final one, and the ``w2_rx_w1_ppdu`` tests also
+on ``10f889b``. The notes of older runs in the rows say where they failed before the 1 MHz
+equalizer was built. The make targets that the rows name were not run.
 
 .. list-table::
    :header-rows: 1
