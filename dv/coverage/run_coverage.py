@@ -50,7 +50,8 @@ def expected_databases(run_dir):
             databases[f"unit/{unit_dir.name}"] = run_dir / "unit" / unit_dir.name / "coverage.dat"
     for line in (ROOT / "dv" / "tests" / "tests.txt").read_text().splitlines():
         line = line.split("#", 1)[0].strip()
-        if line:
+        # Tests tagged for make test alone do not run in the coverage build
+        if line and "+make_test_only" not in line.split()[3:]:
             name = line.split()[0]
             databases[f"top/{name}"] = run_dir / "top" / name / "coverage.dat"
     return databases
