@@ -563,20 +563,20 @@ Weaknesses found by reasoning or by probes
        ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``
        takes the core's banks but not its decoder.
    * - CPU time of CI
-     - ``.ci/run`` took 7,050 s (117.5 minutes) of CPU time at commit
-       ``dd1f728`` on a quiet machine, close to the aim of 120 minutes, and
-       4,680 s on the same RTL at ``3965db0`` on a faster machine, and
-       8,418 s at ``0da6ab5`` while the machine was loaded for half of the run
-       (``doc/test_plan.rst``, CI). The coverage step took 3,800 s against
-       3,507 s at ``f39920e``. Top-level simulations became slower in
-       Verilator with the clock gates of the 48 LDPC bank lines and the new
-       handoff checker and cover module: ``ldpc_codes_w4`` took about 27% more
-       CPU time than before the gates, and ``top/overflow``, a BCC test of the
-       access point build, about 20% more (168 s of simulation against 140 s at
-       ``c6bb2a6``, both run alone), while ``sta_mcs0_clean`` did not change.
-       Which of the three costs what was not measured apart. The LDPC mutant
-       rows add about 500 s. A run on 2 cores was not measured. The selftest step and the tests added after
-       ``1dd127e`` (``doc/test_plan.rst``, CI) were not measured in a run of ``.ci/run``.
+     - ``.ci/run`` misses its aim of about 30 minutes and 120 CPU-minutes on 8 cores. On commit
+       ``620af4f`` (the final RTL) on this 8-core machine, with nothing else running for most of
+       it, the steps up to ``targets`` took 2,228 s of wall time and 9,030 s of CPU time, and the
+       coverage step took 855 s of wall time on ``9795c8b``, which only moved three coverage
+       exclusions and taught the coverage script to skip the tests that only ``make test`` runs.
+       The run as a whole is therefore about 52 minutes and roughly 240 CPU-minutes, against 15
+       minutes and 78 CPU-minutes at ``1dd127e``. The largest steps were ``mutants`` (1,287 s,
+       5,901 CPU-s) and ``selftest`` (406 s, 1,393 CPU-s). Ten mutant rows run ``unit/eq``, which
+       took about 405 CPU-s a run after its 684-symbol 1 MHz case (``w1_long``) was added, and the
+       unmutated run of every mutant bench took 1,127 CPU-s. On 2 cores the run would take about
+       two hours, so a later landing on such a machine can miss CI's 120-minute limit. Shortening
+       ``w1_long`` for the mutant runs (the 684-symbol PPDU is also played by ``top/w1_long_mcs10``)
+       and moving the self-check list to a subset in CI were not done. A run on 2 cores was not
+       measured.
 
 
 Features not yet built or not shown
