@@ -166,7 +166,8 @@ target, the band that the listen rules keep the noise in (Creep in listen).
 The start runs after reset and whenever ``cfg.agc_enable`` rises, in which case it starts from the
 manual index. In the receiver the loop runs only while the receiver is enabled, so after reset the
 start begins when you set ``CTRL.RX_EN`` with ``CTRL.AGC_EN`` set. Switching the receiver off and
-on again does not restart it. With e the error of the window as above and e_s = e - 18 dB, the
+on again does not restart it. A rise of ``CTRL.AGC_EN`` while the receiver is stopped runs the
+start when ``CTRL.RX_EN`` is next set. With e the error of the window as above and e_s = e - 18 dB, the
 first matching row applies:
 
 .. list-table::

@@ -223,7 +223,7 @@ the unit reports ``idle`` in a later cycle. The controller relies on these unit 
 * ``kd_det`` holds its outputs while disabled, so ``stf_end`` is valid from detection until the
   front is back in LISTEN,
 * a flush of ``kd_mpdu`` closes an open MPDU as truncated and keeps bytes already in its output
-  buffer, and ``kd_mpdu`` stays not idle until that buffer is empty,
+  buffer, and ``kd_mpdu`` reports idle without waiting for that buffer to empty,
 * ``kd_mpdu`` raises its terminal event before it reports idle,
 * the decode units are idle when the next PPDU's SIG starts, which holds because the back end
   finishes within 768 cycles of a PPDU end and the next SIG starts at least an STF and an LTF1
@@ -282,7 +282,10 @@ follow from five cycles:
        samples of the PPDU's true end
    * - Q
      - last cycle of DRAIN, four cycles after every back-end unit last turned idle
-     - for a PPDU that ends good after its computed end, Q is ``rx_end`` + 2
+     - for an A-MPDU that ends good after its computed end, Q is ``rx_end`` + 2. An
+       unaggregated PPDU ends when its last PSDU bit has been taken, and the decoders then
+       still consume the pad and tail bits of its last data symbol, so Q lies after
+       ``rx_end`` + 2 by up to the decoding of one data symbol, which no port shows
 
 The enabled cycles of each unit are then as follows, both ends included.
 
@@ -329,10 +332,11 @@ units' idle reports and are not fixed by these cycles.
 
 The duty counters therefore leave W open to a verifier that sees only the
 ports, because it rests on the measured timing of the PPDU, and the flush tail
-of a refused PPDU. For a PPDU that enters DATA and ends good, the counters of
-agc, ring, sync, fft, chest, mpdu and ldpc follow exactly from the port
-events, and det carries the two samples by which the computed end can differ
-from the true end.
+of a refused PPDU. The counters of agc, ring, sync, fft, chest, mpdu and ldpc
+follow exactly from the port events for an A-MPDU that enters DATA and ends
+good, and det carries the two samples by which the computed end can differ
+from the true end. For an unaggregated PPDU the end Q of these counters is
+known only to within the decoding of its last data symbol.
 
 Verification
 ------------

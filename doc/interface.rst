@@ -17,14 +17,14 @@ block contains no clock-domain crossing.
      - 1
      - 2, maximal-ratio combined
    * - Channel widths
-     - 2 and 4 MHz
-     - 2, 4 and 8 MHz
+     - 1, 2 and 4 MHz
+     - 1, 2, 4 and 8 MHz
    * - MCS
-     - 0 to 7
-     - 0 to 9
+     - 0 to 7, and 10 at 1 MHz
+     - 0 to 9, and 10 at 1 MHz
    * - FFT sizes
-     - 64, 128
-     - 64, 128, 256
+     - 32, 64, 128
+     - 32, 64, 128, 256
    * - Decoded bits per cycle
      - 2
      - 4
@@ -111,7 +111,8 @@ counted as a chain error (``ERR_STATUS`` bit 0, interrupt status bit 5).
      - ``subframe``
      - every beat
      - A-MPDU subframe index, counting delimited MPDUs from 0. Zero for an
-       unaggregated PPDU.
+       unaggregated PPDU. An A-MPDU holds at most 64 MPDUs; more is outside
+       this specification.
    * - 10
      - ``aggregated``
      - every beat
@@ -312,8 +313,12 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - ``rx_end_reason``
      - Stream
      - Receiver
-   * - LTF1 fails the width check against the configured width's sequence
-       (a PPDU of another width, such as a 2 MHz PPDU at a receiver set to 1 MHz)
+   * - LTF1 fails the width check against the configured width's sequence.
+       This ends a 1 MHz PPDU at a wider receiver and a narrower PPDU centred
+       in a wider channel. A 2 MHz PPDU at a receiver set to 1 MHz is ended here
+       in most cases, and otherwise by its SIG CRC. A 2 MHz PPDU in one half of
+       a 4 MHz channel, or a 2 or 4 MHz PPDU in part of an 8 MHz channel,
+       passes the check and is refused at its SIG as another width (fourth row)
      - unsupported, with no ``rxv_sig_valid``
      - nothing
      - back in listen at once, before the SIG
@@ -398,7 +403,15 @@ millisecond.
 
 A detection while the previous PPDU is still being decoded is accepted. Its
 ``rx_start`` is held until the previous PPDU's ``rx_end`` and follows it
-directly, so ``rx_start`` and ``rx_end`` always alternate.
+directly, so ``rx_start`` and ``rx_end`` always alternate. An STF is detected
+when at least four STF periods of noise precede it (32 us, 64 us at 1 MHz).
+After a shorter gap it can be missed.
+
+The FFT windows are placed a quarter of the guard interval (T_cp/4) before the
+end of their guard, from the timing measured on LTF1, which includes the
+channel's delay centroid. Paths must therefore arrive within T_cp/4 after the
+delay centroid, which for paths of similar power is a spread of about half the
+guard interval.
 
 Inside a PPDU the detector needs a power rise of ``DET_CFG.RISE`` dB over the
 power of about one symbol earlier before it accepts a peak. The D-STF of an
@@ -418,7 +431,8 @@ LTF1 and places its FFT windows with. For every PPDU whose data decoded, the
 computed end lies within two samples of the PPDU's true end, which is the
 strobe of the first sample after its last sample. With energy detect idle,
 the PPDU term of ``cca_busy`` falls between 1 and 4 cycles after the strobe of
-the sample at the computed end.
+the sample at the computed end. For a PPDU whose computed end has passed at its
+SIG report, the PPDU term falls with its ``rx_end``.
 
 Energy detect compares the antenna-referred power of the stronger chain,
 measured over half an STF period (4, 8, 16 or 32 samples at 1, 2, 4 and 8 MHz,
@@ -490,7 +504,10 @@ one word free is the overflow word. It is written into that free word as the
 last beat of its MPDU, with ``truncated`` set and ``fcs_ok`` clear, whatever
 the MPDU's length and even when it holds the MPDU's last byte. The rest of the
 PPDU is dropped and ``rx_end`` (overflow) follows that write. MPDUs already in
-the buffer are delivered normally. The free words are counted one cycle
+the buffer are delivered normally. The address of a first MPDU held back for
+the receiver-address filter is judged when its word 2 arrives, before that word
+is written, so a foreign PPDU whose word 2 would be the overflow word is
+filtered and writes nothing. The free words are counted one cycle
 before a word is written, so a word that the MAC takes in that cycle still
 counts as held.
 

@@ -197,13 +197,16 @@ Weaknesses found by reasoning or by probes
    * - Width check
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
-       from PER runs of the RTL. A foreign-width PPDU below about 8 dB SNR can pass it (its
-       highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and then only the
-       SIG CRC is left. An own 1 MHz PPDU with one chain at 1 dB SNR, below every sensitivity
-       point, can fail it (lowest score 0.324). A channel with
-       strong delay spread lowers the score of an own PPDU as well, and no top-level test of
-       a foreign width or of a 1 MHz PPDU has run against it. In this branch ``kd_ctl`` does
-       not yet take ``chest_event``, so no top-level test ended a PPDU on it.
+       from PER runs of the RTL. It ends a 1 MHz PPDU at a wider receiver and a narrower PPDU
+       centred in a wider channel. A foreign-width PPDU of that kind below about 8 dB SNR can
+       pass it (its highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and
+       then only the SIG CRC is left. A 2 MHz PPDU at a receiver set to 1 MHz passed it in
+       about one case in ten at 43 dB SNR and then ended with SIG CRC. A 2 MHz PPDU in one half
+       of a 4 MHz channel, and a 2 or 4 MHz PPDU in part of an 8 MHz channel, pass it at any
+       SNR and are refused at their SIG as another width. An own 1 MHz PPDU with one chain at
+       1 dB SNR, below every sensitivity point, can fail it (lowest score 0.324). A channel
+       with strong delay spread lowers the score of an own PPDU as well. The top-level tests
+       of a foreign width are ``top/w2_rx_w1_ppdu`` and ``top/sta_w2_rx_w1_ppdu``.
    * - 1 MHz channel estimate
      - ``unit/chest`` plays tones from its own NumPy generator, not from the reference
        model, and tones straight into ``kd_chest`` rather than through ``kd_sync`` and

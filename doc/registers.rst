@@ -391,7 +391,8 @@ Receive vector
 ~~~~~~~~~~~~~~
 
 The RXV registers mirror the receive vector ports. The sequence number changes at ``rx_start``,
-the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``.
+the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``. A read in the
+cycle of the pulse returns the new value, as the ports show it.
 
 .. list-table::
    :header-rows: 1
@@ -541,12 +542,17 @@ until you write them.
      - Table
      - Bits
    * - 0x400 + 0x80 f + 4 k
-     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 18 in
-       ``kd_sig_field_e`` order
+     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 18: 0 MU/SU,
+       1 STBC, 2 uplink indication, 3 bandwidth, 4 NSTS, 5 ID, 6 short GI, 7 coding, 8 LDPC
+       extra symbol, 9 MCS, 10 smoothing, 11 aggregation, 12 LENGTH, 13 response indication,
+       14 traveling pilots, 15 NDP indication, 16 CRC, 17 tail, 18 reserved
+       (``KD_SIG_FIELD_*`` in the header)
      - [5:0] offset of the first air bit, [11:8] width
    * - 0x500
      - CRC of the 48-bit SIG and SIG-A
-     - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits
+     - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits. The
+       first three are each aligned to bit 7, the polynomial without its x^W term, so CRC-4
+       x^4 + x + 1 preset to ones with the remainder complemented is 0x30, 0xF0, 0xF0
    * - 0x504
      - CRC of the 36-bit S1G_1M SIG
      - as 0x500

@@ -231,6 +231,26 @@
 #define KD_SIG_FORMATS 3u
 #define KD_SIG_FIELDS 19u
 #define KD_SIG_FORMAT_STRIDE 0x80u
+/* Field index k of a layout entry */
+#define KD_SIG_FIELD_MU_SU 0u
+#define KD_SIG_FIELD_STBC 1u
+#define KD_SIG_FIELD_UPLINK 2u
+#define KD_SIG_FIELD_BW 3u
+#define KD_SIG_FIELD_NSTS 4u
+#define KD_SIG_FIELD_ID 5u
+#define KD_SIG_FIELD_SGI 6u
+#define KD_SIG_FIELD_CODING 7u
+#define KD_SIG_FIELD_LDPC_EXTRA 8u
+#define KD_SIG_FIELD_MCS 9u
+#define KD_SIG_FIELD_SMOOTHING 10u
+#define KD_SIG_FIELD_AGGREGATION 11u
+#define KD_SIG_FIELD_LENGTH 12u
+#define KD_SIG_FIELD_RESPONSE 13u
+#define KD_SIG_FIELD_TRAVELING 14u
+#define KD_SIG_FIELD_NDP 15u
+#define KD_SIG_FIELD_CRC 16u
+#define KD_SIG_FIELD_TAIL 17u
+#define KD_SIG_FIELD_RESERVED 18u
 /* Layout entry of S1G_SHORT (format 0) and S1G_LONG (format 1) */
 #define KD_TBL_SIG_LAYOUT_ADDR(format, field) \
   (KD_TBL_SIG_LAYOUT + KD_SIG_FORMAT_STRIDE * (uint32_t)(format) + 4u * (uint32_t)(field))

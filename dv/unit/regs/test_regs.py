@@ -159,6 +159,10 @@ def run():
     backs = package_enum(package_text, "kd_back_e")
     for name, value in backs.items():
         check(defines.get("KD_" + name) == value, f"back state {name}")
+    fields = package_enum(package_text, "kd_sig_field_e")
+    check(len(fields) == defines["KD_SIG_FIELDS"], "every SIG field is named")
+    for name, value in fields.items():
+        check(defines.get("KD_SIG_" + name) == value, f"SIG field {name}")
 
     build = re.search(r"REG_BUILD:.*?register_image\s*=\s*\{([^}]*)\}", decoder_text, re.S)
     build_widths = {"BUILD_MAGIC": 16, "BUILD_VERSION": 4, "2'(CHAINS)": 2, "2'(MAX_BW)": 2,
