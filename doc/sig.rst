@@ -118,11 +118,20 @@ Checks and events
      - any of the above, MU/SU = 1, STBC, N_STS above 1, NDP indication, a SIG
        bandwidth other than ``cfg.bw`` or above ``MAX_BW`` (not at 1 MHz,
        where the SIG has no bandwidth field), an MCS above ``MAX_MCS`` other
-       than MCS 10 at 1 MHz, or coding = 1 (LDPC) with ``cfg.ldpc_enable``
-       clear or with no data symbol to map (see LDPC codeword layout)
+       than MCS 10 at 1 MHz, coding = 1 (LDPC) with ``cfg.ldpc_enable``
+       clear or with no data symbol to map (see LDPC codeword layout), or
+       coding = 0 (BCC) with aggregation 1 and N_sym N_DBPS of 6 or less
+       (LENGTH 0, or LENGTH 1 at 1 MHz MCS 10)
    * - ``id_match = 0``
      - ``cfg.id_filter_enable`` set and no enabled pair has the same ID and
        uplink indication. A 1 MHz SIG carries no ID and always matches.
+
+A SIG whose data field leaves no bit for the MPDU unit is unsupported with
+either coding. The receiver then sleeps to the computed end and gives
+``rx_end`` unsupported, as for any other unsupported PPDU, rather than
+waiting for a last data bit that never comes. Every supported PPDU has a
+``ctx.n_data_bits`` of at least 1, which the checker asserts
+(``a_data_bits_left``).
 
 At most one event is raised per SIG, with ``done``: EV_SIG_CRC if the CRC
 fails, else EV_UNSUPPORTED if unsupported, else EV_ID_FILTER if the ID does
@@ -149,7 +158,8 @@ to an even number, and the LDPC extra symbol then counts twice. The NDP
 indication gives N_sym = 0.
 
 With BCC, ``ctx.n_data_bits`` is ``SERVICE + 8 LENGTH`` for aggregation 0
-and ``N_sym * N_DBPS - 6`` for aggregation 1. With LDPC it is N_pld, the
+and ``N_sym * N_DBPS - 6`` for aggregation 1, or 0 where that would be
+negative. With LDPC it is N_pld, the
 length of the decoded stream (SERVICE, PSDU and padding), which is
 N_SYM_init N_DBPS for both aggregation values. ``ctx.n_dbps`` and
 ``ctx.n_data_bits`` are meaningful only for a supported PPDU.
@@ -365,6 +375,24 @@ the abandoned PPDU's offset out.
    * - ``random_*``
      - random SIGs, LDPC among them, with the enable set or clear, the last
        60 of them at 1 MHz
+
+.. list-table:: Empty data field cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``empty_w<w>_f<f>_a1_l0``
+     - BCC, aggregation 1, LENGTH 0, at 2, 4 and 8 MHz in both formats, which
+       must be unsupported
+   * - ``empty_w<w>_m0_a1_l1``
+     - BCC, MCS 0, aggregation 1, LENGTH 1, the shortest supported data field
+   * - ``empty_1m_m<m>_a1_l<n>_g<g>``
+     - 1 MHz BCC with aggregation 1: MCS 10 with LENGTH 0 and 1 and MCS 0 and 3
+       with LENGTH 0, which must be unsupported, and MCS 10 with LENGTH 2 and 3
+       and MCS 0 with LENGTH 1 and 2, which leave 6 to 42 bits
+   * - ``empty_ldpc_*``
+     - the same for LDPC with the enable set: aggregation 1 with LENGTH 0, or
+       LENGTH 1 with the extra-symbol bit, and aggregation 0 with LENGTH 0
 
 The bench checks ``ctx.ldpc`` in every vector, every layout field against the
 model for every LDPC SIG that the model maps, and a zero layout for every BCC

@@ -252,6 +252,7 @@ module kd_sig
     logic pair_match0;
     logic pair_match1;
     logic ldpc_allowed;
+    logic bcc_allowed;
     logic width_ok;
     logic mcs_ok;
     if (unit.enable && stage_valid[0]) begin
@@ -267,6 +268,11 @@ module kd_sig
       ldpc_allowed = cfg.ldpc_enable && (fields_1.aggregation ?
           fields_1.length > LENGTH_W'(fields_1.ldpc_extra) : fields_1.length != '0);
 
+      // Take aggregated BCC only when the data field leaves a bit after the tail. N_DBPS is at
+      // least the tail length, so only LENGTH 0, or LENGTH 1 with N_DBPS equal to it, leaves none.
+      bcc_allowed = !fields_1.aggregation || fields_1.length > LENGTH_W'(1) ||
+          (fields_1.length != '0 && n_dbps > FULL_NDBPS_W'(TAIL_BITS));
+
       pair_match0 = cfg.match_enable0 && fields_1.id == cfg.match_id0
           && fields_1.uplink == cfg.match_uplink0;
       pair_match1 = cfg.match_enable1 && fields_1.id == cfg.match_id1
@@ -275,8 +281,9 @@ module kd_sig
       fields_2 <= fields_1;
       crc_ok_2 <= crc_ok_1;
       end_valid_2 <= crc_ok_1 && n_dbps != '0;
-      supported_2 <= crc_ok_1 && n_dbps != '0 && (!fields_1.coding || ldpc_allowed) && !fields_1.mu
-          && !fields_1.stbc && fields_1.nsts == '0 && !fields_1.ndp && width_ok && mcs_ok;
+      supported_2 <= crc_ok_1 && n_dbps != '0 && (fields_1.coding ? ldpc_allowed : bcc_allowed)
+          && !fields_1.mu && !fields_1.stbc && fields_1.nsts == '0 && !fields_1.ndp && width_ok
+          && mcs_ok;
 
       // A 1 MHz SIG carries no ID, so it passes the ID filter
       id_match_2 <= !cfg.id_filter_enable || narrow || pair_match0 || pair_match1;
@@ -350,6 +357,7 @@ module kd_sig
     logic [UNITS_W-1:0] data;
     logic [UNITS_W-1:0] later_symbols;
     logic [DATA_BITS_W-1:0] aggregate_bits;
+    logic [DATA_BITS_W-1:0] symbol_bits;
     if (unit.enable && stage_valid[4]) begin
       preamble = UNITS_W'(UNITS_LTF1 + UNITS_SIG);
       if (fields_2.fmt == FMT_1M) begin
@@ -371,7 +379,10 @@ module kd_sig
       preamble_units_6 <= preamble;
       total_units_6 <= preamble + data;
 
-      aggregate_bits = DATA_BITS_W'(n_sym_5) * DATA_BITS_W'(n_dbps_2) - DATA_BITS_W'(TAIL_BITS);
+      // Stop at 0 for a data field shorter than the tail, which is unsupported
+      symbol_bits = DATA_BITS_W'(n_sym_5) * DATA_BITS_W'(n_dbps_2);
+      aggregate_bits = (symbol_bits > DATA_BITS_W'(TAIL_BITS)) ?
+          symbol_bits - DATA_BITS_W'(TAIL_BITS) : '0;
       n_data_bits_6 <= fields_2.aggregation ? aggregate_bits :
           DATA_BITS_W'(SERVICE_BITS) + DATA_BITS_W'({fields_2.length, 3'b000});
     end

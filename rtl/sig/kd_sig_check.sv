@@ -3,26 +3,29 @@
 module kd_sig_check
   import kd_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        enable,
-    input logic                        flush,
-    input logic                        idle,
-    input logic                        offset_seen,
-    input logic signed     [STO_W-1:0] offset,
-    input logic            [TAG_W-1:0] offset_tag,
-    input logic                        done,
-    input logic                        crc_ok,
-    input logic                        supported,
-    input logic                        id_match,
-    input logic                        end_valid,
-    input logic            [TAG_W-1:0] ctx_tag,
-    input logic                        ctx_ldpc,
-    input kd_rate_e                    ctx_rate,
-    input kd_ldpc_params_t             ldpc_params,
-    input logic                        event_valid,
-    input kd_event_e                   event_code,
-    input logic            [TAG_W-1:0] event_tag
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              enable,
+    input logic                              flush,
+    input logic                              idle,
+    input logic                              offset_seen,
+    input logic signed     [      STO_W-1:0] offset,
+    input logic            [      TAG_W-1:0] offset_tag,
+    input logic                              done,
+    input logic                              crc_ok,
+    input logic                              supported,
+    input logic                              id_match,
+    input logic                              end_valid,
+    input logic            [      TAG_W-1:0] ctx_tag,
+    input logic            [     NSYM_W-1:0] ctx_n_sym,
+    input logic            [    NDBPS_W-1:0] ctx_n_dbps,
+    input logic            [DATA_BITS_W-1:0] ctx_n_data_bits,
+    input logic                              ctx_ldpc,
+    input kd_rate_e                          ctx_rate,
+    input kd_ldpc_params_t                   ldpc_params,
+    input logic                              event_valid,
+    input kd_event_e                         event_code,
+    input logic            [      TAG_W-1:0] event_tag
 );
 
   // Result handshake
@@ -34,6 +37,12 @@ module kd_sig_check
 
   a_crc_fail_no_end :
   assert property (@(posedge clk) disable iff (!rst_n) done && !crc_ok |-> !end_valid);
+
+  // A supported PPDU leaves the MPDU unit at least one bit, and no more than its symbols carry
+  a_data_bits_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done && supported |-> ctx_n_data_bits != '0
+        && int'(ctx_n_data_bits) <= int'(ctx_n_sym) * int'(ctx_n_dbps));
 
   // One terminal event per parse, with the PPDU tag
   a_event_with_done :

@@ -217,8 +217,11 @@ def expected(values, cfg, build):
     # A 1 MHz SIG has no bandwidth field, and MCS 10 exists there in both builds
     width_ok = narrow or (values["BW"] == cfg["bw"] and values["BW"] <= max_bw)
     mcs_ok = values["MCS"] <= max_mcs or (narrow and values["MCS"] == 10)
-    supported = (rate is not None and (not ldpc or ldpc_ok) and not values["MU_SU"] and not stbc
-                 and values["NSTS"] == 0 and not values["NDP"] and width_ok and mcs_ok)
+    # An aggregated BCC data field must leave a bit after its tail for the MPDU unit
+    bcc_ok = not values["AGGREGATION"] or (rate is not None and length * rate > TAIL_BITS)
+    supported = (rate is not None and (bcc_ok if not ldpc else ldpc_ok) and not values["MU_SU"]
+                 and not stbc and values["NSTS"] == 0 and not values["NDP"] and width_ok
+                 and mcs_ok)
     pairs = [(cfg["en0"], cfg["id0"], cfg["ul0"]), (cfg["en1"], cfg["id1"], cfg["ul1"])]
     id_match = not cfg["id_filter"] or narrow or any(
         en and ident == values["ID"] and up == values["UPLINK"] for en, ident, up in pairs)
@@ -363,6 +366,32 @@ def main():
             config(bw=1, sto=-5, sto_mode=OFFSET_STALE_LATE_PARSE, detect=detect))
         add(f"stale_offset_late_done{suffix}", base(MCS=4, LENGTH=120, SGI=1, BW=2),
             config(bw=2, sto=9, sto_mode=OFFSET_STALE_LATE_DONE, detect=detect))
+
+    # Data fields that leave no bit for the MPDU unit, and the shortest that leave some
+    for width in range(3):
+        for fmt in (0, 1):
+            add(f"empty_w{width}_f{fmt}_a1_l0", base(FMT=fmt, BW=width, MCS=width + fmt,
+                                                     AGGREGATION=1, LENGTH=0), config(bw=width))
+            add(f"empty_ldpc_w{width}_f{fmt}_a1_l0",
+                base(FMT=fmt, BW=width, MCS=width, CODING=1, AGGREGATION=1, LENGTH=0),
+                config(bw=width, ldpc_enable=1))
+            add(f"empty_ldpc_w{width}_f{fmt}_a1_x1_l1",
+                base(FMT=fmt, BW=width, MCS=width, CODING=1, LDPC_EXTRA=1, AGGREGATION=1,
+                     LENGTH=1), config(bw=width, ldpc_enable=1))
+            add(f"empty_ldpc_w{width}_f{fmt}_a0_l0",
+                base(FMT=fmt, BW=width, MCS=width, CODING=1, LENGTH=0),
+                config(bw=width, ldpc_enable=1))
+        add(f"empty_w{width}_m0_a1_l1", base(BW=width, MCS=0, AGGREGATION=1, LENGTH=1),
+            config(bw=width))
+    for mcs, length in ((10, 0), (10, 1), (0, 0), (3, 0), (10, 2), (10, 3), (0, 1), (0, 2)):
+        for sgi in (0, 1):
+            add(f"empty_1m_m{mcs}_a1_l{length}_g{sgi}",
+                base(FMT=FMT_1M, MCS=mcs, AGGREGATION=1, LENGTH=length, SGI=sgi),
+                config(bw=BW_1MHZ))
+    for extra, aggregation, length in ((0, 1, 0), (1, 1, 1), (0, 0, 0)):
+        add(f"empty_ldpc_1m_m10_a{aggregation}_x{extra}_l{length}",
+            base(FMT=FMT_1M, MCS=10, CODING=1, LDPC_EXTRA=extra, AGGREGATION=aggregation,
+                 LENGTH=length), config(bw=BW_1MHZ, ldpc_enable=1))
 
     # LDPC layout over every width, MCS, aggregation and extra-symbol setting
     ldpc_rng = random.Random(2026)
