@@ -40,7 +40,7 @@ The front state machine follows the air, and the back state machine follows the 
      - ``detection.detect``
    * - PREAMBLE
      - agc (frozen), ring, sync, fft, chest; eq, demap, dint, vit and sig from
-       ``sync_status.sig_start`` until ``sig_result.done``
+       ``sync_status.sig_start`` until the front leaves PREAMBLE
      - ``sig_result.done``, or 4,096 samples without it
    * - DATA
      - agc (frozen, ``data_phase``), ring, sync, fft, chest; the back end
@@ -67,6 +67,20 @@ The front state machine follows the air, and the back state machine follows the 
      - all of them and ldpc idle for 4 cycles in a row (to IDLE), or the front enters DATA again
        (to RUN)
 
+The SIG window closes in the cycle in which the front leaves PREAMBLE, whatever the reason, so
+the decode units are never enabled in LISTEN by the window. They stay enabled there only for a
+flush.
+
+A drain normally ends within the 768 cycles of the interface specification. If the back end
+stays in DRAIN for 4,096 cycles (``DRAIN_LIMIT``) with no ``ldpc_status.codeword_done``
+report, the controller ends the PPDU with ``rx_end`` carrier lost and ERR_STATUS bit 1, as for a
+back end that goes idle with no terminal event, and flushes the back end (and sync, fft and chest
+if the front is in LISTEN). This covers a PPDU whose MPDU unit never gets its last bit. A
+codeword report restarts the count, so a decode at a high LDPC iteration cap is not cut. The
+limit lies below the 160 us (5,120 cycles) of LTF1 and SIG, so a stuck PPDU is ended before the
+next PPDU can reach its data. For a PPDU that already has its terminal event only the flush takes
+effect.
+
 The back end takes the coding of its PPDU from ``sig_result.ctx.ldpc`` when the front enters
 DATA. For an LDPC PPDU it enables ``kd_ldpc`` for the data in place of ``kd_dint`` and
 ``kd_vit``, which have decoded the SIG during the preamble as for every PPDU. When the front
@@ -87,7 +101,9 @@ before the synchronizer opens the SIG window, and this costs one enabled cycle p
 The SIG report moves the front as follows. A CRC failure, or a SIG with ``end_valid`` low,
 returns to LISTEN at once. An unsupported PPDU, or one refused by the ID filter
 (``cfg.id_filter_enable`` and not ``id_match``), sleeps to the computed end. Any other PPDU
-enters DATA, and the back state goes to RUN.
+enters DATA, and the back state goes to RUN. ``kd_sig`` reports a SIG whose data field leaves no
+bit for ``kd_mpdu`` (BCC with aggregation 1 and LENGTH 0, say) as unsupported, so such a PPDU
+sleeps to its end and gets ``rx_end`` unsupported.
 
 1 MHz preamble
 --------------
@@ -173,6 +189,10 @@ decision (SIG report, carrier loss) wins over ``sig_event``, which wins over ``m
      - carrier lost, ERR_STATUS bit 1
      - unchanged
      - back to IDLE
+   * - 4,096 cycles in DRAIN without a codeword report
+     - carrier lost, ERR_STATUS bit 1
+     - unchanged
+     - flushed
 
 A flushed back end is eq, demap, dint, vit, ldpc and mpdu, whatever the coding of the PPDU.
 
@@ -343,7 +363,10 @@ counter, read and write of every writable register, byte strobes, each ``PSLVERR
 writes and read-back including the equalizer port, a pilot-table read that takes the RAM from
 repeated equalizer reads while the equalizer keeps its data, table writes refused while enabled and during a PPDU, each terminal event, a terminal
 event after the computed end, a detection while the previous PPDU drains, a SIG that never
-comes, the return to LISTEN within 64 cycles after every kind of end, the sig unit enabled in
+comes, the return to LISTEN within 64 cycles after every kind of end, a width check with the
+SIG window open (the window and the decode enables drop in the first LISTEN cycle), a drain
+whose MPDU unit never finishes (cut after 4,096 cycles while the next PPDU waits for its
+``rx_start``), a long LDPC drain kept alive by codeword reports, the sig unit enabled in
 the cycle of its PPDU's timing offset and not for an offset with another tag, ``RX_EN`` cleared in
 mid-PPDU, the ID filter with two pairs, a reset in mid-PPDU followed by a transfer that
 starts in the first cycle after reset, and the meetings of Concurrent requests in the register

@@ -380,8 +380,8 @@ set and what happens when a write meets it.
      - A chain-1 strobe without a chain-0 strobe; the sample is dropped
    * - ERR_STATUS
      - 1
-     - The back end went idle before any terminal event of its PPDU, and the controller ended
-       the PPDU with reason carrier lost
+     - The back end went idle before any terminal event of its PPDU, or stayed 4,096 cycles in
+       its drain without progress, and the controller ended the PPDU with reason carrier lost
    * - ERR_STATUS
      - 2
      - No SIG report came within 4,096 samples of a detection, and the controller ended the PPDU

@@ -276,6 +276,7 @@ module kd_ctl
       .enter_data(enter_data),
       .leave_data(leave_data),
       .data_ldpc(sig_result.ctx.ldpc),
+      .decode_progress(ldpc_status.codeword_done),
       .narrow(cfg.bw == BW_1MHZ),
       .window_issue(sync_status.window_issue),
       .window_sym(sync_status.window_tag.sym),

@@ -4,6 +4,7 @@ module kd_ctl_back
   import kd_pkg::*;
 #(
     parameter int unsigned DRAIN_QUIET  = 4,
+    parameter int unsigned DRAIN_LIMIT  = 4096,
     parameter int unsigned BURST_SETTLE = 32
 ) (
     input logic clk,
@@ -22,6 +23,9 @@ module kd_ctl_back
     input logic                  enter_data,
     input logic                  leave_data,
     input logic                  data_ldpc,
+
+    // LDPC codeword report, progress of a drain
+    input logic decode_progress,
 
     // Window bursts of a 1 MHz preamble
     input logic                narrow,
@@ -64,6 +68,7 @@ module kd_ctl_back
       DECODE_GROUP | LDPC_GROUP | (NUM_UNITS'(1) << UNIT_MPDU);
   localparam logic [NUM_UNITS-1:0] DRAIN_GROUP = FRONT_GROUP | BACK_GROUP;
   localparam int unsigned QUIET_W = $clog2(DRAIN_QUIET + 1);
+  localparam int unsigned LIMIT_W = $clog2(DRAIN_LIMIT + 1);
   localparam int unsigned SETTLE_W = $clog2(BURST_SETTLE + 1);
   localparam logic [NUM_UNITS-1:0] SIG_BURST_GROUP =
       (NUM_UNITS'(1) << UNIT_FFT) | DECODE_GROUP | (NUM_UNITS'(1) << UNIT_SIG);
@@ -79,6 +84,8 @@ module kd_ctl_back
   logic     [NUM_UNITS-1:0] state_enable;
   logic                     drain_idle;
   logic     [  QUIET_W-1:0] quiet_count;
+  logic     [  LIMIT_W-1:0] drain_age;
+  logic                     drain_stuck;
   logic                     front_active;
   logic                     back_active;
   logic                     bcc_idle;
@@ -111,7 +118,7 @@ module kd_ctl_back
     if (data_abort) begin
       flush_request = flush_request | FRONT_GROUP | BACK_GROUP;
     end
-    if (back_flush) begin
+    if (back_flush || drain_stuck) begin
       flush_request = flush_request | BACK_GROUP;
       if (front_state == FRONT_LISTEN) begin
         flush_request = flush_request | FRONT_GROUP;
@@ -263,6 +270,20 @@ module kd_ctl_back
     end
   end
 
+  // Cut a drain that makes no progress. At the reset iteration caps every unit finishes within
+  // 768 cycles of the PPDU end, and an LDPC codeword report restarts the count for higher caps.
+  // A PPDU whose MPDU unit never gets its last bit is then ended and its back end flushed.
+  always_ff @(posedge clk) begin
+    if (!rst_n || (back_state != BACK_DRAIN) || enter_data || decode_progress) begin
+      drain_age <= '0;
+    end else if (drain_age != LIMIT_W'(DRAIN_LIMIT)) begin
+      drain_age <= drain_age + 1'b1;
+    end
+  end
+
+  assign drain_stuck = (back_state == BACK_DRAIN) && !enter_data && !decode_progress &&
+      (drain_age == LIMIT_W'(DRAIN_LIMIT - 1));
+
   // Choose the next back state
   always_comb begin
     back_next = back_state;
@@ -283,6 +304,8 @@ module kd_ctl_back
           back_next = BACK_RUN;
         end else if (drain_idle && (quiet_count == QUIET_W'(DRAIN_QUIET))) begin
           back_next = BACK_IDLE;
+          forced_end_valid = 1'b1;
+        end else if (drain_stuck) begin
           forced_end_valid = 1'b1;
         end
       end

@@ -193,13 +193,14 @@ module kd_ctl_front
     end
   end
 
-  // Open the SIG window
+  // Open the SIG window. Close it with the move out of PREAMBLE, so that an abort leaves no
+  // decode unit enabled in LISTEN.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sig_window <= 1'b0;
-    end else if (front_state != FRONT_PREAMBLE || sig_report) begin
+    end else if (front_next != FRONT_PREAMBLE) begin
       sig_window <= 1'b0;
-    end else if (sig_start) begin
+    end else if (sig_start && (front_state == FRONT_PREAMBLE)) begin
       sig_window <= 1'b1;
     end
   end

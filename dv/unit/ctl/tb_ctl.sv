@@ -8,6 +8,7 @@ module tb_ctl;
   localparam int unsigned CYCLES_PER_SAMPLE = 4;
   localparam int unsigned FLUSH_DELAY = 3;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned DRAIN_LIMIT = 4096;
   localparam logic [31:0] BUILD_EXPECTED = 32'h4B44_1A98;
 
   logic                    clk;
@@ -1231,6 +1232,125 @@ module tb_ctl;
     write_ok(REG_ERR_STATUS, 32'h2);
   endtask
 
+  // A drain whose MPDU unit never gets its last bit ends the PPDU after DRAIN_LIMIT cycles
+  task automatic test_drain_stuck();
+    logic [TAG_W-1:0] tag;
+    logic [TAG_W-1:0] second_tag;
+    int end_count;
+    int start_count;
+    int drain_start;
+    int drain_cycles;
+    $display("tb_ctl: drain whose MPDU unit waits for ever");
+    end_count = ends;
+    clear_flush_counts();
+    good_ppdu(20, tag);
+    check_listen_bound("stuck drain");
+    drain_start = cycle;
+
+    // Leave only the MPDU unit busy, waiting for a last beat that never comes
+    set_back_busy(1'b0);
+    unit_busy[UNIT_MPDU] = 1'b1;
+    next_cycle(100);
+    check(dut.back_state == BACK_DRAIN && ends == end_count, "drain waits for the MPDU unit");
+
+    // Detect the next PPDU meanwhile, whose rx_start waits for this rx_end
+    start_count = starts;
+    detect_ppdu();
+    second_tag = expected_tag - 1'b1;
+    wait_ends(end_count + 1, DRAIN_LIMIT + 200);
+    drain_cycles = last_end_cycle - drain_start;
+    check(ends == end_count + 1 && last_reason == END_CARRIER_LOST,
+          "stuck drain ends the PPDU carrier lost");
+    check(drain_cycles >= DRAIN_LIMIT - 10 && drain_cycles <= DRAIN_LIMIT + 20, $sformatf(
+          "stuck drain cut %0d cycles after the end", drain_cycles));
+    check(flush_count[UNIT_MPDU] == 1 && flush_count[UNIT_VIT] == 1 &&
+              flush_count[UNIT_LDPC] == 1, "stuck back end flushed");
+    check(flush_count[UNIT_SYNC] == 0 && dut.front_state == FRONT_PREAMBLE,
+          "front units of the next PPDU left running");
+    next_cycle(2);
+    check(starts == start_count + 1 && last_start_seq == second_tag,
+          "next PPDU starts after the cut");
+    read_expect(REG_ERR_STATUS, 32'h2, "ERR_STATUS forced end after a stuck drain");
+    write_ok(REG_ERR_STATUS, 32'h2);
+    wait_back_idle(50);
+
+    // Receive the next PPDU normally
+    start_sig();
+    finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 30);
+    next_cycle(2);
+    check(dut.front_state == FRONT_DATA && dut.back_state == BACK_RUN, "next PPDU decoded");
+    check_listen_bound("after a stuck drain");
+    pulse_mpdu_event(EV_DONE, second_tag);
+    wait_ends(end_count + 2, 40);
+    check(ends == end_count + 2 && last_reason == END_GOOD, "next PPDU ends good");
+    wait_back_idle(100);
+  endtask
+
+  // LDPC codeword reports keep a long drain alive
+  task automatic test_drain_progress();
+    logic [TAG_W-1:0] tag;
+    int end_count;
+    $display("tb_ctl: long LDPC drain with codeword reports");
+    write_ok(REG_CTRL, 32'h0000_0031);
+    end_count = ends;
+    clear_flush_counts();
+    ldpc_ppdu(20, tag);
+    check_listen_bound("long LDPC drain");
+    unit_busy[UNIT_SYNC] = 1'b0;
+    unit_busy[UNIT_FFT] = 1'b0;
+    unit_busy[UNIT_CHEST] = 1'b0;
+    unit_busy[UNIT_EQ] = 1'b0;
+    unit_busy[UNIT_DEMAP] = 1'b0;
+    repeat (3) begin
+      next_cycle(DRAIN_LIMIT - 200);
+      pulse_codeword(1'b0, 31, tag);
+    end
+    check(dut.back_state == BACK_DRAIN && ends == end_count && flush_count[UNIT_MPDU] == 0,
+          "codeword reports keep the drain");
+    unit_busy[UNIT_LDPC] = 1'b0;
+    pulse_mpdu_event(EV_DONE, tag);
+    wait_ends(end_count + 1, 20);
+    check(ends == end_count + 1 && last_reason == END_GOOD, "long LDPC drain ends good");
+    unit_busy[UNIT_MPDU] = 1'b0;
+    wait_back_idle(50);
+    read_expect(REG_ERR_STATUS, 32'h0, "no forced end after a long drain");
+    write_ok(REG_CTRL, 32'h0000_0011);
+    write_ok(REG_COUNT_CLEAR, 32'h1);
+  endtask
+
+  // A width check with the SIG window open closes the window as the front leaves PREAMBLE
+  task automatic test_sig_window_abort();
+    logic [TAG_W-1:0] tag;
+    int end_count;
+    $display("tb_ctl: width check with the SIG window open");
+    end_count = ends;
+    clear_flush_counts();
+    tag = expected_tag;
+    detect_ppdu();
+    next_cycle(4);
+    start_sig();
+    next_cycle(3);
+    @(negedge clk);
+    chest_event.valid = 1'b1;
+    chest_event.tag = tag;
+    chest_event.event_code = EV_UNSUPPORTED;
+    @(negedge clk);
+    chest_event.valid = 1'b0;
+    check(dut.front_state == FRONT_LISTEN && !dut.sig_window,
+          "SIG window closed in the first LISTEN cycle");
+    check((!unit_port[UNIT_EQ].enable || dut.flush_units[UNIT_EQ]) &&
+              (!unit_port[UNIT_DEMAP].enable || dut.flush_units[UNIT_DEMAP]) &&
+              (!unit_port[UNIT_DINT].enable || dut.flush_units[UNIT_DINT]) &&
+              (!unit_port[UNIT_VIT].enable || dut.flush_units[UNIT_VIT]) &&
+              (!unit_port[UNIT_SIG].enable || dut.flush_units[UNIT_SIG]),
+          "SIG chain enabled in LISTEN only by its flush");
+    wait_ends(end_count + 1, 20);
+    check(ends == end_count + 1 && last_reason == END_UNSUPPORTED,
+          "width check in the SIG window ends the PPDU unsupported");
+    check(flush_count[UNIT_EQ] == 1 && flush_count[UNIT_SIG] == 1, "SIG chain flushed");
+    next_cycle(10);
+  endtask
+
   task automatic test_preamble_timeout();
     int end_count;
     int waited;
@@ -2179,6 +2299,9 @@ module tb_ctl;
     test_overflow();
     test_done_after_end();
     test_forced_end();
+    test_drain_stuck();
+    test_drain_progress();
+    test_sig_window_abort();
     test_preamble_timeout();
     test_rx_disable();
     test_two_ids();
