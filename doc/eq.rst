@@ -230,11 +230,12 @@ Testbench
 ---------
 
 ``dv/unit/eq/tb_eq.sv`` runs ``kd_chest`` and ``kd_eq`` on FFT-domain tones written by
-``dv/unit/eq/gen.py``, with random backpressure on ``out``. Each case has its own instance, and
-all run at once. The tones carry a channel (three taps unless stated), a timing error, a phase
-drift of 0.05 rad per data symbol unless stated, the phase slope of a -50 ppm sampling offset
-unless stated, and noise. The SIG is reported 400 cycles after its last symbol (SIG2, or SIG6 at
-1 MHz).
+``dv/unit/eq/gen.py``, with random backpressure on ``out``. Each case has its own instance and
+its own traveling-pilot table, and all run at once. A pattern lists its pilots in ascending tone
+order unless stated. The tones carry a channel (three taps unless stated), a timing error, a
+phase drift of 0.05 rad per data symbol unless stated, the phase slope of a -50 ppm sampling
+offset unless stated, and noise. The SIG is reported 400 cycles after its last symbol (SIG2, or
+SIG6 at 1 MHz).
 
 .. list-table::
    :header-rows: 1
@@ -292,6 +293,13 @@ unless stated, and noise. The SIG is reported 400 cycles after its last symbol (
    * - ``w1_ldpc``
      - 1 MHz, one chain, 12 data symbols of an LDPC PPDU, expected in the order of the LDPC
        tone mapper, noise 30 dB below a unit tone
+   * - ``w2_traveling_descending``, ``w1_traveling_descending``
+     - 2 or 1 MHz, one chain, 3 data symbols with traveling pilots, each pattern listed from its
+       highest tone down, noise 30 dB below a unit tone
+   * - ``w4_traveling_wrapped``, ``w8_traveling_wrapped``
+     - 4 or 8 MHz, one chain, 3 data symbols with traveling pilots, each half of pattern m
+       turned by 1 + m mod (P/2 - 1) places for P pilots, as where a pilot of the standard's
+       tables wraps within its segment, noise 30 dB below a unit tone
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write FFT-domain tones of a known channel for the chest and eq bench."""
 
+import copy
 import json
 import os
 import sys
@@ -19,9 +20,10 @@ FORMAT = {"short": 0, "long": 1, "1m": 2}
 # training and SIG symbols, noise power of the data symbols (the same unless given), sampling
 # offset in ppm (a fast receiver clock is positive), channel taps (delay in samples, gain),
 # traveling pilots, smoothing (both the register and the SIG bit set), the SIG smoothing bit
-# (the same as smoothing unless given) and a faded SIG pilot (tone, channel gain on that tone,
-# phase error of its value in the SIG symbols). The bench instantiates one harness per case in
-# this order.
+# (the same as smoothing unless given), a faded SIG pilot (tone, channel gain on that tone,
+# phase error of its value in the SIG symbols) and the order of the pilots within each
+# traveling-pilot pattern (ascending unless given). The bench instantiates one harness per case
+# in this order.
 THREE_TAPS = ((0, 1.0), (2, 0.4 * np.exp(1j * 0.7)), (5, 0.2 * np.exp(-1j * 1.9)))
 CASES = (
     {"name": "w2_short", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
@@ -68,6 +70,14 @@ CASES = (
      "noise": 1e-3, "seed": 21, "traveling": True, "sfo_ppm": -25.0},
     {"name": "w1_ldpc", "width": 1, "chains": 1, "fmt": "1m", "error": -0.6, "n_data": 12,
      "noise": 1e-3, "seed": 22, "ldpc": True},
+    {"name": "w2_traveling_descending", "width": 2, "chains": 1, "fmt": "short", "error": 0.8,
+     "n_data": 3, "noise": 1e-3, "seed": 23, "traveling": True, "pilot_order": "descending"},
+    {"name": "w4_traveling_wrapped", "width": 4, "chains": 1, "fmt": "short", "error": -1.1,
+     "n_data": 3, "noise": 1e-3, "seed": 24, "traveling": True, "pilot_order": "wrapped"},
+    {"name": "w8_traveling_wrapped", "width": 8, "chains": 1, "fmt": "short", "error": 1.7,
+     "n_data": 3, "noise": 1e-3, "seed": 25, "traveling": True, "pilot_order": "wrapped"},
+    {"name": "w1_traveling_descending", "width": 1, "chains": 1, "fmt": "1m", "error": 0.3,
+     "n_data": 3, "noise": 1e-3, "seed": 26, "traveling": True, "pilot_order": "descending"},
 )
 SFO_PPM = -50.0
 PHASE_DRIFT = 0.05
@@ -122,8 +132,34 @@ def sig_tones(plan, rng, rotation, faded=None):
     return tones, bits
 
 
-def data_tones(plan, rng, n, traveling):
-    pilots = TABLES.pilots(phy.TABLE_INDEX[plan.width], n) if traveling else plan.pilots
+def reorder(pattern, order, m):
+    """Pilots of pattern m in the order of a case. Pilot k keeps row k, so its value goes with it.
+    A wrapped pattern turns each half of the band, as the standard's tables do where a pilot
+    wraps within its own segment."""
+    if order == "descending":
+        return tuple(sorted(pattern, reverse=True))
+    if order == "wrapped":
+        half = len(pattern) // 2
+        turn = 1 + m % (half - 1) if half > 1 else 0
+        lower = list(pattern[:half])
+        upper = list(pattern[half:])
+        return tuple(lower[turn:] + lower[:turn] + upper[turn:] + upper[:turn])
+    return tuple(pattern)
+
+
+def case_tables(case):
+    """The boot table with the traveling-pilot patterns in the order of the case."""
+    order = case.get("pilot_order", "ascending")
+    out = copy.copy(TABLES)
+    out.tp_patterns = {}
+    for width_code, patterns in TABLES.tp_patterns.items():
+        out.tp_patterns[width_code] = [reorder(pattern, order, m)
+                                       for m, pattern in enumerate(patterns)]
+    return out
+
+
+def data_tones(plan, rng, n, traveling, patterns):
+    pilots = patterns.pilots(phy.TABLE_INDEX[plan.width], n) if traveling else plan.pilots
     data = [k for k in plan.used if k not in pilots]
     values = QPSK[rng.integers(0, 4, len(data))]
     tones = dict(zip(data, values))
@@ -171,7 +207,7 @@ def estimate(case, plan, training, shift):
     return receiver, channel, quiet
 
 
-def reference(case, plan, training, shift, symbols):
+def reference(case, plan, training, shift, symbols, patterns):
     """The model's floating-point equalizer on the same quantized tones: its EVM, and the noise
     scale and SNR that the rule of doc/eq.rst gives on its pilots."""
     receiver, channel, quiet = estimate(case, plan, training, shift)
@@ -191,7 +227,7 @@ def reference(case, plan, training, shift, symbols):
     energy = DOF_PRIOR_1MHZ if narrow else 0.0
     dof = DOF_PRIOR_1MHZ if narrow else 0
     for index, (spectrum, values) in enumerate(symbols):
-        pilots = np.array(TABLES.pilots(width_code, index) if traveling else plan.pilots)
+        pilots = np.array(patterns.pilots(width_code, index) if traveling else plan.pilots)
         reference_values = phy.pilot_values(plan, index, traveling)
         observed, weights = receiver._combine(spectrum, pilots, channel)
         phases = np.angle(observed / reference_values * np.exp(-1j * (q[0] + q[1] * pilots)))
@@ -318,6 +354,7 @@ def build(case, out_dir):
     faded = case.get("faded_pilot")
     responses = channel(rng, plan, chains, case.get("taps", THREE_TAPS), faded)
     traveling = case.get("traveling", False)
+    patterns = case_tables(case)
     error = case["error"]
     ltf_delay = -n_fft / 8 + error
     noise = case["noise"]
@@ -391,7 +428,7 @@ def build(case, out_dir):
         shift = 0.0
         phase = 0.0
     for n in range(case["n_data"]):
-        tones, values, data, pilots = data_tones(plan, rng, n, traveling)
+        tones, values, data, pilots = data_tones(plan, rng, n, traveling, patterns)
         pilot_sets.append(list(pilots))
         phase += case.get("drift", PHASE_DRIFT)
         slope += slope_step
@@ -405,7 +442,7 @@ def build(case, out_dir):
     with open(os.path.join(out_dir, f"{case['name']}.tones"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
-    results, tone_csi = reference(case, plan, training, shift, symbols)
+    results, tone_csi = reference(case, plan, training, shift, symbols, patterns)
 
     # Expected beats in interleaver column order, data beats with the reference CSI in Q10.6 LSB
     rows = []
@@ -440,6 +477,13 @@ def build(case, out_dir):
         handle.write(f"{chains} {offset} {case['n_data']} {FORMAT[case['fmt']]} "
                      f"{len(lines)} {int(traveling)} {int(smoothing)} {int(sig_smoothing)} "
                      f"{int(case.get('ldpc', False))}\n")
+    with open(os.path.join(out_dir, f"{case['name']}.patterns"), "w") as handle:
+        for width_code in range(4):
+            listed = patterns.tp_patterns[width_code]
+            handle.write(f"{width_code} {len(listed)}\n")
+            for pattern in listed:
+                padded = list(pattern) + [0] * (8 - len(pattern))
+                handle.write(" ".join(str(k) for k in padded) + "\n")
     with open(os.path.join(out_dir, f"{case['name']}.limits"), "w") as handle:
         json.dump(dict(limits(case, plan, responses, pilot_sets, slope_step, noise,
                               equalized_noise),
@@ -450,14 +494,6 @@ def build(case, out_dir):
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
-    print("gen: writing the traveling-pilot patterns of the boot table file")
-    with open(os.path.join(out_dir, "tp_patterns.txt"), "w") as handle:
-        for width_code in range(4):
-            patterns = TABLES.tp_patterns[width_code]
-            handle.write(f"{width_code} {len(patterns)}\n")
-            for pattern in patterns:
-                padded = list(pattern) + [0] * (8 - len(pattern))
-                handle.write(" ".join(str(k) for k in padded) + "\n")
     for case in CASES:
         build(case, out_dir)
     with open(os.path.join(out_dir, "eq_cases.list"), "w") as handle:

@@ -135,13 +135,14 @@ module tb_eq_harness
     end
   end
 
-  // Serve the traveling-pilot table one cycle after each read
+  // Serve the case's traveling-pilot table one cycle after each read
   initial begin
     int handle;
     int count;
     int width;
     int total;
-    handle = $fopen({build_dir_at_start(), "/tp_patterns.txt"}, "r");
+    handle = $fopen({build_dir_at_start(), "/", CASE_NAME, ".patterns"}, "r");
+    if (handle == 0) $fatal(1, "tb_eq: no traveling-pilot patterns for %s", CASE_NAME);
     for (int row = 0; row < 4; row++) begin
       count = $fscanf(handle, "%d %d", width, total);
       pattern_total[row] = total;
@@ -448,7 +449,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 22;
+  localparam int unsigned CASES = 26;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -807,6 +808,70 @@ module tb_eq;
       .go(go),
       .finished(finished[21]),
       .errors(errors[21])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w2_traveling_descending"),
+      .SEED(23),
+      .MODE(0)
+  ) u_case_22 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[22]),
+      .errors(errors[22])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w4_traveling_wrapped"),
+      .SEED(24),
+      .MODE(0)
+  ) u_case_23 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[23]),
+      .errors(errors[23])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w8_traveling_wrapped"),
+      .SEED(25),
+      .MODE(0)
+  ) u_case_24 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[24]),
+      .errors(errors[24])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_traveling_descending"),
+      .SEED(26),
+      .MODE(0)
+  ) u_case_25 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[25]),
+      .errors(errors[25])
   );
 
   // Cycle watchdog
