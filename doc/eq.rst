@@ -37,7 +37,8 @@ exponent below the largest exponent of the symbol, at least 1, so weights keep 1
 the strongest pilot. The first data symbol of an S1G_SHORT PPDU starts from the phase of SIG2 and
 a slope of zero, and that of an S1G_LONG PPDU from zero, because the estimate was replaced.
 Traveling-pilot patterns are read from the table between symbols (pattern n mod the pattern
-count), and traveling pilots are expected at amplitude 1.5.
+count), and traveling pilots are expected at amplitude 1.5. The pilots of a pattern may be listed
+in any tone order, and pilot k of the pattern carries pilot value k.
 
 SIG1 and SIG2 are not fitted. The common phase of a SIG symbol is the angle of the CSI-weighted
 sum of its pilots, each multiplied by its value, over every subchannel copy, and the slope is
@@ -83,7 +84,9 @@ finished, so it does not wait for the noise update or the drift. The noise updat
 symbol's ``scale`` while the first tones are still in the rotation and normalization stages, and
 the checker asserts that no beat is queued before it. Pass 2 reads data tone
 rho * c + b for b = 0 to rho - 1 and c = 0 to N_COL - 1 (rho = 4, 6, 9 at 2, 4, 8 MHz, and rho = 3
-with 16 columns for the SIG). Data tones are mapped to bins by skipping the sorted pilot positions.
+with 16 columns for the SIG). Data tones are mapped to bins by skipping the pilots. When pass 2
+starts, each pilot gets a threshold, its used-tone index less the number of the symbol's pilots
+below it, and a data tone moves up by one for every threshold at or below its index.
 Each tone is rotated by -q_(n+1)(k). SIG1 and the SIG2 of S1G_SHORT are also turned by -90
 degrees, so that the demapper sees BPSK. At 4 and 8 MHz the SIG copies of each subchannel are
 combined with CSI weights. The beat carries sum(CSI_i * z_i) / sum(CSI_i), within one LSB, and

@@ -557,7 +557,8 @@ until you write them.
      - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz, 3 1 MHz)
      - [5:0] count, 1 to 32
    * - 0x800 + 0x200 w + 0x10 m + 4 j
-     - Pilots 2j and 2j+1 of pattern m of width w (w as for the pattern count, so 1 MHz at 0xE00)
+     - Pilots 2j and 2j+1 of pattern m of width w (w as for the pattern count, so 1 MHz at 0xE00),
+       in any tone order, pilot k taking pilot value k
      - [8:0] pilot 2j, [24:16] pilot 2j+1, signed subcarrier indices
 
 Addresses 0x44C to 0x47F, 0x4CC to 0x4FF, 0x508 to 0x57F, 0x5CC to 0x5FF and 0x610 to 0x7FF are

@@ -58,6 +58,8 @@ module kd_eq_reorder
   localparam int unsigned TOTAL_EXP_W = $clog2(TOTAL_W);
   localparam int unsigned NORMALIZED_W = COMBINE_W + MANTISSA_W + 1;
   localparam int unsigned BEAT_W = 2 * EQ_W + CSI_W + SCALE_W + 3 + 1 + 1 + $bits(kd_sym_tag_t);
+  localparam int unsigned USED_W = 9;
+  localparam int unsigned SKIP_W = $clog2(DATA_PILOTS + 1);
 
   // Data tones of one SIG subchannel
   function automatic logic signed [SUBCARRIER_W-1:0] sig_tone(logic [5:0] index);
@@ -86,8 +88,8 @@ module kd_eq_reorder
   logic        [               3:0] size_log2;
   logic signed [   PHASE_ACC_W-1:0] phase0;
   logic signed [   PHASE_ACC_W-1:0] slope;
-  logic        [               8:0] pilot_used      [   DATA_PILOTS];
-  logic        [               3:0] pilot_count;
+  logic        [        USED_W-1:0] pilot_threshold [   DATA_PILOTS];
+  logic        [   DATA_PILOTS-1:0] pilot_active;
   kd_mod_e                          modulation;
   logic        [       SCALE_W-1:0] scale;
   kd_sym_tag_t                      tag;
@@ -105,7 +107,8 @@ module kd_eq_reorder
   logic                             issue_last;
 
   logic signed [  SUBCARRIER_W-1:0] subcarrier;
-  logic        [               8:0] used_index;
+  logic        [        SKIP_W-1:0] skipped;
+  logic        [        USED_W-1:0] used_index;
   logic signed [   PHASE_ACC_W-1:0] correction;
 
   // Flow control
@@ -150,6 +153,27 @@ module kd_eq_reorder
   assign busy = (state != ST_IDLE);
   assign reading_bank = bank;
 
+  // Rank each pilot among those of the symbol, whatever their order in the pattern. A data tone
+  // lies above the pilot of rank r at used index u once the tone index reaches u - r.
+  logic [USED_W-1:0] start_threshold[DATA_PILOTS];
+  logic [DATA_PILOTS-1:0] start_active;
+
+  always_comb begin
+    for (int pilot = 0; pilot < DATA_PILOTS; pilot++) begin
+      logic [SKIP_W-1:0] rank;
+      rank = '0;
+      for (int other = 0; other < DATA_PILOTS; other++) begin
+        if (4'(other) < start_pilot_count &&
+            (start_pilot_used[other] < start_pilot_used[pilot] ||
+             (start_pilot_used[other] == start_pilot_used[pilot] && other < pilot))) begin
+          rank = rank + 1'b1;
+        end
+      end
+      start_active[pilot] = 4'(pilot) < start_pilot_count;
+      start_threshold[pilot] = start_pilot_used[pilot] - USED_W'(rank);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (enable && start && state == ST_IDLE) begin
       bank <= start_bank;
@@ -158,8 +182,8 @@ module kd_eq_reorder
       size_log2 <= start_size_log2;
       phase0 <= start_phase;
       slope <= start_slope;
-      pilot_used <= start_pilot_used;
-      pilot_count <= start_pilot_count;
+      pilot_threshold <= start_threshold;
+      pilot_active <= start_active;
       modulation <= start_modulation;
       tag <= start_tag;
       // The LDPC tone mapper at 1 MHz (D_TM 8) differs from the interleaver's column order,
@@ -243,14 +267,15 @@ module kd_eq_reorder
     end
   end
 
-  // Skip the pilots by comparison with their sorted positions
+  // Skip every pilot whose threshold the data tone has reached
   always_comb begin
-    used_index = 9'(tone);
+    skipped = '0;
     for (int pilot = 0; pilot < DATA_PILOTS; pilot++) begin
-      if (4'(pilot) < pilot_count && pilot_used[pilot] <= used_index) begin
-        used_index = used_index + 1'b1;
+      if (pilot_active[pilot] && pilot_threshold[pilot] <= USED_W'(tone)) begin
+        skipped = skipped + 1'b1;
       end
     end
+    used_index = USED_W'(tone) + USED_W'(skipped);
   end
 
   // Map the tone to its subcarrier. A 1 MHz SIG symbol has the tone plan of the data.
