@@ -124,6 +124,11 @@ delay-line word also carries two marks, valid and first, that travel with the
 data. Control counters at every stage restart on the first mark, which is
 what lets a window start at any cycle after the previous one.
 
+A stage that the size of the window passes through writes empty marks into
+its line. A 32-point window drains in fewer slots than the line of the stage
+with the delay of 64 holds, so a 128-point window that turns that stage on
+later would otherwise read the marks of the small windows as items of its own.
+
 After a reset or a flush the marks read from a delay line count only once
 the line has been written through, because the RAMs are not reset.
 
@@ -194,7 +199,10 @@ leave, and a flush and a reset both in mid-window and while tones leave, each
 followed by a window in the first cycle after it. The 32-point windows come
 after the others, so the windows of the other sizes are the same as before
 they were added, and the first of them waits until the 256-point windows have
-drained. The testbench itself checks the order of the bins, ``first`` and
+drained. The growth cases come last: a flush and a run of 32-point windows
+followed by 128-point windows, the same followed by 256-point windows, and a
+run of 64-point windows followed by 256-point windows (case ``grow``, at
+-12 dB). The testbench itself checks the order of the bins, ``first`` and
 ``last``, the echoed size, exponent and tag, the tone count of every window
 and the drain latency above. Each case uses the smallest block exponent that
 keeps its tones out of saturation.

@@ -65,8 +65,10 @@ module kd_fft_stage #(
       .read_data (line_read)
   );
 
-  assign line_write[LINE_W-1] = in_valid;
-  assign line_write[LINE_W-2] = in_first;
+  // Write no marks while the stage is passed through. A larger size that turns the stage on
+  // later would read them as items of its own window.
+  assign line_write[LINE_W-1] = active && in_valid;
+  assign line_write[LINE_W-2] = active && in_first;
   assign delayed_valid = line_read[LINE_W-1] && primed;
   assign delayed_first = line_read[LINE_W-2] && primed;
 

@@ -138,6 +138,23 @@ def main():
                 event_at=points + 20, event_length=3, status="cut")
             add("gauss-12", gaussian(rng, points, 2048), size_log2, gap=0)
 
+    # Size growth after a run at a small size. A small window drains in fewer slots than the
+    # delay of a stage that only a larger size uses, so that stage's line still holds items of
+    # the small windows when the larger window turns it on.
+    print("gen: size growth after running small", flush=True)
+    for small_log2, large_log2 in ((5, 7), (5, 8), (6, 8)):
+        small_points = 1 << small_log2
+        small_drain = small_points + 24
+        add("abort", gaussian(rng, small_points, 2048), small_log2, gap=previous_drain,
+            event=EVENT_FLUSH, event_at=small_points // 3, event_length=1, status="aborted")
+        for index in range(4):
+            add("gauss-12", gaussian(rng, small_points, 2048), small_log2,
+                gap=0 if index == 1 else small_drain)
+        for index in range(2):
+            add("grow", gaussian(rng, 1 << large_log2, 2048), large_log2,
+                gap=small_drain if index == 0 else 0)
+        previous_drain = (1 << large_log2) + 24
+
     with open(build / "fft_windows.txt", "w") as vectors, open(build / "windows.txt", "w") as table:
         for index, window in enumerate(windows):
             vectors.write(f"{window['size']} {window['exponent']} {index} {window['gap']} "
