@@ -89,6 +89,18 @@ arrived when it is planned starts at once (see Bursts), and the checker
 requires its first sample to be still in the ring, at most the ring size less
 16 samples old when the burst starts (``a_window_in_ring``).
 
+The detector can report an STF whose end has already left the ring (see the
+detector guide, Rebuild on entry to listen). Such a detection cannot be
+synchronized. The unit runs its schedule as for any other
+detection, and its windows read the newer samples that have taken their place,
+so the PPDU ends at the LTF1 check, at the SIG or at the preamble time-out as
+one whose preamble was not received. The checker judges a detection by the
+age of its STF end at the first sample after it, and requires the windows in
+the ring only for a detection whose STF end was still in the ring then.
+Because the LTF1A window starts 1.5 ``T_cp`` after the STF end, longer than
+the CFO estimate takes at every width, every window of such a detection
+is covered.
+
 At 2, 4 and 8 MHz the order of the windows is LTF1A, LTF1B, SIG1, SIG2, then
 
 * S1G_SHORT: data 0, 1, 2, and so on;
@@ -372,6 +384,11 @@ errors. You run it as the test runner does::
    * - ``reset_mid_burst``
      - reset of 3 cycles in a burst, the next PPDU detected in the first
        cycle after it
+     - 150 Hz
+   * - ``late_detection``
+     - 2 MHz, one PPDU detected 1,100 samples after its STF end and flushed
+       after LTF1B (windows and CFO not compared), then one detected 860
+       samples after its STF end
      - 150 Hz
    * - ``enable_low``
      - enable low for 300 cycles from the cycle after a burst read is granted

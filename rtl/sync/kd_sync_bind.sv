@@ -8,6 +8,7 @@ bind kd_sync kd_sync_check #(
     .enable          (unit.enable),
     .flush           (unit.flush),
     .detect          (detect),
+    .detect_stf_end  (detection.stf_end),
     .sample_valid    (samples.valid),
     .sample_index    (samples.index),
     .cfo_request     (cfo_ring.request),

@@ -10,6 +10,7 @@ module kd_sync_check
     input logic enable,
     input logic flush,
     input logic detect,
+    input logic [INDEX_W-1:0] detect_stf_end,
 
     // Ring writes
     input logic               sample_valid,
@@ -241,8 +242,32 @@ module kd_sync_check
 
   assign window_overwritten = $signed(window_age) >= $signed(INDEX_W'(RING_SAMPLES - RING_MARGIN));
 
+  // Age the STF end at the first sample after the detection. A detection that comes after its STF
+  // end has left the ring cannot be synchronized, and its windows read newer samples, so only the
+  // windows of a detection that came in time must be in the ring. The LTF1A window follows the
+  // STF end by 1.5 T_cp, which is longer than the CFO estimate before its burst.
+  logic               detection_aging;
+  logic [INDEX_W-1:0] detection_end;
+  logic               detection_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      detection_aging <= 1'b0;
+      detection_end   <= '0;
+      detection_late  <= 1'b0;
+    end else if (detect) begin
+      detection_aging <= 1'b1;
+      detection_end   <= detect_stf_end;
+      detection_late  <= 1'b0;
+    end else if (detection_aging && sample_valid && enable) begin
+      detection_aging <= 1'b0;
+      detection_late  <= $signed(sample_index - detection_end) >=
+          $signed(INDEX_W'(RING_SAMPLES - RING_MARGIN));
+    end
+  end
+
   a_window_in_ring :
-  assert property (burst_start |-> !window_overwritten);
+  assert property (burst_start && !detection_late |-> !window_overwritten);
 
   // A burst reads a word only once the window's samples in it are written. The ring serves a
   // sample strobed in the grant cycle from its assembly register, so that strobe counts too.

@@ -17,7 +17,11 @@ folder holds, per case:
 
 Sample positions count from the start of the stream, and sample indices are
 (base + position) mod 2^24. A detection position of -1 puts the detection in
-the first cycle after the reset event that comes before it.
+the first cycle after the reset event that comes before it. complete is 1 for
+a PPDU that runs its whole schedule, 0 for one that its event stops, and 2 for
+one detected after its STF end has left the ring: its event stops it too, and
+neither its windows nor its CFO are compared, because the ring no longer holds
+its samples.
 
 The reference model has no 1 MHz transmitter yet, so the 1 MHz PPDUs are built
 here from the 32-point tone plan: tones -13 to 13 without DC, pilots at +/-7,
@@ -184,8 +188,8 @@ class Stream:
     def add_ppdu(self, psdu_bytes=8, fmt="short", sgi=False, cfo_hz=10e3, coarse_bias_hz=0.0,
                  snr_db=None, seed=1, stf_error=0, sto=1, sto_delay=60, stale_sto=0,
                  format_delay=200, sig_delay=260, claimed_n_sym=None, complete=1,
-                 detect_at=None, gain_step=None, gap=160, trailing=None, stf="period16",
-                 n_sym_1mhz=None):
+                 detect_at=None, detect_after=None, gain_step=None, gap=160, trailing=None,
+                 stf="period16", n_sym_1mhz=None):
         rng = np.random.default_rng(seed)
         if self.width == 1:
             fmt = "1m"
@@ -231,7 +235,7 @@ class Stream:
         self.ppdus.append({
             "start": start,
             "detect_at": detect_at if detect_at is not None
-            else stf_end_true + DETECT_LATENCY[self.width],
+            else stf_end_true + (detect_after or DETECT_LATENCY[self.width]),
             "stf_end": stf_end,
             "cfo_hz": cfo_hz,
             "coarse_bias": hz_to_units(coarse_bias_hz, self.width),
@@ -394,6 +398,16 @@ def cases():
     case.add_ppdu(seed=14, psdu_bytes=8, claimed_n_sym=20, complete=0, gap=0, trailing=0)
     second = case.add_ppdu(seed=15, detect_at=-1)
     case.add_event("reset", second["stf_end"] + 4, 3)
+    out.append(case)
+
+    # Detections that come late. The first STF end has left the 1,024-sample ring when it is
+    # reported, so its windows cannot be read. The controller ends such a PPDU at the LTF1 check,
+    # which a flush after LTF1B stands in for. The second comes late too, with its CFO pairs and
+    # windows still in the ring.
+    case = Stream("late_detection", 2)
+    first = case.add_ppdu(seed=62, complete=2, sto_delay=3000, detect_after=1100, gap=1300)
+    case.add_event("flush", first["detect_at"] + 60, 1)
+    case.add_ppdu(seed=63, cfo_hz=-15e3, detect_after=860, gap=1000)
     out.append(case)
 
     # Enable low while a ring read is in flight

@@ -29,6 +29,10 @@ module tb_sync;
   localparam int EVENT_FLUSH_CFO = 4;
   localparam int EVENT_FLUSH_BURST = 5;
 
+  // Outcome of a PPDU, as gen.py marks it
+  localparam int PPDU_COMPLETE = 1;
+  localparam int PPDU_LATE = 2;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -350,7 +354,12 @@ module tb_sync;
 
   // Watch the outputs of one cycle
   task automatic observe();
-    if (sync_status.cfo_valid && detected > 0) begin
+    if (sync_status.cfo_valid && detected > 0 && ppdu_complete[current] == PPDU_LATE) begin
+      cfo_seen[current] = 1'b1;
+      cfo_reported[current] = longint'(sync_status.cfo);
+      $display("tb_sync:   %s PPDU %0d detected after its STF end left the ring, CFO not bounded",
+               case_name, current);
+    end else if (sync_status.cfo_valid && detected > 0) begin
       longint error;
       cfo_seen[current] = 1'b1;
       cfo_reported[current] = longint'(sync_status.cfo);
@@ -411,7 +420,7 @@ module tb_sync;
       capture_count++;
       if (window.last) begin
         if (capture_count != (1 << window.size_log2)) fail("window length");
-        if (capture_slot >= 0 && !cut) begin
+        if (capture_slot >= 0 && !cut && ppdu_complete[capture_ppdu] != PPDU_LATE) begin
           check_window(capture_ppdu, capture_slot, capture_count);
         end
       end
@@ -715,7 +724,7 @@ module tb_sync;
     for (int ppdu = 0; ppdu < ppdu_count; ppdu++) begin
       if (ppdu >= detected) begin
         fail($sformatf("PPDU %0d never detected", ppdu));
-      end else if (ppdu_complete[ppdu] != 0) begin
+      end else if (ppdu_complete[ppdu] == PPDU_COMPLETE) begin
         if (!cfo_seen[ppdu]) fail($sformatf("PPDU %0d: no CFO estimate", ppdu));
         if (!done_seen[ppdu]) begin
           fail($sformatf(
