@@ -248,7 +248,10 @@ module kd_sync_check
   // STF end by 1.5 T_cp, which is longer than the CFO estimate before its burst.
   logic               detection_aging;
   logic [INDEX_W-1:0] detection_end;
+  logic [INDEX_W-1:0] detection_age;
   logic               detection_late;
+
+  assign detection_age = sample_index - detection_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -261,8 +264,7 @@ module kd_sync_check
       detection_late  <= 1'b0;
     end else if (detection_aging && sample_valid && enable) begin
       detection_aging <= 1'b0;
-      detection_late  <= $signed(sample_index - detection_end) >=
-          $signed(INDEX_W'(RING_SAMPLES - RING_MARGIN));
+      detection_late  <= $signed(detection_age) >= $signed(INDEX_W'(RING_SAMPLES - RING_MARGIN));
     end
   end
 
