@@ -97,9 +97,9 @@ so the PPDU ends at the LTF1 check, at the SIG or at the preamble time-out as
 one whose preamble was not received. The checker judges a detection by the
 age of its STF end at the first sample after it, and requires the windows in
 the ring only for a detection whose STF end was still in the ring then.
-Because the LTF1A window starts 1.5 ``T_cp`` after the STF end, longer than
-the CFO estimate takes at every width, every window of such a detection
-is covered.
+The LTF1A window starts 1.5 ``T_cp`` (384 cycles at every width) after the
+STF end, far longer than the CFO estimate that comes before its burst, so the
+rule still covers every window of a detection whose STF end was in the ring.
 
 At 2, 4 and 8 MHz the order of the windows is LTF1A, LTF1B, SIG1, SIG2, then
 
