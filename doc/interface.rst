@@ -331,7 +331,9 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - nothing
      - back in listen at once
    * - LDPC with ``CTRL.LDPC_EN`` clear, STBC, MU, NDP, more than one
-       stream, another width, an MCS outside the build
+       stream, another width, an MCS outside the build, or a data field that
+       leaves no bit after the tail (aggregation 1 with LENGTH 0, or 1 MHz
+       MCS 10 with LENGTH 1)
      - unsupported
      - nothing
      - sleeps to the computed end
@@ -365,7 +367,8 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - SIG CRC, ``ERR_STATUS`` bit 2
      - nothing
      - back in listen at once
-   * - The back end goes idle with no terminal event
+   * - The back end goes idle with no terminal event, or stays 4,096 cycles
+       in its drain with no LDPC codeword report
      - carrier lost, ``ERR_STATUS`` bit 1
      - nothing more
      - back in listen
