@@ -260,6 +260,13 @@ With ``cfg.smoothing_enable`` and the SIG smoothing bit both set, each chain's e
 filtered with the taps (1, 2, 1) / 4 across adjacent used tones during the walk. A neighbour that
 is unused (the band edge, DC, the 4 and 8 MHz null tones) is replaced by the centre tone.
 
+The tone rotation of IEEE Std 802.11-2020, 23.3.7 (Mathematical description of signals), is
+part of the estimated channel, so a neighbour across a change of the rotation is replaced by the
+centre tone too. At 8 MHz the rotation is -1 from tone -64 up, so tones -65 and -64 are not
+smoothed together. At 4 MHz it changes at DC, between unused tones, and at 1 and 2 MHz there is
+none. The width check leaves out the same pair, and the pairs (2m, 2m + 1) of the timing offset
+never straddle a change.
+
 For S1G_SHORT and S1G_1M the SIG is not known when the LTF1 walk (the LTF1D walk at 1 MHz)
 runs, so the first estimate is unsmoothed. When ``sig_result.done`` reports a good SIG with
 smoothing for the same tag, the walk is run again from the held average with smoothing, and

@@ -104,6 +104,7 @@ module kd_chest_front
   logic                          used;
   logic                          negative;
   logic                          pair_used;
+  logic                          segment_unused;
   logic signed [     TONE_W-1:0] wiped_re           [CHAINS];
   logic signed [     TONE_W-1:0] wiped_im           [CHAINS];
 
@@ -238,7 +239,8 @@ module kd_chest_front
       .bin(s0_bin),
       .used(used),
       .negative(negative),
-      .pair_used(pair_used)
+      .pair_used(pair_used),
+      .segment_start(segment_unused)
   );
 
   always_comb begin

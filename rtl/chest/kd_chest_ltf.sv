@@ -7,7 +7,8 @@ module kd_chest_ltf
     input  logic [BIN_W-1:0] bin,
     output logic             used,
     output logic             negative,
-    output logic             pair_used
+    output logic             pair_used,
+    output logic             segment_start
 );
 
   // Element signs, 1 marks a -1, first element in the MSB
@@ -67,6 +68,15 @@ module kd_chest_ltf
   assign subcarrier = subcarrier_of(size_log2, bin);
   assign used = tone_used(size_log2, bin);
   assign pair_used = used && tone_used(size_log2, bin ^ BIN_W'(1));
+
+  // Mark the first tone of each tone rotation, -1 from -64 up at 8 MHz and j from 0 up at 4 MHz
+  always_comb begin
+    case (size_log2)
+      4'd7: segment_start = (subcarrier == '0);
+      4'd8: segment_start = (subcarrier == -(BIN_W + 1)'(64));
+      default: segment_start = 1'b0;
+    endcase
+  end
 
   always_comb begin
     negative = 1'b0;

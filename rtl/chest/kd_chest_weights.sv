@@ -162,6 +162,7 @@ module kd_chest_weights
   logic                             rotate_used;
   logic                             rotate_negative_unused;
   logic                             rotate_pair_unused;
+  logic                             rotate_segment_start;
   logic                             center_valid;
   logic                             center_used;
   logic                             left_used;
@@ -430,7 +431,8 @@ module kd_chest_weights
       .bin(BIN_W'(rotate_bin[ROTATE_LATENCY-1])),
       .used(rotate_used),
       .negative(rotate_negative_unused),
-      .pair_used(rotate_pair_unused)
+      .pair_used(rotate_pair_unused),
+      .segment_start(rotate_segment_start)
   );
 
   always_ff @(posedge clk) begin
@@ -447,7 +449,7 @@ module kd_chest_weights
       center_used <= rotate_used;
       center_re <= rotated_re;
       center_im <= rotated_im;
-      left_used <= center_valid && center_used;
+      left_used <= center_valid && center_used && !rotate_segment_start;
       left_re <= center_re;
       left_im <= center_im;
     end
@@ -466,12 +468,13 @@ module kd_chest_weights
     return SMOOTH_W'((product + (TURN_W'(1) <<< (SLOPE_FRACTION - 1))) >>> SLOPE_FRACTION);
   endfunction
 
-  // Filter (1, 2, 1) / 4, a missing or unused neighbour counts as the centre tone
+  // Filter (1, 2, 1) / 4. A neighbour that is missing, unused or across a change of the tone
+  // rotation counts as the centre tone, because the rotation is part of the estimated channel.
   always_comb begin
     logic signed [SMOOTH_W-1:0] total_re;
     logic signed [SMOOTH_W-1:0] total_im;
     logic right_used;
-    right_used = rotate_valid[0] && rotate_used;
+    right_used = rotate_valid[0] && rotate_used && !rotate_segment_start;
     for (int chain = 0; chain < CHAINS; chain++) begin
       total_re = SMOOTH_W'(center_re[chain]) <<< 1;
       total_im = SMOOTH_W'(center_im[chain]) <<< 1;
