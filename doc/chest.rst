@@ -61,7 +61,7 @@ memories, the noise and correlation sums, the timing offset with its CORDIC, and
      - front
      - 2 x 44
      - 43
-     - noise sums, a sum of zero replaced by one
+     - register, the noise sums raised for the reference (see Weights)
    * - ``pass_data``
      - front
      - 64
@@ -138,9 +138,9 @@ sent per PPDU, with the tag of the LTF1 symbols.
 Weights
 -------
 
-Each chain c gets a noise ratio r_c = sigma_q^2 / sigma_c^2, where q is the chain with the
-smallest noise sum (r_q = 1, and every ratio is at most 1). A noise sum of zero counts as one.
-Per bin, with the estimate H_c in FFT output units:
+Each chain c gets a noise ratio r_c = sigma_q^2 / sigma_c^2, limited to 1, where q is the
+reference chain (r_q = 1). A noise sum of zero counts as one, so no reciprocal is ever taken of
+zero. Per bin, with the estimate H_c in FFT output units:
 
 * the tone power is P = sum over c of ``r_c |H_c|^2``,
 * the weight is w_c = r_c conj(H_c) / P, so one chain gives 1 / H,
@@ -150,6 +150,45 @@ Per bin, with the estimate H_c in FFT output units:
 The noise variance of a chain is sigma_c^2 = S_c / (2 U), where S_c is its difference energy and
 U the number of used tones (56, 114 or 242 at 2, 4 and 8 MHz). At 1 MHz it is S_c / (4 U) with
 U = 26 (see 1 MHz).
+
+The reference chain must carry a signal, or the ratios of the other chains underflow to zero
+and the weights of a live chain are lost. A chain that is switched off or not fitted gives
+zeros, and so a noise sum of zero. The front therefore also sums the energy E_c of each chain's
+averaged estimate over the used tones, restarted with every pair of symbols, and ranks the
+chains as below. It raises the noise sum of every chain below the best rank present to at least
+the smallest sum of that rank, and the weights pass takes the chain with the smallest sum it is
+given as the reference.
+
+.. list-table:: Rank of a chain for the reference
+   :header-rows: 1
+
+   * - Rank
+     - Condition
+   * - Live
+     - 2 E_c > S_c with two symbols, 4 E_c > S_c with four (1 MHz)
+   * - Silent
+     - E_c = 0
+   * - Other
+     - neither
+
+Noise alone leaves E_c = S_c / 4 with two symbols and S_c / 16 with four, so a chain is live
+from an LTF SNR of about -3 dB (two symbols) or -1 dB (four). The reference is therefore the
+chain with the smallest noise sum among the live chains, else among the others, else chain 0.
+A chain whose sum was raised to the reference's gets a ratio of 1, as a quieter chain would.
+The combinations of interest are as follows:
+
+* A chain of zeros is silent, and its sum is raised to that of the live chain. Its weights are
+  zero, and the other chains combine as if it were absent.
+* A chain with a signal and no noise (a noiseless test input) is live, and with its sum of one
+  it is the reference. The other chains' ratios fall to zero, and the CSI reads 65535.
+* A chain with a small nonzero noise sum and no signal (a few LSB of noise) is not live. A
+  live chain is the reference, and the quiet chain's ratio is limited to 1, which weights it
+  below its own noise and adds next to nothing to the combined tone.
+
+With every chain of the reference's rank and every noisier chain weighted exactly, the combined
+SNR is never below that of the best live chain alone. A chain that is quieter than the
+reference but not live gets a ratio of 1 and is weighted less than maximal-ratio combining
+would.
 
 Width check
 -----------
@@ -245,7 +284,7 @@ returns ``read_valid``.
    * - ``estimate_tag``
      - PPDU tag of the symbols behind the estimate
    * - ``noise[15:10]``
-     - exponent p of the quietest chain's difference energy S
+     - exponent p of the reference chain's difference energy S
    * - ``noise[9:0]``
      - fraction f, so that S = (1 + f/1024) * 2^p
 

@@ -57,6 +57,10 @@ module kd_chest_front
   // LTF1C of a 1 MHz PPDU is held above the 16 words of each bank that a 32-point symbol uses
   localparam logic [HOLD_ADDR_W-1:0] LATE_BASE = HOLD_ADDR_W'(16);
   localparam int unsigned MERGE_W = TONE_W + 2;
+  localparam int unsigned RANK_W = 2;
+  localparam logic [RANK_W-1:0] RANK_LIVE = RANK_W'(0);
+  localparam logic [RANK_W-1:0] RANK_OTHER = RANK_W'(1);
+  localparam logic [RANK_W-1:0] RANK_SILENT = RANK_W'(2);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -167,9 +171,14 @@ module kd_chest_front
   logic                          s3_pair;
   logic                          s3_used;
   logic        [   SQUARE_W-1:0] s3_square          [CHAINS];
+  logic        [   SQUARE_W-1:0] s3_energy          [CHAINS];
   logic signed [    PRODUCT_W:0] s3_corr_re;
   logic signed [    PRODUCT_W:0] s3_corr_im;
   logic        [NOISE_SUM_W-1:0] noise_sum          [CHAINS];
+  logic        [NOISE_SUM_W-1:0] energy_sum         [CHAINS];
+  logic        [     RANK_W-1:0] chain_rank         [CHAINS];
+  logic        [     RANK_W-1:0] best_rank;
+  logic        [NOISE_SUM_W-1:0] best_sum;
   logic signed [     CORR_W-1:0] corr_re;
   logic signed [     CORR_W-1:0] corr_im;
   logic                          long_pair;
@@ -467,6 +476,9 @@ module kd_chest_front
       for (int chain = 0; chain < CHAINS; chain++) begin
         s3_square[chain] <= SQUARE_W'(SQUARE_W'(s2_diff_re[chain]) * SQUARE_W'(s2_diff_re[chain])) +
             SQUARE_W'(SQUARE_W'(s2_diff_im[chain]) * SQUARE_W'(s2_diff_im[chain]));
+        s3_energy[chain] <= SQUARE_W'(
+            SQUARE_W'(s2_average_re[chain]) * SQUARE_W'(s2_average_re[chain])) + SQUARE_W'(
+            SQUARE_W'(s2_average_im[chain]) * SQUARE_W'(s2_average_im[chain]));
         sum_re = sum_re + (PRODUCT_W + 1)'(
             (PRODUCT_W + 1)'(s2_average_re[chain]) * (PRODUCT_W + 1)'(s2_partner_re[chain]) +
             (PRODUCT_W + 1)'(s2_average_im[chain]) * (PRODUCT_W + 1)'(s2_partner_im[chain]));
@@ -513,10 +525,72 @@ module kd_chest_front
     end
   end
 
-  // Keep the noise sums above zero so that the ratios stay defined
+  // Sum the energy of the average, restarted with every pair so that it matches the estimate
+  always_ff @(posedge clk) begin
+    if (!rst_n || unit.flush) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        energy_sum[chain] <= '0;
+      end
+    end else if (unit.enable) begin
+      if (s0_valid && s0_store) begin
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          energy_sum[chain] <= '0;
+        end
+      end else if (s3_valid && s3_used) begin
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          energy_sum[chain] <= energy_sum[chain] + NOISE_SUM_W'(s3_energy[chain]);
+        end
+      end
+    end
+  end
+
+  // Rank each chain for the reference of the weights pass. A chain is live when its estimate
+  // carries more energy than noise alone leaves in it, a quarter of the difference energy with
+  // two symbols and a sixteenth with four, and silent when it carries none.
   always_comb begin
+    logic [NOISE_SUM_W+1:0] scaled_energy;
     for (int chain = 0; chain < CHAINS; chain++) begin
-      noise_floor[chain] = (noise_sum[chain] == '0) ? NOISE_SUM_W'(1) : noise_sum[chain];
+      scaled_energy = (NOISE_SUM_W + 2)'(energy_sum[chain]) << (one_mhz ? 2 : 1);
+      if (scaled_energy > (NOISE_SUM_W + 2)'(noise_sum[chain])) begin
+        chain_rank[chain] = RANK_LIVE;
+      end else if (energy_sum[chain] == '0) begin
+        chain_rank[chain] = RANK_SILENT;
+      end else begin
+        chain_rank[chain] = RANK_OTHER;
+      end
+    end
+  end
+
+  // Find the smallest noise sum of the best rank
+  always_comb begin
+    best_rank = chain_rank[0];
+    best_sum  = noise_sum[0];
+    for (int chain = 1; chain < CHAINS; chain++) begin
+      if (chain_rank[chain] < best_rank ||
+          (chain_rank[chain] == best_rank && noise_sum[chain] < best_sum)) begin
+        best_rank = chain_rank[chain];
+        best_sum  = noise_sum[chain];
+      end
+    end
+  end
+
+  // Raise the noise sum of a chain below the best rank to that sum, so that the weights pass,
+  // which takes the quietest chain as its reference, never takes a chain without a signal. Keep
+  // every sum above zero so that the ratios stay defined.
+  always_ff @(posedge clk) begin
+    logic [NOISE_SUM_W-1:0] raised;
+    if (!rst_n || unit.flush) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        noise_floor[chain] <= NOISE_SUM_W'(1);
+      end
+    end else if (unit.enable) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        raised = noise_sum[chain];
+        if (chain_rank[chain] != best_rank && raised < best_sum) begin
+          raised = best_sum;
+        end
+        noise_floor[chain] <= (raised == '0) ? NOISE_SUM_W'(1) : raised;
+      end
     end
   end
 
