@@ -18,12 +18,17 @@ memory. The difference of the two symbols gives each chain's noise sum over the 
 Adjacent even and odd bins arrive N/2 apart in bit-reversed order, and their correlation gives
 the timing offset.
 
-After the last LTF1B tone the unit sends the offset on ``timing_offset`` and then walks the bins
-once. Each averaged estimate is rotated by the phase slope of (s + T_cp/4) samples, optionally
-smoothed, combined into maximal-ratio weights with per-chain noise, and written to the weights
-memory. ``estimate_ready`` rises when the walk is complete. D-LTF and SIG-B repeat the same steps
-without a rotation and without a timing offset, and replace the estimate. ``estimate_ready`` is
-low from the first LTF1A tone and during every walk.
+After the last LTF1B tone the unit finds the offset and then walks the bins once. Each averaged
+estimate is rotated by the phase slope of (s + T_cp/4) samples, optionally smoothed, combined
+into maximal-ratio weights with per-chain noise, and written to the weights memory.
+``estimate_ready`` rises when the walk is complete, and the offset leaves on ``timing_offset`` in
+the same cycle. D-LTF and SIG-B repeat the same steps without a rotation and without a timing
+offset, and replace the estimate. ``estimate_ready`` is low from the first LTF1A tone and during
+every walk.
+
+The offset is held until the walk is done because ``kd_sync`` starts the SIG1 burst on it, and
+does so at once when the SIG1 samples are already in the ring. The SIG1 tones then reach
+``kd_eq`` N + 5 cycles after the offset, which is earlier than a walk ends.
 
 Structure
 ---------
@@ -261,9 +266,13 @@ averaging it in only adds spread to the foreign score.
 Weights interface
 -----------------
 
-Read data come exactly two cycles after ``read_enable`` (``READ_LATENCY``). ``kd_eq`` reads only
-while ``estimate_ready`` is high, and the walk never writes the memory then, so a read always
-returns ``read_valid``.
+Read data come exactly two cycles after ``read_enable`` (``READ_LATENCY``). ``kd_eq`` must read
+only while ``estimate_ready`` is high, and the walk never writes the memory then, so a read
+always returns ``read_valid``. ``kd_eq`` reads on every SIG and data tone, so this rests on the
+order of the symbols. The SIG1 tones at 2, 4 and 8 MHz cannot come before the offset, which
+leaves with ``estimate_ready``. The SIG1 tones after LTF1D at 1 MHz, the data after SIG-B of an
+S1G_LONG PPDU and the data after a good SIG with smoothing rely on the real-time spacing of the
+symbols instead (see Smoothing).
 
 .. list-table::
    :header-rows: 1
@@ -322,9 +331,9 @@ slope of the channel delay is not taken off.
 Latency
 -------
 
-At LTF1B the offset leaves about 25 cycles after the last tone. At 1 MHz it leaves after the
-A/B walk, 95 cycles after the last LTF1B tone in ``unit/chest``. A walk takes about N + 40 cycles, and the
-width event leaves at the end of the LTF1 walk.
+The offset leaves at the end of the LTF1 walk (the A/B walk at 1 MHz), together with the width
+event. A walk takes about N + 40 cycles. ``unit/chest`` prints the offset's delay after the last
+LTF1B tone for each case.
 The reciprocal (``kd_recip``) returns the mantissa in Q1.15 (1.0 = 32768) and the exponent
 floor(log2(x)) five cycles after its input, so that 1/x = mantissa * 2^-(15 + exponent). An input
 of zero is treated as one.

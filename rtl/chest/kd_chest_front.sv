@@ -689,7 +689,6 @@ module kd_chest_front
           end
         end
         ST_ANGLE: begin
-          // At 1 MHz the offset waits for the walk that turns the A/B average into its frame
           if (vector_valid) begin
             state <= ST_WEIGHTS;
             weights_start <= 1'b1;
@@ -697,14 +696,16 @@ module kd_chest_front
             score_walk <= 1'b1;
             write_back <= one_mhz;
             weights.estimate_ready <= 1'b0;
-            timing_offset.valid <= !one_mhz;
           end
         end
         default: begin
+          // Hold the offset until the LTF1 walk is done. The synchronizer starts the SIG1 burst
+          // on the offset, at once if its samples are in the ring, and its tones must not meet
+          // the walk. At 1 MHz the walk also turns the A/B average into the frame of LTF1C.
           if (weights_done) begin
             state <= ST_IDLE;
             weights.estimate_ready <= !write_back;
-            timing_offset.valid <= write_back;
+            timing_offset.valid <= score_walk;
             width_event.valid <= score_walk && !score_met;
             score_walk <= 1'b0;
             write_back <= 1'b0;
