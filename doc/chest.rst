@@ -406,11 +406,17 @@ described in the equalizer guide (``doc/eq.rst``), and it fails a case on any wi
 ``dv/unit/chest`` runs the estimator alone on LTF1 tones that its own NumPy generator
 (``gen.py``) writes, because the reference model has no 1 MHz format yet. Each case plays LTF1A
 and LTF1B, and at 1 MHz waits for the timing offset before LTF1C and LTF1D, as ``kd_sync`` does.
-The bench requires one timing offset with the generator's value (within one sample below
-20 dB SNR), a width event exactly for the foreign cases, a ready estimate, and a smoothed one
-after the SIG where the case reports one. ``check.py``
-reads the weights memory back and requires sum_c(w_c H_c) = 1 within -30 dB against the
-generator's floating-point average (four symbols at 1 MHz).
+The generator applies the tone rotation of each width. The bench requires one timing offset
+with the generator's value (within one sample below 20 dB SNR), a width event exactly for the
+foreign cases, a ready estimate, and a smoothed one after the SIG where the case reports one.
+At 2, 4 and 8 MHz it also reads the weights of every SIG1 tone as ``kd_eq`` would at the
+earliest, with the SIG1 burst started in the cycle after the offset, and requires the estimate
+to be ready for each read and every read to return data. ``check.py`` reads the weights memory
+back and requires sum_c(w_c H_c) = 1 against the generator's floating-point average (four
+symbols at 1 MHz) within -30 dB on average and -15 dB on the worst tone. It also requires the
+CSI to match sum_c(|H_c|^2 / sigma_c^2), with sigma_c^2 from the generator's symbol
+differences, within 0.5 dB in the median and 1.5 dB on every tone, and to read 65535 where
+that value is past the packed maximum.
 
 .. list-table:: Cases of ``unit/chest``
    :header-rows: 1
@@ -439,11 +445,27 @@ generator's floating-point average (four symbols at 1 MHz).
    * - ``w2_low_snr``, ``w4_low_snr``, ``w8_low_snr_mrc``
      - own LTF at 3, 3 and 0 dB
      - no event, weights
+   * - ``w2_smoothing``, ``w4_smoothing``, ``w8_smoothing``
+     - own LTF on a flat channel at 30 dB, then a good S1G_SHORT SIG with smoothing
+     - smoothed weights, no smoothing across the 8 MHz rotation change
+   * - ``w8_smoothing_two_taps``
+     - as ``w8_smoothing`` with one chain on the two-tap channel
+     - as ``w8_smoothing``
+   * - ``w2_silent_chain0``, ``w2_silent_chain1``, ``w8_silent_chain1``, ``w1_silent_chain0``
+     - own LTF on one chain, zeros on the other
+     - weights and CSI of the live chain alone
+   * - ``w2_faint_chain0``
+     - own LTF on chain 1, noise of 0.25 LSB rms and no signal on chain 0
+     - weights and CSI of chain 1
+   * - ``w4_noiseless_chain1``
+     - own LTF on both chains, chain 1 without noise
+     - weights of chain 1, CSI at 65535
 
 You run it as the test runner does, with
-``python3 dv/run_tests.py --build build/test --only 'unit/chest$'``. The bound checker ``kd_chest_check`` asserts
-that weight reads only meet a complete estimate and never a walk write, that read data return
-two cycles after the request, and that the timing offset is a single pulse.
+``python3 dv/run_tests.py --build build/test --only 'unit/chest$'``. The bound checker
+``kd_chest_check`` asserts that weight reads only meet a complete estimate and never a walk
+write, that read data return two cycles after the request, and that the timing offset is a
+single pulse.
 
 The estimator's mutants M04 and M19 survive their test and are proven equivalent on copies of
 the mutated expressions in ``dv/mutants/equivalence`` (``m04.sv``, ``m19.sv``). You run the proof

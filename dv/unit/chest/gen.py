@@ -12,10 +12,9 @@ LTF_1MHZ = [1, -1, 1, -1, -1, 1, -1, 1, 1, -1, 1, 1, 1, 0,
 LEFT = [1, 1, -1, -1, 1, 1, -1, 1, -1, 1, 1, 1, 1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1, 1, 1, 1]
 RIGHT = [1, -1, -1, 1, 1, -1, 1, -1, 1, -1, -1, -1, -1, -1, 1, 1, -1, -1, 1, -1, 1, -1, 1, 1, 1, 1]
 HT_LTF = [1, 1] + LEFT + [0] + RIGHT + [-1, -1]
-VHT40 = LEFT + [0] + RIGHT + [-1, -1, -1, 1, 0, 0, 0, -1, 1, 1, -1] + LEFT + [0] + RIGHT
-MIDDLE_80 = [1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1]
-HALF_80 = LEFT + [0] + RIGHT + [-1 if b else 1 for b in (1, 1, 1, 0, 0, 1, 0, 1, 0, 0, 1)]
-HALF_80 = LEFT + [0] + RIGHT + [-1 if c == "1" else 1 for c in "11100101001"] + LEFT + [0] + RIGHT
+# The 40 and 80 MHz sequences carry 1 at the centre of each 20 MHz part (tones -96, -32, 32, 96)
+VHT40 = LEFT + [1] + RIGHT + [-1, -1, -1, 1, 0, 0, 0, -1, 1, 1, -1] + LEFT + [1] + RIGHT
+HALF_80 = LEFT + [1] + RIGHT + [-1 if c == "1" else 1 for c in "11100101001"] + LEFT + [1] + RIGHT
 VHT80 = HALF_80 + [-1 if c == "1" else 1 for c in "0101"] + [0, 0, 0] + \
     [-1 if c == "1" else 1 for c in "0110"] + HALF_80
 
@@ -29,6 +28,18 @@ LTF = {32: table(LTF_1MHZ), 64: table(HT_LTF), 128: table(VHT40), 256: table(VHT
 SYM = {"LTF1A": 0, "LTF1B": 1, "LTF1C": 8, "LTF1D": 9}
 AMPLITUDE = 1500.0
 TWO_TAPS = ((0, 1.0), (1, 0.316 * np.exp(1j)))
+FLAT = ((0, 1.0),)
+# Noise of a faint chain, 0.25 LSB rms on each of I and Q, so that its tones are mostly 0 or 1
+FAINT_NOISE = 2 * (0.25 / AMPLITUDE) ** 2
+
+
+def rotation(n, k):
+    """Tone rotation of IEEE 802.11ah, which the receiver sees as part of the channel."""
+    if n == 128:
+        return 1.0 if k < 0 else 1j
+    if n == 256:
+        return 1.0 if k < -64 else -1.0
+    return 1.0
 
 # Cases: FFT size, chains, what is played (own LTF, or the other width's PPDU placed 16 tones up
 # or down), timing error in samples, SNR per tone in dB, seed
@@ -62,6 +73,26 @@ CASES = (
      "seed": 11},
     {"name": "w8_low_snr_mrc", "n": 256, "chains": 2, "play": "own", "error": 3.3, "snr": 0.0,
      "seed": 12},
+    {"name": "w2_smoothing", "n": 64, "chains": 2, "play": "own", "error": 0.6, "snr": 30.0,
+     "seed": 16, "smoothing": True, "taps": FLAT},
+    {"name": "w4_smoothing", "n": 128, "chains": 2, "play": "own", "error": -1.4, "snr": 30.0,
+     "seed": 17, "smoothing": True, "taps": FLAT},
+    {"name": "w8_smoothing", "n": 256, "chains": 2, "play": "own", "error": 0.3, "snr": 30.0,
+     "seed": 18, "smoothing": True, "taps": FLAT},
+    {"name": "w8_smoothing_two_taps", "n": 256, "chains": 1, "play": "own", "error": 2.4,
+     "snr": 30.0, "seed": 19, "smoothing": True},
+    {"name": "w2_silent_chain0", "n": 64, "chains": 2, "play": "own", "error": 1.2, "snr": 20.0,
+     "seed": 20, "silent": 0},
+    {"name": "w2_silent_chain1", "n": 64, "chains": 2, "play": "own", "error": -0.8, "snr": 20.0,
+     "seed": 21, "silent": 1},
+    {"name": "w8_silent_chain1", "n": 256, "chains": 2, "play": "own", "error": 2.1, "snr": 15.0,
+     "seed": 22, "silent": 1},
+    {"name": "w1_silent_chain0", "n": 32, "chains": 2, "play": "own", "error": -0.4, "snr": 20.0,
+     "seed": 23, "silent": 0},
+    {"name": "w2_faint_chain0", "n": 64, "chains": 2, "play": "own", "error": 0.9, "snr": 20.0,
+     "seed": 24, "faint": 0},
+    {"name": "w4_noiseless_chain1", "n": 128, "chains": 2, "play": "own", "error": -1.7,
+     "snr": 20.0, "seed": 25, "noiseless": 1},
 )
 
 
@@ -73,7 +104,7 @@ def transmitted(case, rng):
     """Tone values that reach the receiver's bins for the training symbols."""
     n = case["n"]
     if case["play"] == "own":
-        return dict(LTF[n])
+        return {k: v * rotation(n, k) for k, v in LTF[n].items()}
     shift = case["shift"]
     other = LTF[64] if n == 32 else LTF[32]
     tones = {}
@@ -94,9 +125,16 @@ def emit(lines, case, responses, tones, sym, delay, rng, noise):
         for chain in range(2):
             value = 0j
             if chain < case["chains"]:
-                if k in tones:
+                if k in tones and case.get("faint") != chain:
                     value = responses[chain][k] * tones[k] * np.exp(2j * np.pi * k * delay / n)
-                value += np.sqrt(noise / 2) * (rng.standard_normal() + 1j * rng.standard_normal())
+                level = noise
+                if case.get("faint") == chain:
+                    level = FAINT_NOISE
+                if case.get("noiseless") == chain:
+                    level = 0.0
+                value += np.sqrt(level / 2) * (rng.standard_normal() + 1j * rng.standard_normal())
+                if case.get("silent") == chain:
+                    value = 0j
             value *= AMPLITUDE
             re = int(np.clip(np.round(value.real), -32768, 32767))
             im = int(np.clip(np.round(value.imag), -32768, 32767))
@@ -107,13 +145,17 @@ def emit(lines, case, responses, tones, sym, delay, rng, noise):
 
 
 def smooth(n, estimate):
-    """The estimator's (1, 2, 1) / 4 filter, with the T_cp/4 window slope taken off around it."""
+    """The (1, 2, 1) / 4 filter with the T_cp/4 window slope taken off around it. A neighbour
+    that is unused or across a change of the tone rotation counts as the centre tone."""
     turn = {k: np.exp(2j * np.pi * k / 16) for k in estimate}
     level = {k: estimate[k] * turn[k] for k in estimate}
     out = {}
     for k in estimate:
-        left = level.get(k - 1, level[k])
-        right = level.get(k + 1, level[k])
+        left, right = level[k], level[k]
+        if k - 1 in level and rotation(n, k - 1) == rotation(n, k):
+            left = level[k - 1]
+        if k + 1 in level and rotation(n, k + 1) == rotation(n, k):
+            right = level[k + 1]
         out[k] = (left + 2 * level[k] + right) / 4 / turn[k]
     return out
 
@@ -125,7 +167,8 @@ def build(case, out_dir):
     responses = []
     for chain in range(2):
         gain = (1.0, 0.6)[chain] * np.exp(1j * rng.uniform(-np.pi, np.pi))
-        responses.append({k: gain * sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in TWO_TAPS)
+        taps = case.get("taps", TWO_TAPS)
+        responses.append({k: gain * sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in taps)
                           for k in range(-n // 2, n // 2)})
     noise = 10 ** (-case["snr"] / 10)
     tones = transmitted(case, rng)
@@ -159,6 +202,12 @@ def build(case, out_dir):
         estimate = {k: 0.5 * (estimate[k] + 0.5 * (third[k % n] + fourth[k % n]) * ltf[k])
                     for k in used}
 
+    # Noise variance of each chain from the difference energy of the symbol pairs
+    pairs = [(first, second)] + ([(third, fourth)] if n == 32 else [])
+    difference = [sum(abs(a[k % n, chain] - b[k % n, chain]) ** 2 for a, b in pairs for k in used)
+                  for chain in range(2)]
+    variance = [d / (2 * len(pairs) * len(used)) for d in difference]
+
     smoothing = case.get("smoothing", False)
     if smoothing:
         estimate = smooth(n, estimate)
@@ -170,6 +219,8 @@ def build(case, out_dir):
         tolerance = 0 if case["snr"] >= 20 else 1
         handle.write(f"{chains} {offset} {int(foreign)} {len(lines)} {n} {tolerance} "
                      f"{int(smoothing)}\n")
+    with open(os.path.join(out_dir, f"{case['name']}.noise"), "w") as handle:
+        handle.write(" ".join(f"{v:.6g}" for v in variance) + "\n")
     with open(os.path.join(out_dir, f"{case['name']}.estimate"), "w") as handle:
         for k in used:
             values = " ".join(f"{v.real:.3f} {v.imag:.3f}" for v in estimate[k][:2])

@@ -41,6 +41,13 @@ module tb_chest_harness
   int last_tone_cycle;
   int cycle;
 
+  // Weight reads of the SIG1 tones and of the dump
+  logic sig_read;
+  logic [BIN_W-1:0] sig_bin;
+  logic sig_reads_done;
+  logic dump_read;
+  logic [BIN_W-1:0] dump_bin;
+
   kd_chest #(
       .CHAINS(CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
@@ -71,8 +78,10 @@ module tb_chest_harness
     sig_result.data_start = '0;
     sig_result.fields = '0;
     sig_result.ctx = '0;
-    weights.read_enable = 1'b0;
-    weights.read_bin = '0;
+    sig_read = 1'b0;
+    sig_bin = '0;
+    dump_read = 1'b0;
+    dump_bin = '0;
     tones.valid = 1'b0;
     tones.first = 1'b0;
     tones.last = 1'b0;
@@ -85,6 +94,9 @@ module tb_chest_harness
       tones.im[chain] = '0;
     end
   end
+
+  assign weights.read_enable = sig_read || dump_read;
+  assign weights.read_bin = sig_read ? sig_bin : dump_bin;
 
   // Count cycles and watch the outputs
   initial cycle = 0;
@@ -115,6 +127,59 @@ module tb_chest_harness
         $display("tb_chest: %s: FAIL width event fields", CASE_NAME);
         errors++;
       end
+    end
+  end
+
+  // Read the weights for SIG1 as the equalizer would at the earliest. The synchronizer may start
+  // the SIG1 burst in the cycle after the offset, when its samples are already in the ring, and
+  // its tones leave the FFT 5 cycles after the burst's last sample, in bit-reversed order.
+  initial begin
+    logic [BIN_W-1:0] position;
+    int log2;
+    int ready_misses;
+    sig_reads_done = 1'b0;
+    wait (go);
+    wait (rst_n && timing_offset.valid);
+    if (fft_size == 32) begin
+      sig_reads_done = 1'b1;
+    end else begin
+      log2 = $clog2(fft_size);
+      repeat (fft_size + 5) @(posedge clk);
+      ready_misses = 0;
+      for (int tone = 0; tone < fft_size; tone++) begin
+        for (int bit_index = 0; bit_index < BIN_W; bit_index++) begin
+          position[bit_index] = (bit_index < log2) ? 1'(tone >> (log2 - 1 - bit_index)) : 1'b0;
+        end
+        // Leave out a read that the estimate is not ready for, so that the checker lets the
+        // other cases finish, and count it here
+        if (!weights.estimate_ready) begin
+          ready_misses++;
+          sig_read <= 1'b0;
+        end else begin
+          sig_read <= 1'b1;
+          sig_bin  <= position;
+        end
+        @(posedge clk);
+        #1;
+        if (tone >= 1 && ready_misses == 0 && !weights.read_valid) begin
+          $display("tb_chest: %s: FAIL no read data for SIG1 tone %0d", CASE_NAME, tone - 1);
+          errors++;
+        end
+      end
+      sig_read <= 1'b0;
+      @(posedge clk);
+      #1;
+      if (ready_misses == 0 && !weights.read_valid) begin
+        $display("tb_chest: %s: FAIL no read data for the last SIG1 tone", CASE_NAME);
+        errors++;
+      end
+      if (ready_misses != 0) begin
+        $display("tb_chest: %s: FAIL %0d SIG1 tones before the estimate was ready", CASE_NAME,
+                 ready_misses);
+        errors++;
+      end
+      repeat (2) @(posedge clk);
+      sig_reads_done = 1'b1;
     end
   end
 
@@ -152,10 +217,10 @@ module tb_chest_harness
     handle = $fopen({build_dir, "/", CASE_NAME, ".weights"}, "w");
     $fdisplay(handle, "%0d %0d", weights.estimate_exponent, offset_value);
     for (int bin = 0; bin < fft_size; bin++) begin
-      weights.read_enable <= 1'b1;
-      weights.read_bin <= BIN_W'(bin);
+      dump_read <= 1'b1;
+      dump_bin  <= BIN_W'(bin);
       @(posedge clk);
-      weights.read_enable <= 1'b0;
+      dump_read <= 1'b0;
       @(posedge clk);
       @(negedge clk);
       if (!weights.read_valid) begin
@@ -206,10 +271,11 @@ module tb_chest_harness
     end
     $fclose(handle);
 
-    // Report a good S1G_1M SIG with smoothing, as the SIG parser would after SIG6
+    // Report a good SIG with smoothing, S1G_1M after SIG6 or S1G_SHORT after SIG2
+    wait (sig_reads_done);
     if (smoothing != 0) begin
       sig_result.ctx.tag <= TAG_W'(TAG);
-      sig_result.ctx.fmt <= FMT_1M;
+      sig_result.ctx.fmt <= (fft_size == 32) ? FMT_1M : FMT_SHORT;
       sig_result.ctx.smoothing <= 1'b1;
       sig_result.crc_ok <= 1'b1;
       sig_result.done <= 1'b1;
@@ -251,7 +317,7 @@ module tb_chest;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 15;
+  localparam int unsigned CASES = 25;
   localparam string NAMES[CASES] = '{
       "w1_mrc",
       "w1_single",
@@ -267,12 +333,26 @@ module tb_chest;
       "w2_gets_1mhz_down",
       "w2_low_snr",
       "w4_low_snr",
-      "w8_low_snr_mrc"
+      "w8_low_snr_mrc",
+      "w2_smoothing",
+      "w4_smoothing",
+      "w8_smoothing",
+      "w8_smoothing_two_taps",
+      "w2_silent_chain0",
+      "w2_silent_chain1",
+      "w8_silent_chain1",
+      "w1_silent_chain0",
+      "w2_faint_chain0",
+      "w4_noiseless_chain1"
   };
 
-  localparam int unsigned CHAIN_COUNT[CASES] = '{2, 1, 2, 2, 2, 1, 1, 2, 1, 2, 1, 2, 1, 1, 2};
+  localparam int unsigned CHAIN_COUNT[CASES] = '{
+      2, 1, 2, 2, 2, 1, 1, 2, 1, 2, 1, 2, 1, 1, 2, 2, 2, 2, 1, 2, 2, 2, 2, 2, 2
+  };
   // The station build's estimator holds at most 128 bins
-  localparam int unsigned LOG2_MAX[CASES] = '{8, 8, 8, 8, 8, 7, 8, 8, 8, 8, 8, 8, 8, 8, 8};
+  localparam int unsigned LOG2_MAX[CASES] = '{
+      8, 8, 8, 8, 8, 7, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8
+  };
 
   logic finished[CASES];
   int   errors  [CASES];
