@@ -217,6 +217,11 @@ Ring port
 The detector raises ``request`` with a word address and holds both until ``grant``. It withdraws
 a request that has not been granted when its enable drops or when it restarts, and ignores data
 of any read issued before a restart. Read data are expected exactly two cycles after the grant.
+The checker asserts that the data arrive then (``a_return_on_time``) in every enabled cycle
+except a restart. A read granted one or two cycles before the enable falls returns while the
+detector is disabled, and the flag that marks its return holds until the restart, which discards
+it. The ``tb_det`` cases ``toggle_2mhz`` and ``toggle_8mhz`` drop the enable for one to three
+cycles every 37 cycles on noise, so that the drop meets every phase of the rebuild's reads.
 
 Restart with an angle in flight
 -------------------------------

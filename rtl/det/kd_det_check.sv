@@ -67,8 +67,9 @@ module kd_det_check #(
   a_read_in_ring :
   assert property (request && grant |-> read_distance < WORD_NUMBER_W'(RING_WORDS));
 
+  // Check a return only outside a restart, which discards reads granted before the enable fell
   a_return_on_time :
-  assert property (enable && return_expected |-> read_valid);
+  assert property (enable && !restart && return_expected |-> read_valid);
 
   // Count the arctangents in flight, which neither a restart nor a flush clears
   localparam int unsigned FLIGHT_W = 5;

@@ -392,6 +392,17 @@ def main():
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
 
+    # Noise with the detector's enable dropped for a few cycles again and again by the bench
+    rng_toggle = np.random.default_rng(20261227)
+    for name, bw in (("toggle_2mhz", 0), ("toggle_8mhz", 2)):
+        amplitude = FULL_SCALE * 10 ** (-15 / 20)
+        n = 3000 if bw == 0 else 12000
+        samples = amplitude * complex_noise(rng_toggle, n, chains)
+        write_case(build / f"det_{name}.txt", bw, chains, samples,
+                   {"detections": 0, "stf_end": 0, "cfo": 0, "enable_at": -1})
+        names.append(name)
+        print(f"gen: det_{name}.txt, {n} samples")
+
     # Noise at -15 dBFS: 100 ms at 2 MHz
     amplitude = FULL_SCALE * 10 ** (-15 / 20)
     n = 200_000

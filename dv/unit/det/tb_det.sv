@@ -274,6 +274,26 @@ module tb_det;
     end
   endtask
 
+  // Drop the enable of both detectors for one to three cycles every 37 cycles, so that the drop
+  // meets every phase of the ring reads of a rebuild, as detections that follow one another do
+  bit toggling = 1'b0;
+  int toggles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && toggling && (cycles % 37 == 0)) begin
+      fork
+        begin
+          det_unit.enable <= 1'b0;
+          det_unit_sta.enable <= 1'b0;
+          repeat (1 + toggles % 3) @(posedge clk);
+          det_unit.enable <= 1'b1;
+          det_unit_sta.enable <= sta_active;
+        end
+      join_none
+      toggles++;
+    end
+  end
+
   // Time the rebuild from each entry to listen
   always @(posedge clk) begin
     if (!det_unit.enable || !rst_n) begin
@@ -409,6 +429,8 @@ module tb_det;
     detections_sta = 0;
     detections_anti = 0;
     angle_armed = (angle_restart != 0);
+    toggling = (name.substr(0, 5) == "toggle");
+    toggles = 0;
     angle_restarted = 1'b0;
     angle_found_in_flight = 1'b0;
 
@@ -467,6 +489,10 @@ module tb_det;
       @(posedge clk);
       samples.valid <= 1'b0;
       repeat (cycles_per_sample - 2) @(posedge clk);
+    end
+    if (toggling) begin
+      toggling = 1'b0;
+      $display("tb_det:   %0d enable drops", toggles);
     end
     repeat (64) @(posedge clk);
     $fclose(file);
