@@ -51,7 +51,9 @@ L/4 samples so that the RF change has taken effect before the next window starts
 At the end of each window the error is e = ``cfg.agc_target_db`` - measured power, and the gain
 index g moves by a step s. The loop is in acquisition for the four windows that follow a window
 with a negative step other than a back-off, and in listen otherwise. g_a is the index held before
-the latest such step. The first matching row applies:
+the latest such step. g_l, the listen index, is the index after the latest window outside
+``freeze`` that lay at least 13 dB below the target without a clipped sample (the manual index
+while the loop is off). The first matching row applies:
 
 .. list-table::
    :header-rows: 1
@@ -65,14 +67,16 @@ the latest such step. The first matching row applies:
    * - Acquisition and e > +2.5 dB
      - min(ceil(e / 2), g_a - g)
    * - e - 20 dB > +3 dB (decay)
-     - min(ceil((e - 20 dB) / 2), 3)
+     - The largest of min(ceil((e - 20 dB) / 2), 3), of g_l - g when e - 20 dB > +10 dB, and of
+       round(e - 18 dB) when e - 20 dB > +20 dB
    * - Listen, e < 16 dB and the back-off count at 255 (back-off)
      - -1
    * - Otherwise
      - 0
 
 In listen the loop therefore raises the gain by at most 3 dB per window and stops when the level
-is within 20 to 23 dB below the target. Noise settles about 20 dB below the target, so an STF that
+is within 20 to 23 dB below the target, unless a window lies far below the listen band (Return
+after a signal). Noise settles about 20 dB below the target, so an STF that
 is attacked down to the target still rises by up to 20 dB over the noise that preceded it, and the
 detector's power-rise check can pass. A weaker signal is left at its level, between the noise and
 the target, unless it lasts long enough for a back-off (see Creep in listen). Acquisition lets the
@@ -84,8 +88,8 @@ falls at the end of a PPDU can still hold its last samples and cause an attack. 
 limit, the raise that follows would lift the noise to the target, and the next STF, attacked
 down to the target, would show no power rise and be missed. ``tb_agc`` ends a burst 4 samples
 after ``freeze`` falls, with the burst 6 dB above the level it was frozen at. It requires that
-every step that ends above the frozen index is a decay step of 3 dB or less, and that the noise
-then lies 3 to 23 dB below the target.
+the index never rises more than 3 dB above the listen index held before the burst, and that the
+noise then lies 3 to 23 dB below the target.
 
 The attack and acquisition rows hold a window's level within 2.5 dB of the target, not 3 dB,
 because the power measurement can read 0.3 dB off and the settled level must stay inside the
@@ -99,6 +103,39 @@ left its index unchanged outside the start, and it drops with any change.
 With ``cfg.agc_enable`` low the index follows ``cfg.manual_gain`` one cycle later and ``settled``
 is high. While ``freeze`` is high the index holds, and the loop keeps measuring for the reports
 below. The loop resumes when ``freeze`` drops.
+
+Return after a signal
+---------------------
+
+The detector's rise check compares digital powers, so a gain rise reads to it as a power rise
+for the 13 STF periods in which the samples before the rise stay in its early blocks. A climb of
+3 dB per window from a PPDU's frozen index back to the listen index would let a constant tone,
+which passes the correlation test, be reported after every PPDU. The loop therefore returns in
+one step:
+
+* When ``freeze`` falls after a data phase (``data_phase`` was high during the freeze), the PPDU
+  has ended at its computed end, and the index returns to g_l in that cycle if g_l is higher.
+  The window in progress is dropped and the loop skips L/4 samples as after any step. The early
+  blocks then hold the PPDU's last samples, which are louder than the noise, and at most the
+  samples of the RF delay and the error of the computed end (two samples) at the old index. The
+  first window after the return steps by round(e - 18 dB) if it lies above the listen band
+  without a clipped sample, because the noise can have risen during the PPDU and a level within
+  2.5 dB of the target would otherwise stay there. Like a start step, it starts no acquisition.
+* After a signal that ends while the loop listens (a PPDU after a SIG failure, or one heard in
+  listen), the first window more than 10 dB below the listen band returns the index to g_l, and
+  one more than 20 dB below it to the middle of the band (decay row above). Up to about one
+  window of noise at the old index can then lie in the early blocks, which the detector reads as a
+  rise of up to about 2 dB, below the reset margin of 3 dB.
+
+Noise alone dips 10 dB below the listen band too rarely to matter, and in listen g_l equals g,
+so such a dip moves the index no further than a decay step. A dip of 20 dB below its mean, which
+would move it to the middle of the band, has a chance below 1e-7 per window at 1 MHz.
+
+``tb_agc`` plays the ``tone_after_ppdu`` case at 2 MHz: noise 12 dB and a constant tone at 15 dB
+on tone 7, a PPDU at 50 dB with a data phase, and a response STF at 45 dB 160 us (SIFS) after its
+end. It evaluates the detector's two tests on the logged ADC codes and requires that no sample
+between the end and the response passes the correlation test (0.5) with a rise of 3 dB, and that
+the response STF passes both.
 
 Creep in listen
 ---------------
@@ -137,8 +174,8 @@ by 1 dB per 255 or more windows in the same way, until it lies 16 dB below the t
      - 35.10 to 39.14 dB
    * - With the back-off
      - 100 ms
-     - 34.07 to 36.16 dB
-     - 35.07 to 36.77 dB
+     - 34.30 to 35.65 dB
+     - 35.04 to 36.08 dB
    * - With the back-off
      - 1 s
      - 34.07 to 36.22 dB
@@ -310,12 +347,8 @@ Reports
        when ``freeze`` rises, saturated to -128..127.
    * - ``noise_floor_db``
      - Average of the stronger chain's antenna-referred window power while ``freeze`` is low, in
-       dB, clamped to 0..255. It is updated once per window of chain 0. The n-th window after
-       reset has a weight between 1/(2n) and 1/n, down to 1/64 from the 64th window on. From then
-       on a window more than 3 dB above the average does not enter it and raises it by 1/256 dB
-       instead. The average is sampled every 32 windows, and the report is the sample before the
-       latest one, 32 to 64 windows old, so the STF that leads to a detection does not raise it.
-       Until the second sample, the live average is reported. It holds while ``freeze`` is high.
+       dB, clamped to 0..255. The rules are given under Noise floor. It holds while ``freeze``
+       is high.
    * - ``symbol_power_valid``, ``symbol_power_db``
      - While ``data_phase`` is high, one report per symbol length of samples counted from the
        rise of ``data_phase``: the antenna-referred mean power of that symbol in dB, the stronger
@@ -341,16 +374,38 @@ squared at gain index 64 reads as 0 dB.
 Noise floor
 -----------
 
+The floor is updated once per window of chain 0 outside ``freeze``, with these rules:
+
+* Only a window that left the index of every chain unchanged enters the average. A window that
+  steps the gain lies outside the listen band, for example one taken at a strong PPDU's low
+  index, where ADC quantization reads several dB high at the antenna.
+* The n-th window of an average has a weight between 1/(2n) and 1/n, down to 1/64 from the 64th
+  window on.
+* From the fifth window of an average on, a window more than 3 dB above the average does not
+  enter it and raises it by 1/256 dB instead.
+* Any window more than 12 dB below the average empties it. That window is the average until the
+  next window that enters, which then counts as the first.
+* The average is sampled every 32 windows. The report is the lower of the live average and the
+  sample before the latest one, which is 32 to 64 windows old. Until the second sample the live
+  average is reported.
+
+The old sample keeps the STF that leads to a detection from raising the report, and the live
+average lets a fall be followed at once. The empty rule starts the average again after a signal
+that was on the air when the loop started, or after any fall of more than 12 dB, which the weight
+of 1/64 would take milliseconds to follow.
+
 The 3 dB gate keeps the floor on the noise when the receiver listens while a PPDU is still on the
-air. After a SIG failure ``freeze`` falls at once, and the data symbols that follow would
+air, and from the fifth window on it keeps an STF or a PPDU heard soon after the start out of
+it. After a SIG failure ``freeze`` falls at once, and the data symbols that follow would
 otherwise enter the average as noise and make the next PPDU's symbols read as lost carrier. A
 window above the gate still raises the average by 1/256 dB, so a real rise of the noise is
 followed at 1/256 dB per window until the noise lies within 3 dB of the average, and from there
 at the full weight of 1/64. Windows are 4 us at every width. The raises alone close a gap of
 10 dB in 2,560 windows and the windows that enter close it faster, so with the report delay of 32
 to 64 windows a rise of 10 dB is followed within 10.5 ms. A fall is followed at the weight of
-1/64 from the first window. ``tb_agc`` plays the cases below as ``floor_rise``, ``floor_fall``
-and ``early_listen``.
+1/64 from the first window and reported without the delay, and a fall of more than 12 dB is
+followed at once. ``tb_agc`` plays the cases below as ``floor_rise``, ``floor_fall``,
+``early_listen``, ``floor_seed``, ``floor_after_strong`` and ``floor_early_stf``.
 
 .. list-table:: Noise floor requirements
    :header-rows: 1
@@ -366,13 +421,22 @@ and ``early_listen``.
    * - After a SIG failure, a 32-symbol PPDU 30 dB above the noise, then 200 samples of noise
        (2 MHz)
      - ``noise_floor_db`` within 2 dB of the noise at the next ``freeze``
+   * - The loop started while a signal 55 dB above the noise is on the air for 2 ms, then
+       100 us of noise and an STF 43 dB above it (2 and 8 MHz)
+     - ``noise_floor_db`` within 2 dB of the noise at the ``freeze`` after the STF
+   * - A PPDU 56 dB above the noise 210 us after the start, with a data phase, then 50 us of
+       noise (1, 2 and 4 MHz)
+     - ``noise_floor_db`` within 1 dB of the noise at the next ``freeze``
+   * - An STF 4 dB above the noise 200 us after the start (2 and 4 MHz)
+     - The reported floor rises by 0.5 dB at most from the start of the STF to the ``freeze``
+       after it, and lies within 1 dB of the noise
 
 A PPDU heard in listen raises the floor by 1/256 dB per window, which is about 1 dB per
 millisecond, and the floor returns at the weight of 1/64 once the PPDU has ended. In the
 early-listen case the PPDU's 340 unfrozen windows raise it by 1.3 dB, and ``tb_agc`` reads 22 dB
-against the limit of 22 dB, so the case has less than 1 dB to spare. A fall of more than about
-18 dB takes longer than 1 ms, because the weight of 1/64 closes the gap by a factor of e every 64
-windows.
+against the limit of 22 dB, so the case has less than 1 dB to spare. A fall of 10 dB takes longer
+than one that empties the average, because the weight of 1/64 closes the gap by a factor of e
+every 64 windows.
 
 .. list-table:: Noise floor measured by ``tb_agc`` (``make test``), noise 20 and 30 dB at the
    antenna, floor readings in whole dB, which change every 32 windows (0.128 ms)
@@ -382,17 +446,17 @@ windows.
      - 10 dB rise, floor within 1 dB after
      - 10 dB fall, floor within 1 dB after
    * - 1 MHz
-     - 6.34 ms
-     - 0.70 ms
+     - 6.46 ms
+     - 0.07 ms
    * - 2 MHz
-     - 6.20 ms
-     - 0.68 ms
+     - 6.46 ms
+     - 0.11 ms
    * - 4 MHz
-     - 6.96 ms
-     - 0.68 ms
+     - 6.84 ms
+     - 0.47 ms
    * - 8 MHz
-     - 6.96 ms
-     - 0.68 ms
+     - 6.83 ms
+     - 0.44 ms
 
 Flush and idle
 --------------

@@ -105,6 +105,11 @@ The rise check is what rejects periodic content inside a PPDU, such as the D-STF
 PPDU, also after an early return to listen: the early blocks then lie inside the PPDU and the
 power does not rise.
 
+The rise check compares powers at the ADC, so a rise of the gain reads as a rise of the power.
+The gain loop therefore returns to its listen index in one step after a PPDU instead of climbing
+back (``doc/agc.rst``, Return after a signal), which keeps a tone that is present all along from
+being reported after every PPDU.
+
 Report
 ------
 

@@ -24,6 +24,8 @@ module kd_agc
   localparam logic signed [QDB_W-1:0] QDB_FLOOR = {1'b1, {(QDB_W - 1) {1'b0}}};
   localparam int signed FLOOR_GATE_QDB = 12;
   localparam int signed FLOOR_RAISE = 1;
+  localparam int signed FLOOR_DROP_QDB = 48;
+  localparam int unsigned FLOOR_OPEN_WINDOWS = 4;
 
   logic                          chain_settled    [CHAINS];
   logic                          block_valid      [CHAINS];
@@ -36,10 +38,13 @@ module kd_agc
   logic signed [      QDB_W-1:0] strongest_symbol;
   logic signed [      QDB_W-1:0] strongest_detect;
   logic                          floor_update;
+  logic                          floor_settled;
   logic                          floor_quiet;
   logic                          floor_listen;
   logic                          floor_accept;
   logic                          floor_raise;
+  logic                          floor_open;
+  logic                          floor_drop;
   logic signed [      QDB_W-1:0] floor_live;
   logic signed [        QDB_W:0] floor_gate;
   logic signed [    FLOOR_W-1:0] floor_step;
@@ -157,9 +162,11 @@ module kd_agc
   // otherwise update the floor twice per window time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      floor_update <= 1'b0;
+      floor_update  <= 1'b0;
+      floor_settled <= 1'b0;
     end else if (unit.enable) begin
-      floor_update <= block_valid[0] && !status.freeze;
+      floor_update  <= block_valid[0] && !status.freeze;
+      floor_settled <= all_settled;
     end
   end
 
@@ -179,21 +186,33 @@ module kd_agc
     end
   end
 
-  // Gate loud windows once the average has settled. After a SIG failure the receiver listens
-  // while the rest of that PPDU is still on the air, and its windows would raise the floor that
-  // the next PPDU's carrier-loss test compares with. A window more than 3 dB above the average
-  // raises it by one LSB (1/256 dB) instead, so a real rise of the noise is still followed.
-  assign floor_live   = QDB_W'(floor_acc >>> FLOOR_SHIFT);
-  assign floor_gate   = (QDB_W + 1)'(floor_live) + (QDB_W + 1)'(FLOOR_GATE_QDB);
-  assign floor_quiet  = (floor_blocks != '1) || ((QDB_W + 1)'(strongest_power) <= floor_gate);
+  // Take only windows that left every index unchanged, and gate loud windows from the fifth
+  // window of an average on. A window that steps the gain lies outside the listen band, such as
+  // one taken at a strong PPDU's low index, where ADC quantization reads high at the antenna.
+  // A PPDU on the air or an STF would otherwise set the floor that the next PPDU's carrier-loss
+  // test compares with. A window more than 3 dB above the average raises it by one LSB
+  // (1/256 dB) instead, so a real rise of the noise is still followed.
+  assign floor_live = QDB_W'(floor_acc >>> FLOOR_SHIFT);
+  assign floor_gate = (QDB_W + 1)'(floor_live) + (QDB_W + 1)'(FLOOR_GATE_QDB);
+  assign floor_open = floor_blocks < FLOOR_SHIFT'(FLOOR_OPEN_WINDOWS);
+  assign floor_quiet = floor_open || ((QDB_W + 1)'(strongest_power) <= floor_gate);
   assign floor_listen = unit.enable && floor_update && !status.freeze;
-  assign floor_accept = floor_listen && floor_quiet;
-  assign floor_raise  = floor_listen && !floor_quiet;
+
+  // Empty the average at any window more than 12 dB below it, which only a fall of the noise or
+  // the end of a signal that set the average gives. The window is reported until the next
+  // window that enters seeds the average at full weight.
+  assign floor_drop = (QDB_W + 1)'(strongest_power) + (QDB_W + 1)'(FLOOR_DROP_QDB)
+      < (QDB_W + 1)'(floor_live);
+  assign floor_accept = floor_listen && floor_settled && floor_quiet;
+  assign floor_raise = floor_listen && floor_settled && !floor_quiet;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       floor_blocks <= '0;
       floor_acc <= '0;
+    end else if (floor_listen && floor_drop) begin
+      floor_blocks <= '0;
+      floor_acc <= floor_target;
     end else if (floor_accept) begin
       if (floor_blocks != '1) begin
         floor_blocks <= floor_blocks + 1'b1;
@@ -205,7 +224,8 @@ module kd_agc
   end
 
   // Report a snapshot 32 to 64 windows old, so that the windows of the STF that led to a
-  // detection do not raise the floor. Until two snapshots exist the live average is reported.
+  // detection do not raise the floor, or the live average where it is lower, so that a fall is
+  // followed at once. Until two snapshots exist the live average is reported.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snapshot_count <= '0;
@@ -227,7 +247,8 @@ module kd_agc
     end
   end
 
-  assign floor_reported = (snapshots == 2'd2) ? snapshot_old : floor_acc;
+  assign floor_reported = ((snapshots == 2'd2) && (snapshot_old < floor_acc)) ? snapshot_old
+      : floor_acc;
   assign floor_qdb = QDB_W'(floor_reported >>> FLOOR_SHIFT);
   assign status.noise_floor_db = quarter_to_unsigned_db(floor_qdb);
 

@@ -47,6 +47,9 @@ module kd_agc_chain
   localparam int unsigned START_COARSE = 4;
   localparam int unsigned START_MEAN_LOG2 = 2;
   localparam int unsigned START_W = $clog2(START_WINDOWS + 1);
+  localparam int signed LISTEN_QUIET_QDB = 52;
+  localparam int signed RESTORE_QDB = 40;
+  localparam int signed FAR_QDB = 80;
 
   localparam int unsigned SQUARE_W = 2 * ADC_W;
   localparam int unsigned SUM_W = 32;
@@ -115,6 +118,17 @@ module kd_agc_chain
   logic signed [   STEP_W-1:0] step_db;
   logic signed [   STEP_W-1:0] gain_sum;
   logic        [   GAIN_W-1:0] next_gain;
+  logic        [   GAIN_W-1:0] listen_gain;
+  logic signed [   STEP_W-1:0] listen_room;
+  logic signed [   STEP_W-1:0] decay_step;
+  logic signed [   STEP_W-1:0] far_step;
+  logic signed [   STEP_W-1:0] near_step;
+  logic                        freeze_q;
+  logic                        data_seen;
+  logic                        restore;
+  logic                        judge;
+  logic                        restored;
+  logic                        steer_due;
 
   // Select the window per width
   always_comb begin
@@ -181,6 +195,11 @@ module kd_agc_chain
         settle_count <= '0;
         window_sum <= '0;
         window_clipped <= 1'b0;
+      end else if (restore) begin
+        window_count <= '0;
+        settle_count <= settle_samples;
+        window_sum <= '0;
+        window_clipped <= 1'b0;
       end else if (decide && (next_gain != gain)) begin
         settle_count <= settle_samples;
       end else if (sample_valid) begin
@@ -201,7 +220,8 @@ module kd_agc_chain
   end
 
   always_ff @(posedge clk) begin
-    if (enable && sample_valid && (settle_count == '0) && (window_count == window_last)) begin
+    if (enable && !flush && !restore && sample_valid && (settle_count == '0)
+        && (window_count == window_last)) begin
       decide_sum <= window_sum + SUM_W'(sample_power);
       decide_clipped <= window_clipped || sample_clipped;
     end
@@ -309,6 +329,19 @@ module kd_agc_chain
   assign decay_qdb = error_qdb - STEP_W'(LISTEN_HEADROOM_QDB);
   assign decay_db = (decay_qdb + STEP_W'(7)) >>> 3;
 
+  // Return at once to the listen index when a window lies more than 10 dB below the listen
+  // band, as after a PPDU that was attacked while the loop listened, and to the middle of the
+  // band when it lies more than 20 dB below it. A climb of 3 dB per window would read as a power
+  // rise in the detector for the next 13 STF periods, and a tone would pass it. Noise alone dips
+  // 20 dB below its mean far too rarely to move the loop.
+  assign listen_room = STEP_W'(listen_gain) - STEP_W'(gain);
+  assign far_step = (error_qdb - STEP_W'(START_HEADROOM_QDB) + STEP_W'(2)) >>> 2;
+  assign near_step = ((decay_qdb > STEP_W'(RESTORE_QDB)) && (listen_room > STEP_W'(DECAY_LIMIT_DB)))
+      ? ((listen_room > far_step) ? far_step : listen_room)
+      : ((decay_db > STEP_W'(DECAY_LIMIT_DB)) ? STEP_W'(DECAY_LIMIT_DB) : decay_db);
+  assign decay_step = ((decay_qdb > STEP_W'(FAR_QDB)) && (far_step > near_step)) ? far_step
+      : near_step;
+
   // Acquisition never raises the index above the one held before the attack. That index was
   // too high for the signal, and if the signal has gone (an attack on the last samples of a
   // PPDU) an unlimited raise would lift the noise to the target, where the next STF shows no
@@ -339,7 +372,7 @@ module kd_agc_chain
     if (!rst_n || !agc_enable) begin
       start_count <= START_W'(START_WINDOWS);
       start_sum   <= '0;
-    end else if (enable && decide && !freeze && start_active) begin
+    end else if (enable && judge && !freeze && start_active) begin
       start_count <= start_count - 1'b1;
       if (decide_clipped || start_coarse || start_mean_due) begin
         start_sum <= '0;
@@ -364,12 +397,14 @@ module kd_agc_chain
     end else if (decide_clipped) begin
       step_db = (error_qdb > 0) ? STEP_W'(-CLIP_EXTRA_DB)
           : ((error_qdb + STEP_W'(2)) >>> 2) - STEP_W'(CLIP_EXTRA_DB);
+    end else if (steer_due) begin
+      step_db = far_step;
     end else if (error_qdb < -STEP_W'(LEVEL_BAND_QDB)) begin
       step_db = (error_qdb + STEP_W'(2)) >>> 2;
     end else if ((acquire_count != '0) && (error_qdb > STEP_W'(LEVEL_BAND_QDB))) begin
       step_db = (acquire_step > acquire_room) ? acquire_room : acquire_step;
     end else if (decay_qdb > STEP_W'(DEAD_BAND_QDB)) begin
-      step_db = (decay_db > STEP_W'(DECAY_LIMIT_DB)) ? STEP_W'(DECAY_LIMIT_DB) : decay_db;
+      step_db = decay_step;
     end else if (backoff_due) begin
       step_db = -STEP_W'(1);
     end else begin
@@ -383,13 +418,13 @@ module kd_agc_chain
       acquire_count   <= '0;
       acquire_ceiling <= GAIN_RESET;
     end else if (enable) begin
-      if (flush) begin
+      if (flush || restore) begin
         acquire_count <= '0;
-      end else if (decide && agc_enable && !freeze && (step_db < 0) && !backoff_due
-                   && !start_active) begin
+      end else if (judge && agc_enable && !freeze && (step_db < 0) && !backoff_due
+                   && !start_active && !steer_due) begin
         acquire_count   <= ACQUIRE_W'(ACQUIRE_WINDOWS);
         acquire_ceiling <= gain;
-      end else if (decide && (acquire_count != '0)) begin
+      end else if (judge && (acquire_count != '0)) begin
         acquire_count <= acquire_count - 1'b1;
       end
     end
@@ -400,9 +435,9 @@ module kd_agc_chain
     if (!rst_n) begin
       backoff_count <= '0;
     end else if (enable) begin
-      if (flush || freeze || !agc_enable || (acquire_count != '0) || start_active) begin
+      if (flush || freeze || restore || !agc_enable || (acquire_count != '0) || start_active) begin
         backoff_count <= '0;
-      end else if (decide) begin
+      end else if (judge) begin
         if (next_gain != gain) begin
           backoff_count <= '0;
         end else if (backoff_high) begin
@@ -419,7 +454,9 @@ module kd_agc_chain
   always_comb begin
     if (!agc_enable) begin
       next_gain = manual_gain;
-    end else if (!decide || freeze) begin
+    end else if (restore) begin
+      next_gain = listen_gain;
+    end else if (!judge || freeze) begin
       next_gain = gain;
     end else if (gain_sum < 0) begin
       next_gain = '0;
@@ -430,6 +467,56 @@ module kd_agc_chain
     end
   end
 
+  // Keep the index of the latest window that lay in or below the listen band
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listen_gain <= GAIN_RESET;
+    end else if (enable) begin
+      if (!agc_enable) begin
+        listen_gain <= manual_gain;
+      end else if (judge && !freeze && !decide_clipped
+                   && (error_qdb >= STEP_W'(LISTEN_QUIET_QDB))) begin
+        listen_gain <= next_gain;
+      end
+    end
+  end
+
+  // Restore the listen index when freeze falls at the end of a data phase. The PPDU has ended,
+  // so the index returns in one step while the detector's early blocks still hold the PPDU.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_q  <= 1'b0;
+      data_seen <= 1'b0;
+    end else if (enable) begin
+      freeze_q  <= freeze;
+      data_seen <= freeze && (data_seen || data_phase);
+    end
+  end
+
+  assign restore = enable && agc_enable && !flush && freeze_q && !freeze && data_seen
+      && !start_active && (listen_gain > gain);
+
+  // Drop a window decision that meets a restore, because its window ended at the old index
+  assign judge = decide && !restore;
+
+  // Steer the first window after a restore to the middle of the listen band when it lies above
+  // the band without a clipped sample, because the noise can have risen during the PPDU, and a
+  // level within 2.5 dB of the target would otherwise stay there. Like a start step, this step
+  // starts no acquisition.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restored <= 1'b0;
+    end else if (enable) begin
+      if (restore) begin
+        restored <= 1'b1;
+      end else if (flush || freeze || judge) begin
+        restored <= 1'b0;
+      end
+    end
+  end
+
+  assign steer_due = restored && (error_qdb < STEP_W'(LISTEN_QUIET_QDB));
+
   // Update the gain
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -439,9 +526,9 @@ module kd_agc_chain
       gain <= next_gain;
       if (!agc_enable) begin
         settled <= 1'b1;
-      end else if (flush) begin
+      end else if (flush || restore) begin
         settled <= 1'b0;
-      end else if (decide && !freeze) begin
+      end else if (judge && !freeze) begin
         settled <= (next_gain == gain) && !start_active;
       end
     end

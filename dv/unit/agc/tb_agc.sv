@@ -127,6 +127,12 @@ module tb_agc;
   real adc_power_sum[CHAINS];
   int adc_power_count = 0;
 
+  // Constant tone on a pilot tone (tone 7 of 64 at 2 MHz), and a record of the ADC codes
+  real tone_db = -100.0;
+  bit recording = 1'b0;
+  int recorded_re[CHAINS][$];
+  int recorded_im[CHAINS][$];
+
   // At 1 MHz the six STF tones at -12, -8, -4, 4, 8 and 12 of the 32-point FFT, which are the
   // tones -3 to 3 of one 8-sample period
   function automatic void stf_value(int n, output real re, output real im);
@@ -181,6 +187,10 @@ module tb_agc;
         int  code_im;
         re = $sqrt(0.5) * $pow(10.0, noise_db / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
         im = $sqrt(0.5) * $pow(10.0, noise_db / 20.0) * real'($dist_normal(seed, 0, 1000)) / 1000.0;
+        if (tone_db > -100.0) begin
+          re += $pow(10.0, tone_db / 20.0) * $cos(TWO_PI * 7.0 * real'(sample_index) / 64.0);
+          im += $pow(10.0, tone_db / 20.0) * $sin(TWO_PI * 7.0 * real'(sample_index) / 64.0);
+        end
         if (signal_on) begin
           real tone_re;
           real tone_im;
@@ -198,6 +208,10 @@ module tb_agc;
           clipped[chain]++;
         end
         adc_power_sum[chain] += real'(code_re * code_re + code_im * code_im);
+        if (recording) begin
+          recorded_re[chain].push_back(code_re);
+          recorded_im[chain].push_back(code_im);
+        end
       end
       adc_power_count++;
       spike_next = 1'b0;
@@ -330,8 +344,8 @@ module tb_agc;
 
   // End a burst at the fall of freeze, after it grew louder while frozen
   task automatic run_burst_end();
+    logic [GAIN_W-1:0] listen_gain;
     logic [GAIN_W-1:0] burst_gain;
-    logic [GAIN_W-1:0] last_gain;
     int largest_rise;
     real level;
     $display("tb_agc: burst ending at the fall of freeze");
@@ -347,6 +361,7 @@ module tb_agc;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     play(80 * lag);
+    listen_gain = status.gain[0];
 
     signal_db[0] = 60.0;
     signal_db[1] = 54.0;
@@ -363,22 +378,18 @@ module tb_agc;
     play(4);
     signal_on = 1'b0;
 
-    // Above the burst index only decay steps of 3 dB or less are allowed
-    last_gain = status.gain[0];
+    // The index may return to the listen index held before the burst, but not far above it
     largest_rise = 0;
     for (int n = 0; n < 40 * 12; n++) begin
       play(1);
-      if (status.gain[0] != last_gain) begin
-        if (status.gain[0] > burst_gain && int'(status.gain[0]) - int'(last_gain) > largest_rise) begin
-          largest_rise = int'(status.gain[0]) - int'(last_gain);
-        end
-        last_gain = status.gain[0];
+      if (int'(status.gain[0]) - int'(listen_gain) > largest_rise) begin
+        largest_rise = int'(status.gain[0]) - int'(listen_gain);
       end
     end
     check(largest_rise <= 3, $sformatf(
-          "largest step above the burst index %0d after the burst %0d dB, limit 3 dB",
-          burst_gain,
-          largest_rise
+          "index after the burst at most %0d dB above the listen index %0d, limit 3 dB",
+          largest_rise,
+          listen_gain
           ));
 
     measure_start();
@@ -538,6 +549,190 @@ module tb_agc;
           TARGET_DB - CREEP_HIGH_DB
           ));
     end
+  endtask
+
+  // Evaluate the detector's two tests on the recorded codes at sample n of the record, both
+  // chains summed: the normalized correlation over 9 L samples at lag L, and the rise of the
+  // window power over the three blocks of L samples that end 10 blocks before the block of n
+  function automatic void detector_tests(int n, int first_index, output real metric,
+                                         output real rise_db);
+    real corr_re = 0.0;
+    real corr_im = 0.0;
+    real power = 0.0;
+    real early = 0.0;
+    int  block_start;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      for (int k = n - 9 * lag + 1; k <= n; k++) begin
+        real a_re = real'(recorded_re[chain][k]);
+        real a_im = real'(recorded_im[chain][k]);
+        real b_re = real'(recorded_re[chain][k-lag]);
+        real b_im = real'(recorded_im[chain][k-lag]);
+        corr_re += a_re * b_re + a_im * b_im;
+        corr_im += a_im * b_re - a_re * b_im;
+        power += a_re * a_re + a_im * a_im;
+      end
+      block_start = ((n + first_index) / lag) * lag - first_index;
+      for (int k = block_start - 13 * lag; k < block_start - 10 * lag; k++) begin
+        early += real'(recorded_re[chain][k] * recorded_re[chain][k]
+                       + recorded_im[chain][k] * recorded_im[chain][k]);
+      end
+    end
+    metric  = $sqrt(corr_re * corr_re + corr_im * corr_im) / power;
+    rise_db = db(power) - db(early) - db(3.0);
+  endfunction
+
+  // A constant tone on a pilot tone over noise, a PPDU frozen at a lower index, and noise and
+  // tone again after it. The loop must not raise the gain in a way that the detector reads as a
+  // power rise while the tone passes its correlation test, and an STF at SIFS must pass both.
+  task automatic run_tone_after_ppdu();
+    int  end_at;
+    int  stf_at;
+    int  first_index;
+    int  false_samples;
+    real worst_rise;
+    real metric;
+    real rise;
+    $display("tb_agc: tone on a pilot tone, a PPDU, then tone and noise again");
+    restart(BW_2MHZ, 12.0);
+    tone_db = 15.0;
+    play(2000);
+    $display("tb_agc:   listen index %0d %0d", status.gain[0], status.gain[1]);
+
+    // PPDU at 50 dB, detected at the end of its STF, with a data phase
+    signal_db[0] = 50.0;
+    signal_db[1] = 50.0;
+    signal_on = 1'b1;
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    play(20 * lag);
+    status.data_phase <= 1'b1;
+    play(100 * lag - 14 * lag);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      recorded_re[chain].delete();
+      recorded_im[chain].delete();
+    end
+    first_index = int'(sample_index);
+    recording   = 1'b1;
+    play(14 * lag);
+    $display("tb_agc:   frozen index %0d %0d", status.gain[0], status.gain[1]);
+
+    // The computed end: freeze and the data phase fall with the last sample
+    end_at = int'(sample_index) - first_index;
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    play(320);
+
+    // Response STF at SIFS (160 us), 45 dB
+    stf_at = int'(sample_index) - first_index;
+    signal_db[0] = 45.0;
+    signal_db[1] = 45.0;
+    signal_on = 1'b1;
+    play(10 * lag);
+    signal_on = 1'b0;
+    recording = 1'b0;
+    $display("tb_agc:   index %0d %0d after the response STF", status.gain[0], status.gain[1]);
+
+    // No sample between the end and the response passes both tests
+    false_samples = 0;
+    worst_rise = -100.0;
+    for (int n = end_at + 9 * lag; n < stf_at; n++) begin
+      detector_tests(n, first_index, metric, rise);
+      if (metric >= 0.5 && rise > worst_rise) worst_rise = rise;
+      if (metric >= 0.5 && rise >= 3.0) false_samples++;
+    end
+    check(false_samples == 0, $sformatf(
+          "%0d samples after the PPDU pass the correlation test with a rise of 3 dB, largest rise %0.2f dB",
+          false_samples,
+          worst_rise
+          ));
+    detector_tests(stf_at + 10 * lag - 1, first_index, metric, rise);
+    check(metric >= 0.5 && rise >= 3.0, $sformatf(
+          "response STF at SIFS: metric %0.2f, rise %0.2f dB, required 0.5 and 3 dB", metric, rise
+          ));
+    tone_db = -100.0;
+  endtask
+
+  // Start the loop while a strong signal is on the air, then a PPDU 100 us after its end
+  task automatic run_floor_seed(input kd_bw_e bw);
+    $display("tb_agc: width code %0d, loop started during a signal 55 dB over the noise", bw);
+    restart(bw, 12.0);
+    signal_db[0] = 67.0;
+    signal_db[1] = 67.0;
+    signal_on = 1'b1;
+    play(500 * lag / 2);
+    signal_on = 1'b0;
+    play(100 * lag / 8);
+
+    // Next PPDU, 43 dB over the noise, detected at the end of its STF
+    signal_db[0] = 55.0;
+    signal_db[1] = 55.0;
+    signal_on = 1'b1;
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    check(status.noise_floor_db >= 10 && status.noise_floor_db <= 14, $sformatf(
+          "noise floor %0d dB at the next detection 100 us after the signal, noise 12 dB",
+          status.noise_floor_db
+          ));
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    noise_db  = NOISE_DB;
+  endtask
+
+  // A strong PPDU 210 us after the start, then the floor 50 us after its end
+  task automatic run_floor_after_strong(input kd_bw_e bw);
+    $display("tb_agc: width code %0d, floor after a PPDU 56 dB over the noise", bw);
+    restart(bw, 15.0);
+    play(210 * lag / 8);
+    signal_db[0] = 71.0;
+    signal_db[1] = 71.0;
+    signal_on = 1'b1;
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    play(20 * lag);
+    status.data_phase <= 1'b1;
+    play(60 * lag);
+    status.data_phase <= 1'b0;
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    play(50 * lag / 8);
+    status.freeze <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    check(status.noise_floor_db >= 14 && status.noise_floor_db <= 16, $sformatf(
+          "noise floor %0d dB 50 us after the PPDU, noise 15 dB", status.noise_floor_db));
+    status.freeze <= 1'b0;
+    noise_db = NOISE_DB;
+  endtask
+
+  // A weak STF 200 us after the start: its windows must not raise the floor
+  task automatic run_floor_early_stf(input kd_bw_e bw);
+    real floor_before;
+    real floor_after;
+    $display("tb_agc: width code %0d, STF 4 dB over the noise 200 us after the start", bw);
+    restart(bw, 15.0);
+    play(200 * lag / 8);
+    floor_before = real'(u_agc.floor_reported) / 256.0;
+    signal_db[0] = 19.0;
+    signal_db[1] = signal_db[0];
+    signal_on = 1'b1;
+    play(10 * lag);
+    status.freeze <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    floor_after = real'(u_agc.floor_reported) / 256.0;
+    check(
+        floor_after - floor_before <= 0.5 && status.noise_floor_db >= 14 && status.noise_floor_db <= 16,
+        $sformatf(
+        "noise floor %0.2f dB before the STF and %0.2f dB at the detection, noise 15 dB",
+        floor_before,
+        floor_after
+        ));
+    status.freeze <= 1'b0;
+    signal_on = 1'b0;
+    noise_db  = NOISE_DB;
   endtask
 
   // Stop the unit with energy detect busy and start it again, as CTRL.RX_EN does
@@ -1029,6 +1224,26 @@ module tb_agc;
 
     begin_case("early_listen");
     run_early_listen();
+    end_case();
+
+    begin_case("tone_after_ppdu");
+    run_tone_after_ppdu();
+    end_case();
+
+    begin_case("floor_seed");
+    run_floor_seed(BW_2MHZ);
+    run_floor_seed(BW_8MHZ);
+    end_case();
+
+    begin_case("floor_after_strong");
+    run_floor_after_strong(BW_1MHZ);
+    run_floor_after_strong(BW_2MHZ);
+    run_floor_after_strong(BW_4MHZ);
+    end_case();
+
+    begin_case("floor_early_stf");
+    run_floor_early_stf(BW_2MHZ);
+    run_floor_early_stf(BW_4MHZ);
     end_case();
 
     begin_case("floor_rise");
