@@ -231,7 +231,9 @@ range the index ends at 0 or 127.
 The bounds below are counted from the first sample after the start begins. By the first bound the
 last start step has taken effect. An STF that starts at the second bound or later is detected as
 it is in listen, because the detector's early blocks (up to 4 L samples before the STF, 8 L at
-1 MHz, ``doc/det.rst``) then hold noise inside the band.
+1 MHz, ``doc/det.rst``) then hold noise inside the band. The detector also leaves the samples of
+the start's first eight windows out of its early blocks, because a tone that is on the air from
+the start would otherwise read the start steps as a power rise.
 
 .. list-table:: Start bounds
    :header-rows: 1

@@ -166,6 +166,14 @@ the newest complete word:
   not trusted, and the detector starts at the next block boundary, so ``ready`` comes 13 blocks
   (13 L samples, 216 samples at 1 MHz) after the first sample.
 
+* The gain loop's start runs after reset and whenever ``cfg.agc_enable`` rises, and its first
+  steps raise the power at the ADC by up to tens of dB while the power at the antenna stays. A
+  rise of ``cfg.agc_enable`` therefore restarts the detector and drops its history, and the first
+  rebuild without history that runs with ``cfg.agc_enable`` set after either event starts 7
+  blocks later (3 at 1 MHz). ``ready`` then comes 20 blocks (16 at 1 MHz) after the first
+  sample, so the early blocks hold no sample from before the start's eighth window, and an STF
+  that starts at the start's second bound (``doc/agc.rst``, Start) still ends after ``ready``.
+
 The ring takes no sample while the receiver is off, so the words that a rebuild with history
 would read are older than they seem. The detector therefore drops its history in every cycle with
 ``cfg.rx_enable`` low, whether or not it is enabled itself. After the receiver is switched on, an
@@ -175,6 +183,11 @@ reported too late for the synchronizer to use it.
 
 ``ready`` rises with the first sample whose window is complete, so an STF that starts while the
 detector is still catching up is found. No peak qualifies before ``ready``.
+
+The ``tb_det`` case ``gain_start_tone_2mhz`` plays a tone 3 dB over the noise from reset with
+``cfg.agc_enable`` set, and raises the level at the ADC by 18 dB 42 samples after the reset and
+by 1 dB more at sample 100, as the start does. No detection is allowed. The skipped
+blocks keep the samples before the first step out of the early blocks.
 
 The checker also asserts that no unknown value reaches the correlation, power and early-power
 sums. In the four-state simulator a ring word that was never written since reset reads as

@@ -37,6 +37,11 @@ module kd_det
   localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
   // One word with all four taps takes ten cycles, one more when a ring write takes the grant
   localparam int unsigned WORD_CYCLES_MAX = 11;
+  // Blocks skipped after the gain loop's start begins. They cover its steps up to the eighth
+  // window and still leave ready ahead of the end of an STF that starts 100 us (140 us at 1 MHz)
+  // after the start, as the gain loop's start bounds promise.
+  localparam int unsigned START_HOLD_BLOCKS_1MHZ = 3;
+  localparam int unsigned START_HOLD_BLOCKS = 7;
 
   // Deepest rebuild whose oldest tap read still finds its word in the ring. The oldest read is
   // tap 3 when the subtraction starts, 13 blocks in, and by then the writer has moved on by the
@@ -83,6 +88,10 @@ module kd_det
   // Control
   logic                             enable_seen;
   logic                             restart;
+  logic                             agc_enable_seen;
+  logic                             gain_start;
+  logic                             start_pending;
+  logic         [WORD_NUMBER_W-1:0] hold_words;
   det_state_e                       state;
   kd_bw_e                           bw_limited;
   kd_bw_e                           bw_held;
@@ -158,7 +167,19 @@ module kd_det
     end
   end
 
-  assign restart = unit.enable && (!enable_seen || unit.flush || (bw_limited != bw_held));
+  // Watch for the gain loop's start, which runs after reset and whenever the loop is switched on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      agc_enable_seen <= 1'b0;
+    end else begin
+      agc_enable_seen <= cfg.agc_enable;
+    end
+  end
+
+  assign gain_start = cfg.agc_enable && !agc_enable_seen;
+
+  assign restart = unit.enable
+      && (!enable_seen || unit.flush || (bw_limited != bw_held) || gain_start);
 
   // Derive the lag geometry from the held width
   always_comb begin
@@ -168,24 +189,28 @@ module kd_det
         block_log2 = LAG_LOG2_W'(4);
         window_words = WORD_NUMBER_W'(WINDOW_WORDS_1MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_2MHZ) << 2;
+        hold_words = WORD_NUMBER_W'(START_HOLD_BLOCKS_1MHZ) << 2;
       end
       BW_2MHZ: begin
         lag_log2 = LAG_LOG2_W'(4);
         block_log2 = LAG_LOG2_W'(4);
         window_words = WORD_NUMBER_W'(WINDOW_WORDS_2MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_2MHZ) << 2;
+        hold_words = WORD_NUMBER_W'(START_HOLD_BLOCKS) << 2;
       end
       BW_4MHZ: begin
         lag_log2 = LAG_LOG2_W'(5);
         block_log2 = LAG_LOG2_W'(5);
         window_words = WORD_NUMBER_W'(WINDOW_WORDS_4MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_4MHZ) << 3;
+        hold_words = WORD_NUMBER_W'(START_HOLD_BLOCKS) << 3;
       end
       default: begin
         lag_log2 = LAG_LOG2_W'(6);
         block_log2 = LAG_LOG2_W'(6);
         window_words = WORD_NUMBER_W'(WINDOW_WORDS_8MHZ);
         rebuild_words = WORD_NUMBER_W'(REBUILD_BLOCKS_8MHZ) << 4;
+        hold_words = WORD_NUMBER_W'(START_HOLD_BLOCKS) << 4;
       end
     endcase
   end
@@ -208,12 +233,25 @@ module kd_det
   assign arrival_word = samples.index[INDEX_W-1:2];
   assign arrival_complete = (samples.index[1:0] == 2'd3) ? arrival_word : arrival_word - 1'b1;
 
-  // Rebuild from as far back as the ring allows, else from the next block
+  // Rebuild from as far back as the ring allows, else from the next block. While the gain loop
+  // runs its start, its steps would read as a power rise to a tone, so the first rebuild after
+  // the start begins waits until the last start step has taken effect.
   always_comb begin
     if (history_known) begin
       start_word = (arrival_complete & ~block_words_mask) - rebuild_words;
+    end else if (start_pending && cfg.agc_enable) begin
+      start_word = (arrival_word | block_words_mask) + 1'b1 + hold_words;
     end else begin
       start_word = (arrival_word | block_words_mask) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || gain_start) begin
+      start_pending <= 1'b1;
+    end else if (unit.enable && !restart && (state == DET_START) && samples.valid
+                 && !history_known && cfg.agc_enable) begin
+      start_pending <= 1'b0;
     end
   end
 
@@ -238,7 +276,7 @@ module kd_det
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       history_known <= 1'b0;
-    end else if (!cfg.rx_enable) begin
+    end else if (!cfg.rx_enable || gain_start) begin
       history_known <= 1'b0;
     end else if (unit.enable) begin
       if (restart) begin

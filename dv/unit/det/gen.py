@@ -200,6 +200,27 @@ def tone_reset_case(rng, chains):
     return samples, expect
 
 
+def gain_start_tone_case(rng, chains):
+    """A tone on a pilot tone 3 dB over the noise, on the air from reset, at 2 MHz.
+
+    The gain loop's start raises the index by 18 dB after its first window and by 1 dB more at
+    its eighth. The detector's first block after the reset starts at sample 16, and the first
+    step reaches the ADC 26 samples later, the latest that a start after the enable gives (16
+    skipped samples, one window of 8 and the RF delay). The power at the antenna never rises, so
+    nothing may be detected, although the steps raise the power at the ADC.
+    """
+    n = 2000
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    for chain in range(chains):
+        antenna[chain] += 10 ** (15 / 20) * np.exp(2j * np.pi * (7 / 64 * np.arange(n) + rng.random()))
+    gain_db = np.zeros(n)
+    gain_db[42:] = 18
+    gain_db[100:] = 19
+    samples = antenna * 10 ** (gain_db / 20)
+    expect = {"detections": 0, "stf_end": 0, "cfo": 0, "enable_at": -1}
+    return samples, expect
+
+
 def receiver_off_case(rng, bw, chains, stf_delay):
     """Strong OFDM with the receiver on, the receiver off, then an STF soon after it is back on.
 
@@ -391,6 +412,12 @@ def main():
         write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # Tone and noise from reset, stepped by the gain loop's start as the ADC sees it
+    samples, expect = gain_start_tone_case(np.random.default_rng(20261228), chains)
+    write_case(build / "det_gain_start_tone_2mhz.txt", 0, chains, samples, expect)
+    names.append("gain_start_tone_2mhz")
+    print(f"gen: det_gain_start_tone_2mhz.txt, {samples.shape[1]} samples")
 
     # Noise with the detector's enable dropped for a few cycles again and again by the bench
     rng_toggle = np.random.default_rng(20261227)

@@ -413,9 +413,10 @@ module tb_det;
     $display("tb_det: case %s, width code %0d, %0d samples, rise margin %0d dB", name, bw, n,
              rise_db);
 
-    // Reset both instances between cases
+    // Reset both instances between cases, with the gain loop on for the gain start cases
     rst_n = 1'b0;
     cfg.bw = kd_bw_e'(bw);
+    cfg.agc_enable = (name.substr(0, 9) == "gain_start");
     cfg.rx_enable = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
