@@ -119,6 +119,11 @@ The model follows these conventions, and the RTL must match them.
 * SIG bits that no field of the layout table claims are sent as 1.
 * Data symbol n carries pilots P_n p_(n+2), and traveling pilots carry 1.5 times
   that value on the positions of pattern n mod count from the table file.
+* Pilot k of a traveling-pilot pattern is the k-th position in the table (pilots 2j and
+  2j+1 in word j) and carries pilot value k, whatever the order of the positions. The
+  data tones are the remaining used tones in ascending order. The transmitter and the
+  receiver both follow this, so a table whose patterns are not ascending decodes when
+  the same table is used on both sides.
 * 4 and 8 MHz fields carry the per-subchannel phase rotation of the S1G PHY
   (j above DC at 4 MHz, -1 from subcarrier -64 up at 8 MHz), and the SIG is
   repeated on every 2 MHz subchannel.

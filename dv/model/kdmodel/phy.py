@@ -236,7 +236,7 @@ def sig_interleave_map():
 
 
 def pilot_values(plan, n, traveling):
-    """Pilot values of data symbol n in ascending pilot order."""
+    """Pilot values of data symbol n, value k for pilot k in the order the pilots are given."""
     count = len(plan.pilots)
     polarity = POLARITY[(n + plan.polarity_offset) % 127]
     gain = 1.5 if traveling else 1.0
