@@ -152,6 +152,15 @@ line. The test then fails on its exit status.
      - off
      - The ``play`` scenario writes ``n`` to ``CHAN`` after each play but the last, waits 64
        sample lines and writes the case's own ``CHAN`` value back
+   * - ``+next_case=<stem>``
+     - none
+     - After the last play, the ``play`` scenario writes the ``CHAN`` value of the case
+       ``<stem>``, found in the folder of ``+case``, moves the sample player to that width's
+       rate from the cycle after the write, and plays that case once with its own expectations
+   * - ``+pilot_tables=<file>``
+     - none
+     - Table file booted with the ``+tables`` file. Each of its writes replaces the write to
+       the same address, or is added.
    * - ``+reset_on_stream``
      - off
      - The ``reset`` scenario asserts ``rst_n`` once the sink holds 8 bytes of an
@@ -529,7 +538,10 @@ Scenarios
 
 ``play``
    Boots, plays the sample file ``+repeat`` times and waits until every PPDU has
-   ended and every MPDU has arrived. Random stalls come from ``+stall_pct``.
+   ended and every MPDU has arrived. Random stalls come from ``+stall_pct``. With
+   ``+next_case`` the last play is followed by a case of another width, whose ``CHAN`` write
+   falls while the receiver listens, because the first case ends with noise after the
+   ``rx_end`` of its last PPDU.
 
 ``overflow``
    Holds ``tready`` low for ``+repeat`` plays, releases it, waits until the stream has
@@ -1095,3 +1107,8 @@ Limits
   first beat of a reference play. The start itself shows at no port.
 * The APB master writes with every ``pstrb`` bit set. Partial writes are tested in
   ``unit/ctl`` only.
+* With ``+next_case`` the capture plan lists the MPDUs of the second case as unpaired (index
+  -1), because the capture check reads the expected file of the first case. The capture check
+  then compares them by length and FCS flag only, while the scoreboard compares their bytes as
+  for any case. Between the two cases the sample player keeps the rate of the first until the
+  ``CHAN`` write, so the second case must begin with its own noise.

@@ -149,6 +149,8 @@ module tb_top;
   int drain_cycles;
   int reset_line;
   int chan_between;
+  string next_case;
+  string pilot_tables;
   bit finished;
   bit reset_on_stream;
   bit irq_checks;
@@ -664,6 +666,7 @@ module tb_top;
       wait_play_done();
       if (chan_between >= 0 && play + 1 < repeat_count) change_width_between();
     end
+    if (next_case != "") play_next_case();
     drain();
   endtask
 
@@ -677,6 +680,67 @@ module tb_top;
     u_apb.write(REG_CHAN, own, "config_write");
     note($sformatf("CHAN set back to %0d", own));
   endtask
+
+  // Write the CHAN value of another case while listening and play that case at its own rate
+  task automatic play_next_case();
+    int next_addr[$];
+    int next_data[$];
+    int chan = -1;
+    int mpdu_base = u_scoreboard.mpdus.size();
+    string next_stem = next_case;
+
+    // Find the next case in the folder of the first
+    for (int i = case_stem.len() - 1; i >= 0; i--) begin
+      if (case_stem[i] == "/") begin
+        next_stem = {case_stem.substr(0, i), next_case};
+        break;
+      end
+    end
+    void'(read_writes({next_stem, ".cfg"}, next_addr, next_data));
+    foreach (next_addr[i]) if (next_addr[i] == REG_CHAN) chan = next_data[i];
+    check(chan >= 0, "file", $sformatf("%s.cfg writes no CHAN", next_stem));
+    foreach (sample_re[chain]) begin
+      sample_re[chain].delete();
+      sample_im[chain].delete();
+    end
+    case_ppdus.delete();
+    case_mpdus.delete();
+    void'(read_samples({next_stem, ".smp"}));
+    void'(read_expected({next_stem, ".exp"}));
+    check(sample_re[0].size() > 0 && case_ppdus.size() > 0, "file",
+          $sformatf("next case has %0d sample lines and %0d PPDUs", sample_re[0].size(), case_ppdus.size()));
+
+    // Move the ADC to the new rate in the cycle after the write
+    u_apb.write(REG_CHAN, APB_DATA_W'(chan), "config_write");
+    channel_width = chan & 7;
+    cycles_per_sample = cycles_per_sample_of(channel_width);
+    note($sformatf("CHAN set to %0d for %s, %0d cycles per sample", chan, next_stem, cycles_per_sample));
+    play_case(repeat_count);
+
+    // List its MPDUs as unpaired in the capture plan, which names the first case's MPDUs only
+    for (int i = mpdu_base; i < u_scoreboard.mpdus.size(); i++) u_scoreboard.mpdus[i].case_index = -1;
+    wait_play_done();
+  endtask
+
+  // Replace or add the table writes of a second table file
+  function automatic void merge_table_file(string path);
+    int extra_addr[$];
+    int extra_data[$];
+    int replaced = 0;
+    void'(read_writes(path, extra_addr, extra_data));
+    foreach (extra_addr[j]) begin
+      int found = -1;
+      foreach (write_addr[i]) if (write_addr[i] == extra_addr[j]) found = i;
+      if (found >= 0) begin
+        write_data[found] = extra_data[j];
+        replaced++;
+      end else begin
+        write_addr.push_back(extra_addr[j]);
+        write_data.push_back(extra_data[j]);
+      end
+    end
+    note($sformatf("%s: %0d table writes, %0d of them replace booted ones", path, extra_addr.size(), replaced));
+  endfunction
 
   task automatic scenario_overflow();
     u_scoreboard.expect_overflow = 1'b1;
@@ -2219,6 +2283,8 @@ module tb_top;
     if (!$value$plusargs("drain_cycles=%d", drain_cycles)) drain_cycles = 40_000;
     if (!$value$plusargs("reset_line=%d", reset_line)) reset_line = -1;
     if (!$value$plusargs("chan_between=%d", chan_between)) chan_between = -1;
+    if (!$value$plusargs("next_case=%s", next_case)) next_case = "";
+    if (!$value$plusargs("pilot_tables=%s", pilot_tables)) pilot_tables = "";
     if (!$value$plusargs("break_check=%s", break_name)) break_name = "";
     echo_mode = $test$plusargs("echo");
     reset_on_stream = $test$plusargs("reset_on_stream");
@@ -2267,6 +2333,7 @@ module tb_top;
 
     // Read the case
     void'(read_writes(tables_path, write_addr, write_data));
+    if (pilot_tables != "") merge_table_file(pilot_tables);
     void'(read_writes({case_stem, ".cfg"}, cfg_addr, cfg_data));
     void'(read_samples({case_stem, ".smp"}));
     void'(read_expected({case_stem, ".exp"}));
