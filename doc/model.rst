@@ -804,6 +804,70 @@ of the receiver that combines chains as if their noise were equal fails
 ``sgi_first_symbol``, ``w2_mcs7_sgi`` and ``w8_mcs9_sgi``, and the common pilot
 phase of ``tp_wrap`` must move by more than one turn.
 
+Decode path cases
+~~~~~~~~~~~~~~~~~
+
+``dv/model/gen_decode.py`` writes cases of antenna levels, as ``gen_levels.py`` does, for the
+traveling-pilot order, smoothing at 8 MHz, a width change while listening and an access-point
+chain that gives zeros. ``make cases`` runs it last. It also writes two table files of its own
+from the traveling-pilot patterns of ``dv/tables/kd_tables.txt``, which the tests boot after
+the shipped file with ``+pilot_tables``:
+
+* ``kd_tables_tp_descending.txt`` lists every pattern from the highest tone down.
+* ``kd_tables_tp_wrapped.txt`` rotates the pilots of each half of the band of pattern m by
+  m mod (pilots per half), so each pilot keeps its half and a pattern is ascending only when
+  the rotation is 0. At 1 MHz, with one pilot per half, it equals the shipped patterns.
+
+The cases of those tables are transmitted with the same table, so pilot k carries pilot value
+k. ``gen_decode.py --check`` regenerates the tables and the cases into a scratch folder and
+compares them with the committed files. It loops a PPDU at every width through the model with
+each reordered table, which must decode, and with the shipped table at the receiver, which must
+not where the patterns differ. It then decodes every case with the floating-point receiver in
+each build it holds for. For the cases with a dead or noise-only chain 1, chain 0 alone must
+also decode, with the noise as given and 3 dB higher.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Air
+     - Expected
+   * - ``tp_wrapped_w4``, ``tp_descending_w2``
+     - 511-byte MPDUs with traveling pilots at MCS 3 and 7, 50 dB over noise of 20 dB, patterns
+       wrapped at 4 MHz and descending at 2 MHz
+     - good twice
+   * - ``tp_descending_w4``, ``tp_wrapped_w4_more``, ``tp_wrapped_w2``, ``tp_descending_w8``,
+       ``tp_wrapped_w8``, ``tp_descending_w1``
+     - As above at MCS 3 to 7, 4 to 6, 3, 5 and 7, 3 and 7 (8 MHz access point), 3 and 7
+       (1 MHz, S1G_1M)
+     - good for every PPDU
+   * - ``smooth_rotation_w8``
+     - 300-byte MPDUs with the SIG smoothing bit, fixed pilots at MCS 7 to 9 and traveling pilots
+       at MCS 2 to 4, 56 dB over noise of 10 dB, flat channel, ``CTRL.SMOOTHING`` set (access
+       point)
+     - good six times
+   * - ``smooth_rotation_w8_more``
+     - The same six PPDUs three times over, with other noise
+     - good 18 times
+   * - ``chan_first_w1``, ``chan_first_w2``
+     - A 20-byte RTS at MCS 1, 50 dB over noise of 15 dB, with 300 us of noise after it
+     - good
+   * - ``chan_next_w4``, ``chan_next_w8``
+     - A 60-byte MPDU at MCS 1, 50 dB over noise of 15 dB, whose STF starts 400 us after the
+       first sample (``chan_next_w8`` access point)
+     - good
+   * - ``dead_chain_w2``, ``dead_chain_w4``, ``dead_chain_w8``
+     - Three 100-byte MPDUs at MCS 1, 25, 30 and 38 dB on chain 0 over noise of 15 dB, chain 1
+       at 0 in every sample, the first after 1 ms of noise (access point, gain loop on)
+     - good three times
+   * - ``noise_chain_w2``, ``noise_chain_w4``, ``noise_chain_w8``
+     - The same chain 0, chain 1 with noise of 15 dB alone
+     - good three times
+
+The floating-point receiver decodes the ``dead_chain_`` cases with both chains as it does with
+chain 0 alone. A chain of zeros has a noise energy of 0, which the receiver replaces by 1, and a
+channel estimate of 0, so it adds nothing to the combined tones.
+
 1 MHz channels
 --------------
 

@@ -935,6 +935,56 @@ decoder is then idle when each codeword completes, and the bank of codeword ``i`
 before codeword ``i + 2`` starts, with a margin of about 300 cycles in the access-point build
 and 700 in the station build.
 
+Pilot order, smoothing at 8 MHz, width growth and a silent chain
+-----------------------------------------------------------------
+
+These tests play the cases of ``dv/model/gen_decode.py`` (see the reference model document).
+The traveling-pilot tests boot a reordered pattern table after the shipped one
+(``+pilot_tables``), and the model transmits with the same table, so pilot k of a pattern
+carries pilot value k whatever the order of its positions. The interface specification gives
+no order rule for the patterns, so the tests take any order as legal. The width tests play a
+case at one width and then, after a ``CHAN`` write while listening, a case at a width four or
+more times larger (``+next_case``). The silent-chain tests run the gain loop, hold chain 1 of
+the access point at 0 in every sample, and expect what the model receives on chain 0 alone,
+at levels where it still does so with 3 dB more noise. The ``noise_chain_`` tests play the
+same chain 0 with noise alone on chain 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - Traveling-pilot patterns not in ascending tone order: each half of the band rotated at
+       4 MHz, descending at 2 MHz, 511-byte MPDUs at MCS 3 and 7, 50 dB over noise of 20 dB
+     - ``tp_wrapped_w4``, ``sta_tp_wrapped_w4``, ``tp_descending_w2``, ``sta_tp_descending_w2``
+     - all four
+   * - The same at MCS 3 to 7 at 4 MHz descending, MCS 4 to 6 at 4 MHz wrapped, 2 MHz
+       wrapped, 8 MHz both orders, and 1 MHz descending
+     - ``tp_descending_w4``, ``sta_tp_descending_w4``, ``tp_wrapped_w4_more``,
+       ``tp_wrapped_w2``, ``tp_descending_w8``, ``tp_wrapped_w8``, ``tp_descending_w1``,
+       ``sta_tp_descending_w1``
+     - no
+   * - Smoothing allowed at 8 MHz, where the tone rotation changes sign between tones -65 and
+       -64: fixed pilots at MCS 7 to 9 and traveling pilots at MCS 2 to 4, 300 bytes, 56 dB over
+       noise of 10 dB, flat channel. ``smooth_rotation_w8_more`` plays each PPDU three times
+       with other noise, and ``smooth_off_w8`` plays the first case with ``CTRL.SMOOTHING``
+       clear.
+     - ``smooth_rotation_w8``, ``smooth_rotation_w8_more``, ``smooth_off_w8``
+     - ``smooth_rotation_w8``
+   * - ``CHAN`` written while listening to a width four or eight times larger, the ADC at the
+       new rate from the write, after a good PPDU at the old width: 1 to 4 MHz, 1 to 8 MHz and 2
+       to 8 MHz, and 2 to 4 MHz
+     - ``chan_grow_w1_w4``, ``sta_chan_grow_w1_w4``, ``chan_grow_w1_w8``, ``chan_grow_w2_w8``,
+       ``chan_grow_w2_w4``
+     - all but ``chan_grow_w2_w4``
+   * - Access point with chain 1 at I = Q = 0 and the gain loop on, MCS 1 PPDUs of 100 bytes at
+       25 dB (2 MHz), 30 dB (4 MHz) and 38 dB (8 MHz) over noise of 15 dB on chain 0, received
+       as by chain 0 alone
+     - ``dead_chain_w2``, ``dead_chain_w4``, ``dead_chain_w8``, and with chain 1 hearing noise
+       alone ``noise_chain_w2``, ``noise_chain_w4``, ``noise_chain_w8``
+     - ``dead_chain_w2``, ``dead_chain_w8``
+
 1 MHz channels
 --------------
 
