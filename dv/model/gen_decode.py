@@ -122,11 +122,10 @@ def pilot_order_cases():
             ("tp_descending_w8", 8, "descending", (3, 7), ("ap",), 706),
             ("tp_wrapped_w8", 8, "wrapped", (3, 7), ("ap",), 707),
             ("tp_descending_w1", 1, "descending", (3, 7), ("ap", "sta"), 708)):
-        levels = "50 dB over noise of 20 dB"
         out.append(DecodeCase(
             name, seed,
             f"{width} MHz PPDUs with traveling pilots in {order} order, MCS "
-            + ", ".join(str(m) for m in mcs_list) + f", 511 bytes each, {levels}",
+            + ", ".join(str(m) for m in mcs_list) + ", 511 bytes each, 50 dB over noise of 20 dB",
             width, [Burst(50.0, mcs, 511, traveling=True) for mcs in mcs_list], 20.0,
             builds=builds, pilot_order=order))
     return out
@@ -200,6 +199,8 @@ def build(case, table):
     clean = []
     expected = []
     position = 0
+
+    # Place each PPDU after its gap
     for index, burst in enumerate(case.bursts):
         frame = frame_of(burst.length, 90 + index, 0x40 + index)
         # Send ID 0 at 1 MHz, whose SIG has no ID field
@@ -214,6 +215,8 @@ def build(case, table):
         expected.append(gen_cases.expected_ppdu(
             index, gen_cases.Item(ppdu, mpdus=[gen_cases.plain(frame)]), result, start, position))
     signal = np.concatenate(clean + [np.zeros(case.tail, complex)])
+
+    # Give every chain but a dead one its own noise
     chains = []
     for kind in case.chains:
         if kind == "dead":
@@ -276,7 +279,7 @@ def decode(case, table, samples, build_name):
     return rx.Receiver(config, table).receive(samples)
 
 
-def hold_to(case, expected, found, where):
+def hold_to(expected, found, where):
     assert len(found) == len(expected), f"{where}: {len(found)} PPDUs"
     for want, got in zip(expected, found):
         assert abs(int(got.start) - want.start) <= 4, f"{where} PPDU {want.index}: start {got.start}"
@@ -293,16 +296,16 @@ def check_case(case, table, directory):
         samples = samples[:, None]
     expected = cases.read_expected(base + ".exp")
     for build_name in case.builds:
-        hold_to(case, expected, decode(case, table, samples, build_name), f"{case.name} {build_name}")
+        hold_to(expected, decode(case, table, samples, build_name), f"{case.name} {build_name}")
         print(f"  {case.name} {build_name}: {len(expected)} PPDUs decoded as expected")
     if case.margin:
-        # Decode the live chain alone, also with the noise 3 dB up, so the test keeps a margin
+        # Decode chain 0 alone, also with the noise 3 dB up, so the test keeps a margin
         live = samples[:, :1]
-        hold_to(case, expected, decode(case, table, live, "ap"), f"{case.name} chain 0 alone")
+        hold_to(expected, decode(case, table, live, "ap"), f"{case.name} chain 0 alone")
         rng = np.random.default_rng(case.seed + 1000)
         extra = 10 ** (case.noise_db / 10) * (10 ** (MARGIN_DB / 10) - 1)
         noisier = live + channel.noise(rng, len(live), extra)[:, None]
-        hold_to(case, expected, decode(case, table, noisier, "ap"),
+        hold_to(expected, decode(case, table, noisier, "ap"),
                 f"{case.name} chain 0 alone, noise {MARGIN_DB:g} dB up")
         print(f"  {case.name}: chain 0 alone decodes, also with the noise {MARGIN_DB:g} dB up")
 
