@@ -97,7 +97,7 @@ line. The test then fails on its exit status.
    * - ``+scenario=<name>``
      - ``play``
      - ``play``, ``overflow``, ``reset``, ``registers``, ``meet``, ``agc_start``, ``collide``,
-       ``config``, ``pilot_read``, ``events_clear`` or ``duty``
+       ``config``, ``pilot_read``, ``events_clear``, ``duty`` or ``bring_up``
    * - ``+repeat=<n>``
      - 1
      - Plays of the sample file in the ``play`` and ``overflow`` scenarios
@@ -205,6 +205,24 @@ line. The test then fails on its exit status.
      - none
      - One letter per PPDU of the case for the ``front_after_end`` check: ``S`` asleep to the
        computed end, ``L`` back in listen, ``-`` not checked
+   * - ``+start_line=<n>``
+     - none
+     - In ``bring_up``, the sample line at which ``CTRL`` is written, with ``CTRL.RX_EN`` and, with
+       ``+gain_loop``, ``CTRL.AGC_EN`` together
+   * - ``+late_write=<line>,<address>,<data>``
+     - none
+     - In ``bring_up``, one register write (address and data in hex) at a sample line of the play
+   * - ``+outcome=<letters>``
+     - none
+     - One letter per PPDU of the case: ``U`` good or unsupported, ``F`` good with the FCS of
+       its MPDUs good or bad (a bad one is compared by length only), ``O`` open, ``-`` as the case
+       says. An open PPDU may go undetected or end with any reason. Its MPDUs are compared by
+       length only when their FCS is bad and are not expected when its reason delivers nothing,
+       and the listen probe and the ``cca_release`` and ``cca_bound`` checks skip it.
+   * - ``+false_detections``
+     - off
+     - Allows ``rx_start`` with no PPDU of the case in the air. Each such detection must still
+       end with its ``rx_end``, and ``event_count`` counts it with its reason.
    * - ``+echo``
      - off
      - The behavioural receiver answers in place of the device
@@ -592,6 +610,15 @@ Scenarios
    ``CTRL.RX_EN`` with ``CTRL.AGC_EN``. With ``+agc_start=enable``, the gain loop is turned off
    64 sample periods before the play, which holds the manual index, and the start sets
    ``CTRL.AGC_EN``. ``+play_levels`` plays the same case at other levels of the noise.
+``bring_up``
+   Asserts ``rst_n`` and starts the play 16 sample lines before it releases the reset, so that
+   the noise and any tone of the case are on the air before and through the reset. It then
+   boots the tables and every register of the case but ``CTRL`` while the case plays. ``CTRL``
+   follows at once, at ``+start_line``, or, with ``+enable_line``, first without
+   ``CTRL.RX_EN`` and then with it at that line. The check ``scenario`` fails when the boot ends
+   after the line asked for, or when a PPDU of the case starts before ``CTRL`` is written. A
+   PPDU that the air holds before the receiver starts is left out of the case's expected
+   results by its generator.
 ``collide``
    Provokes the status collisions of the register specification with chain-1 strobes that come
    without a chain-0 strobe, which only the testbench can place to the cycle (access-point

@@ -53,6 +53,10 @@ module tb_scoreboard
   bit overflow_rule;
   bit optional_first;
   bit end_check;
+  string outcome_letters;
+  bit false_detections;
+  int false_starts;
+  int false_ends[6];
 
   // Track the sample period and the PPDU awaiting its cca_busy fall
   int sample_cycles = 16;
@@ -137,6 +141,8 @@ module tb_scoreboard
     end
     if (open_ppdu != NO_PPDU) aborted_open++;
     open_ppdu = NO_PPDU;
+    false_starts = 0;
+    foreach (false_ends[k]) false_ends[k] = 0;
     last_seq  = -1;
   endfunction
 
@@ -170,10 +176,17 @@ module tb_scoreboard
     found = match_start();
     check(open_ppdu == NO_PPDU, "rx_pair", $sformatf(
           "rx_start while PPDU %0d has had no rx_end", open_ppdu));
-    check(found >= 0, "unexpected_detection", "rx_start with no PPDU in the air");
+    if (found < 0 && false_detections) begin
+      false_starts++;
+      note("rx_start with no PPDU in the air, which +false_detections allows");
+    end else begin
+      check(found >= 0, "unexpected_detection", "rx_start with no PPDU in the air");
+    end
     if (found >= 0) begin
       for (int earlier = 0; earlier < found; earlier++) begin
-        if (!ppdus[earlier].started && !ppdus[earlier].aborted) begin
+        if (!ppdus[earlier].started && !ppdus[earlier].aborted && open_outcome(earlier)) begin
+          drop_open(earlier);
+        end else if (!ppdus[earlier].started && !ppdus[earlier].aborted) begin
           check(0, "missed_detection", $sformatf(
                 "PPDU %0d of play %0d was never detected", ppdus[earlier].index, ppdus[earlier].play
                 ));
@@ -206,6 +219,7 @@ module tb_scoreboard
     ends++;
     check(open_ppdu != NO_PPDU, "rx_pair", "rx_end without an open rx_start");
     if (open_ppdu >= 0) close_ppdu(ppdus[open_ppdu], rx_end_reason);
+    if (open_ppdu == UNEXPECTED_PPDU && !$isunknown(rx_end_reason)) false_ends[rx_end_reason]++;
     if (open_ppdu == UNEXPECTED_PPDU) begin
       note($sformatf(
            "rx_end reason %s for the unexpected detection", reason_name(int'(rx_end_reason))));
@@ -342,6 +356,7 @@ module tb_scoreboard
     ppdu.ended = 1'b1;
     ppdu.rx_end_cycle = cycle;
     ppdu.seen_reason = $isunknown(reason) ? -1 : int'(reason);
+    take_outcome(ppdu);
     if (ppdu.seen_reason == REASON_OVERFLOW) begin
       overflow_ends++;
       buffer_full = 1'b1;
@@ -404,7 +419,7 @@ module tb_scoreboard
 
   // A PPDU whose MPDUs may carry the wrong bits of a failed codeword
   function automatic bit may_fail(exp_ppdu ppdu);
-    return ppdu.ldpc_given && ppdu.ldpc_failed_max > 0;
+    return (ppdu.ldpc_given && ppdu.ldpc_failed_max > 0) || outcome_of(ppdu) inside {"O", "F"};
   endfunction
 
   // Hold cca_busy from detection to the computed end. The receiver's end comes from its own
@@ -509,7 +524,7 @@ module tb_scoreboard
         next_release++;
       end
     end else if (next_release < ppdus.size() && cycle >= ppdus[next_release].end_cycle) begin
-      if (ppdus[next_release].aborted) next_release++;
+      if (ppdus[next_release].aborted || open_outcome(next_release)) next_release++;
       else release_waiting = 1'b1;
     end
   end
@@ -539,7 +554,7 @@ module tb_scoreboard
     end else if (next_bound < ppdus.size() && cycle >= ppdus[next_bound].end_cycle) begin
       // A PPDU of another width is still in the air at its end here, so energy detect holds
       if (ppdus[next_bound].aborted || !ppdus[next_bound].started || next_in_bound(next_bound)
-          || ppdus[next_bound].width_fail) next_bound++;
+          || ppdus[next_bound].width_fail || open_outcome(next_bound)) next_bound++;
       else bound_waiting = ppdus[next_bound].end_cycle;
     end
   end
@@ -806,6 +821,51 @@ module tb_scoreboard
     end
   endfunction
 
+  // Outcome rules of single PPDUs, one letter per PPDU of the case: U good or unsupported, F good
+  // with any FCS, O any outcome or none, and - as the case says
+
+  function automatic byte outcome_of(exp_ppdu ppdu);
+    if (ppdu.index < outcome_letters.len()) return outcome_letters[ppdu.index];
+    return "-";
+  endfunction
+
+  function automatic bit open_outcome(int index);
+    return outcome_of(ppdus[index]) == "O";
+  endfunction
+
+  // Take the reason seen where the letter of the PPDU allows it
+  function automatic void take_outcome(exp_ppdu ppdu);
+    string where = $sformatf("PPDU %0d of play %0d", ppdu.index, ppdu.play);
+    byte letter = outcome_of(ppdu);
+    if (ppdu.seen_reason < 0 || ppdu.seen_reason == ppdu.reason) return;
+    if (letter == "U" && ppdu.reason == REASON_GOOD && ppdu.seen_reason == REASON_UNSUPPORTED) begin
+      ppdu.reason = REASON_UNSUPPORTED;
+      note($sformatf("%s ended unsupported, which +outcome allows in place of good", where));
+    end else if (letter == "O") begin
+      ppdu.reason = reason_e'(ppdu.seen_reason);
+      if (ppdu.reason == REASON_UNSUPPORTED && !ppdu.sig_seen) ppdu.width_fail = 1'b1;
+      if (delivers_nothing(ppdu)) begin
+        for (int k = 0; k < ppdu.mpdu_count; k++) mpdus[ppdu.mpdu_first+k].aborted = 1'b1;
+      end
+      note($sformatf("%s ended %s, which its open outcome allows", where, reason_name(ppdu.reason)));
+    end
+  endfunction
+
+  // Drop a PPDU of open outcome that was not detected
+  function automatic void drop_open(int index);
+    ppdus[index].aborted = 1'b1;
+    for (int k = 0; k < ppdus[index].mpdu_count; k++) mpdus[ppdus[index].mpdu_first+k].aborted = 1'b1;
+    note($sformatf("PPDU %0d of play %0d was not detected, which its open outcome allows",
+                   ppdus[index].index, ppdus[index].play));
+  endfunction
+
+  // Count the detections with no PPDU in the air that +false_detections allows
+  function automatic void add_false_events(ref int counts[NUM_EVENT_COUNTERS]);
+    counts[0] += false_starts;
+    foreach (false_ends[k]) counts[1+k] += false_ends[k];
+    if (false_starts > 0) note($sformatf("%0d detections with no PPDU in the air", false_starts));
+  endfunction
+
   // A PPDU that the counters hold since the last reset
   function automatic bit counted_since_reset(int i);
     if (ppdus[i].aborted || ppdus[i].start_cycle <= last_reset_cycle) return 1'b0;
@@ -822,6 +882,7 @@ module tb_scoreboard
       if (!ppdus[i].started || ppdus[i].rx_start_cycle > last_clear_cycle) counts[0]++;
       if (!ppdus[i].ended || ppdus[i].rx_end_cycle > last_clear_cycle) counts[1+int'(ppdus[i].reason)]++;
     end
+    add_false_events(counts);
   endfunction
 
   // Bounds of the LDPC counters since the last reset and the last COUNT_CLEAR of the test. A
@@ -918,6 +979,7 @@ module tb_scoreboard
     end
     if (overflow_rule) check_overflow_rule();
     if (end_check) check_end_falls();
+    foreach (ppdus[i]) if (!ppdus[i].started && !ppdus[i].aborted && open_outcome(i)) drop_open(i);
     foreach (ppdus[i]) begin
       if (ppdus[i].aborted) continue;
       check(ppdus[i].started, "missed_detection", $sformatf(

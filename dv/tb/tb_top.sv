@@ -534,7 +534,8 @@ module tb_top;
       next_probe++;
     if (rst_n === 1'b1 && next_probe < u_scoreboard.ppdus.size()
         && cycle == u_scoreboard.release_due(next_probe) - STATUS_READ_CYCLES
-        && !u_scoreboard.ppdus[next_probe].aborted && !u_scoreboard.next_in_air(next_probe)) begin
+        && !u_scoreboard.ppdus[next_probe].aborted && !u_scoreboard.next_in_air(next_probe)
+        && !u_scoreboard.open_outcome(next_probe)) begin
       fork
         probe_listen(next_probe);
       join_none
@@ -1105,6 +1106,70 @@ module tb_top;
       wait_play_done();
       wait_lines(post_lines);
     end
+    drain();
+  endtask
+
+  // Reset with the case already on the air, boot while it plays, and start the receiver at
+  // +enable_line, so that the noise and any tone of the case are present before the reset
+  localparam int BRING_UP_RESET_LINES = 16;
+
+  // Write one register at a sample line of the play (+late_write=<line>,<address>,<data>)
+  task automatic write_late();
+    string text;
+    int line;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] data;
+    if (!$value$plusargs("late_write=%s", text)) return;
+    if ($sscanf(text, "%d,%h,%h", line, address, data) != 3) begin
+      check(0, "scenario", {"+late_write=", text, " does not read as <line>,<address>,<data>"});
+      return;
+    end
+    while (play_active && play_line < line) @(posedge clk);
+    u_apb.write(address, data, "config_write");
+    note($sformatf("0x%08x written to 0x%03x at sample line %0d", data, address, play_line));
+  endtask
+
+  task automatic scenario_bring_up();
+    logic [APB_DATA_W-1:0] ctrl = case_ctrl() | 32'h1;
+    int start_line;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    u_scoreboard.abort_all();
+    play_case(0);
+    wait_lines(BRING_UP_RESET_LINES);
+    rst_n <= 1'b1;
+    note($sformatf("reset released at sample line %0d", play_line));
+
+    // Boot the tables and every register but CTRL
+    foreach (write_addr[i]) u_apb.write(write_addr[i][APB_ADDR_W-1:0], write_data[i], "table_write");
+    foreach (cfg_addr[i]) if (cfg_addr[i] != REG_CTRL) u_apb.write(cfg_addr[i][APB_ADDR_W-1:0], cfg_data[i], "config_write");
+    note($sformatf("booted by sample line %0d", play_line));
+
+    // Wait for +start_line, or start the gain loop alone first when the receiver starts later
+    if ($value$plusargs("start_line=%d", start_line)) begin
+      check(play_line < start_line, "scenario", $sformatf(
+            "boot ended at sample line %0d, after +start_line=%0d", play_line, start_line));
+      while (play_active && play_line < start_line) @(posedge clk);
+    end else if (enable_line >= 0) begin
+      u_apb.write(REG_CTRL, ctrl & ~32'h1, "config_write");
+      note($sformatf("CTRL 0x%08x written at sample line %0d", ctrl & ~32'h1, play_line));
+      check(play_line < enable_line, "scenario", $sformatf(
+            "boot ended at sample line %0d, after +enable_line=%0d", play_line, enable_line));
+      while (play_active && play_line < enable_line) @(posedge clk);
+    end
+    u_apb.write(REG_CTRL, ctrl, "config_write");
+    note($sformatf("CTRL 0x%08x written at sample line %0d", ctrl, play_line));
+    fork
+      write_late();
+    join_none
+    foreach (case_ppdus[k]) begin
+      if (case_ppdus[k].start_line < play_line) begin
+        check(0, "scenario", $sformatf("PPDU %0d starts at line %0d, before the receiver", k,
+                                       case_ppdus[k].start_line));
+      end
+    end
+    wait_play_done();
     drain();
   endtask
 
@@ -2231,6 +2296,8 @@ module tb_top;
     if (!$value$plusargs("reset_state=%s", reset_state)) reset_state = "";
     read_meet_settings();
     if (!$value$plusargs("agc_start=%s", agc_start)) agc_start = "enable";
+    if (!$value$plusargs("outcome=%s", u_scoreboard.outcome_letters)) u_scoreboard.outcome_letters = "";
+    u_scoreboard.false_detections = $test$plusargs("false_detections");
     begin
       string text;
       int first = 0;
@@ -2307,7 +2374,8 @@ module tb_top;
 
     // Check the scenario name
     scenario_known = scenario inside {"play", "overflow", "reset", "registers", "meet", "agc_start",
-                                      "collide", "config", "pilot_read", "events_clear", "duty"};
+                                      "collide", "config", "pilot_read", "events_clear", "duty",
+                                      "bring_up"};
     check(scenario_known ^ corrupt("scenario"), "scenario", $sformatf(
           "scenario %s, known %0b", scenario, scenario_known));
 
@@ -2330,6 +2398,7 @@ module tb_top;
         "pilot_read": scenario_pilot_read();
         "events_clear": scenario_events_clear();
         "duty": scenario_duty();
+        "bring_up": scenario_bring_up();
         default: note({"scenario ", scenario, " not run"});
       endcase
       if (scenario != "overflow") check_event_counters();
