@@ -227,6 +227,7 @@ cases:
 	$(PYTHON) dv/model/gen_cases.py
 	$(PYTHON) dv/model/gen_levels.py
 	$(PYTHON) dv/model/gen_random.py
+	$(PYTHON) dv/model/gen_listen.py
 
 clean:
 	rm -rf $(BUILD)
