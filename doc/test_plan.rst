@@ -521,6 +521,68 @@ buffer section of ``doc/interface.rst`` requires, so one word more than the test
 overflows the buffer. The six new tests also passed in the four-state simulator, run by the
 script of ``make test-sim`` with their names.
 
+Listen from reset
+-----------------
+
+These tests play the cases of ``dv/model/gen_listen.py`` in the ``bring_up`` scenario with the gain
+loop on. The noise of the case, and its tone where it has one, is on the air before the reset and
+through the boot, as it is for a receiver in the field. Levels are antenna referred, as in the
+interface specification. The expected results come from the interface specification and the
+detector and gain-loop guides, and the generator writes them without running the receiver model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - An aggregated BCC PPDU whose SIG leaves no bit for the MPDU path (LENGTH 0 at 2, 4 and
+       8 MHz in both formats, LENGTH 1 at 1 MHz MCS 10) ends with one ``rx_end``, good with no
+       MPDU or unsupported, and the receiver is back in listen at the computed end, so the PPDU
+       200 us later is received. At 1 MHz, MCS 10 with LENGTH 2 and 3 and MCS 0 with LENGTH 1 and
+       2 end good with no MPDU.
+     - ``empty_data_w2``, ``sta_empty_data_w2``, ``sta_empty_data_w4``, ``empty_data_w8``,
+       ``empty_data_w1``, ``sta_empty_data_w1``
+   * - A tone of 12 or 15 dB on a pilot tone, over noise of 12 dB and present from before the reset,
+       is never reported: not while the gain loop starts on it, not in its first millisecond
+       and not after the PPDUs that follow 400 us apart, which are all received
+     - ``tone_w2``, ``sta_tone_w2``, ``tone_w4``, ``sta_tone_w4``, ``tone_w8``
+   * - The same tone at 8 MHz with each PPDU answered 160 us (SIFS) after its end, every
+       response received
+     - ``tone_sifs_w8``
+   * - A PPDU 4 dB over the noise 200 us after ``CTRL.AGC_EN`` and ``CTRL.RX_EN`` are set
+       together is received, with its FCS good or bad
+     - ``start_weak_w2``, ``sta_start_weak_w2``
+   * - A PPDU 56 dB over the noise 210 us after the start, and one 15 dB over it 50 us after
+       its end (80 us at 1 MHz), both received
+     - ``start_strong_w2``, ``sta_start_strong_w2``, ``start_strong_w1``,
+       ``sta_start_strong_w1``, ``start_strong_w4``, ``sta_start_strong_w4``,
+       ``start_strong_w8``
+   * - ``CTRL.RX_EN`` set a third into a 511-byte PPDU 55 dB over the noise, with the gain
+       loop enabled before it: that PPDU is not detected, and the PPDU 100 us after its end is
+       received
+     - ``enable_mid_ppdu_w2``, ``sta_enable_mid_ppdu_w2``, ``enable_mid_ppdu_w4``,
+       ``sta_enable_mid_ppdu_w4``, ``enable_mid_ppdu_w8``
+   * - ``DET_CFG`` at threshold 0 and a rise margin of 0 dB over noise of 15 dB: detections on
+       noise follow one another with no assertion of the receiver, each ends with its
+       ``rx_end``, and after ``DET_CFG`` is written back to its reset value a PPDU is received.
+       The PPDU 1 ms into the noise has an open outcome, because a detection on noise may hold
+       the receiver when it starts.
+     - ``det_noise_w2_short``, ``sta_det_noise_w2_short`` (2 ms), ``det_noise_w2``,
+       ``sta_det_noise_w2`` (8 ms), ``det_noise_w8`` (4 ms)
+   * - Two transmitters overlap: an MCS 4 PPDU starting 0 to 11 STF periods before the last
+       sample of an MCS 0 PPDU 9 dB weaker. Both have an open outcome, because the receiver
+       may lose either, but every detection ends with its ``rx_end``, the receiver returns to
+       listen and the clean PPDU 400 us later is received, with no assertion of the receiver.
+     - ``sta_overlap_w4``, ``overlap_w8``
+
+The interface specification does not say which reason the empty PPDUs of the first row end
+with, so the tests accept good and unsupported (``+outcome=U``) and require the SIG fields,
+``rxv_quality_valid`` with a good end and none with an unsupported one. The open outcome
+(``+outcome=O``) lets such a PPDU go undetected or end with any reason, and compares the bytes of
+its MPDUs only when their FCS is good. Detections outside the case's PPDUs are allowed only in
+the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``
+outside a PPDU as an error, as the other tests do.
+
 Targets
 -------
 
