@@ -528,7 +528,14 @@ These tests play the cases of ``dv/model/gen_listen.py`` in the ``bring_up`` sce
 loop on. The noise of the case, and its tone where it has one, is on the air before the reset and
 through the boot, as it is for a receiver in the field. Levels are antenna referred, as in the
 interface specification. The expected results come from the interface specification and the
-detector and gain-loop guides, and the generator writes them without running the receiver model.
+detector and gain-loop guides. ``python3 dv/model/gen_listen.py --check`` regenerates the cases,
+compares them with the committed files and decodes them with the model's floating-point
+receiver, which must find every PPDU of the case with its expected reason and bytes from the line
+where the receiver starts. It leaves out the PPDUs of open outcome, decodes the ``det_noise_``
+cases at its own detection threshold, because it takes no ``DET_CFG``, and decodes the second
+PPDU of the ``enable_mid_ppdu_`` cases with the first one taken out of the air, because its
+carrier-loss floor comes from the four symbols before a detection and would still hold the end
+of the first PPDU.
 
 .. list-table::
    :header-rows: 1

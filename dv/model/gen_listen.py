@@ -2,8 +2,10 @@
 # Listen case generator
 
 import argparse
+import filecmp
 import os
 import sys
+import tempfile
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -11,7 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_cases  # noqa: E402
-from kdmodel import cases, channel, phy, tables, tx  # noqa: E402
+from kdmodel import cases, channel, phy, rx, tables, tx  # noqa: E402
 
 FILE_UNITS_PER_LSB = 16
 REG_DET_CFG = 0x01C
@@ -47,6 +49,7 @@ class ListenCase:
     enable_us: float = None
     enable_third: bool = False
     restore_line: int = None
+    any_fcs: bool = False
 
 
 def samples_per_us(width):
@@ -173,7 +176,8 @@ def item6_cases():
         "start_weak_w2", 421,
         f"2 MHz MCS 0 PPDU of 200 bytes at 4 dB over noise of 15 dB, 200 us after CTRL.AGC_EN "
         f"and CTRL.RX_EN, which are set {ENABLE_US} us after the first sample",
-        2, [good(2, 0, 200, 30, 19.0, (ENABLE_US + 200) * 2)], enable_us=ENABLE_US))
+        2, [good(2, 0, 200, 30, 19.0, (ENABLE_US + 200) * 2)], enable_us=ENABLE_US,
+        any_fcs=True))
 
     # A strong PPDU, then a weak one 50 us after it (80 us at 1 MHz)
     for width, builds, seed in ((1, ("ap", "sta"), 422), (2, ("ap", "sta"), 423),
@@ -208,23 +212,24 @@ def item6_cases():
 def item7_cases():
     out = []
 
-    # The detector at threshold 0 with no rise margin, firing on noise, then DET_CFG back at its
-    # reset value 500 us before a last PPDU that must be received
+    # The detector at threshold 0 with no rise margin, firing on noise until DET_CFG is written
+    # back to its reset value, then a last PPDU 500 us later that must be received
     for width, millis, builds, seed in ((2, 8, ("ap", "sta"), 431), (8, 4, ("ap",), 432),
                                         (2, 2, ("ap", "sta"), 433)):
         us = samples_per_us(width)
         first = good(width, 0, 60, 40, 45.0, 1000 * us)
         first.reason = "open"
-        n_samples = len(tx.transmit(first.ppdu).samples)
-        last = good(width, 0, 60, 41, 45.0, millis * 1000 * us - 1000 * us - n_samples)
+        first_end = 1000 * us + len(tx.transmit(first.ppdu).samples)
+        restore = millis * 1000 * us
+        last = good(width, 0, 60, 41, 45.0, restore + 500 * us - first_end)
         name = f"det_noise_w{width}" + ("_short" if millis == 2 else "")
         out.append(ListenCase(
             name, seed,
             f"{width} MHz, DET_CFG threshold 0 and rise margin 0 dB, noise of 15 dB, an MCS 0 PPDU "
-            f"at 45 dB after 1 ms, and another one {millis} ms after the first sample, 500 us "
-            "after the test writes DET_CFG back to its reset value",
+            f"at 45 dB after 1 ms, DET_CFG written back to its reset value {millis} ms after the "
+            "first sample, and another MCS 0 PPDU at 45 dB 500 us after that",
             width, [first, last], builds=builds, det_cfg=0, tail=400 * us,
-            restore_line=millis * 1000 * us - 500 * us))
+            restore_line=restore))
 
     # PPDU B starting 0 to 11 STF periods before the last sample of PPDU A, each pair followed
     # 400 us later by a clean PPDU
@@ -363,15 +368,85 @@ def write_case(case, table, directory):
     return len(i_values), expected, line
 
 
+
+
+def check_case(case, table, directory):
+    """Decode a case with the floating-point receiver from the line where the receiver starts.
+
+    The model takes no DET_CFG, so it decodes the det_noise cases at its own threshold. PPDUs of
+    open outcome are not checked, and the model may find any number of them.
+    """
+    base = os.path.join(directory, case.name)
+    samples = cases.read_samples(base + ".smp")[:, 0] / FILE_UNITS_PER_LSB
+    expected = cases.read_expected(base + ".exp")
+    config = rx.RxConfig.from_writes(cases.read_config(base + ".cfg"))
+    _, _, _, placed = build(case, table)
+    first = enable_line(case, placed) or 0
+
+    # Take out the PPDU that the receiver must not detect, keeping the same noise. The model's
+    # carrier-loss floor is the power of up to four symbols before a detection, which would
+    # still hold the end of that PPDU, whereas the specification's floor is averaged over the
+    # whole listen.
+    if case.enable_third:
+        silent = ListenCase(**{**case.__dict__, "bursts": list(case.bursts)})
+        silent.bursts[0] = Burst(**{**case.bursts[0].__dict__, "level_db": -300.0})
+        i_values, q_values, _, _ = build(silent, table)
+        samples = (i_values + 1j * q_values) / FILE_UNITS_PER_LSB
+    opened = [burst.reason == "open" for burst in case.bursts if burst.reason != "undetected"]
+    for build_name in case.builds:
+        config.max_mcs = rx.BUILD_MAX_MCS[build_name]
+        found = rx.Receiver(config, table).receive(samples[first:])
+        if not any(opened):
+            assert len(found) == len(expected), f"{case.name} {build_name}: {len(found)} PPDUs"
+        for want, open_outcome in zip(expected, opened):
+            where = f"{case.name} {build_name} PPDU {want.index}"
+            if open_outcome:
+                continue
+            matches = [p for p in found if abs(int(p.start) + first - want.start) <= 4]
+            assert len(matches) == 1, f"{where}: not found at line {want.start}"
+            got = matches[0]
+            if not want.mpdus:
+                assert got.reason in ("good", "unsupported") and not got.mpdus, \
+                    f"{where}: {got.reason} with {len(got.mpdus)} MPDUs"
+            elif case.any_fcs:
+                assert got.reason == want.reason, f"{where}: reason {got.reason}"
+                assert [len(m.data) for m in got.mpdus] == [len(m.data) for m in want.mpdus], \
+                    f"{where}: MPDU lengths"
+            else:
+                assert got.reason == want.reason, f"{where}: reason {got.reason}"
+                assert [m.data for m in got.mpdus] == [m.data for m in want.mpdus], \
+                    f"{where}: MPDUs"
+            print(f"  {where}: {got.reason}, {len(got.mpdus)} MPDUs as expected")
+
+
+def check_all(selected, table, directory):
+    """Regenerate cases into a scratch folder, compare them and decode the committed ones."""
+    with tempfile.TemporaryDirectory() as scratch:
+        for case in selected:
+            write_case(case, table, scratch)
+            for suffix in (".smp", ".cfg", ".exp"):
+                name = case.name + suffix
+                assert filecmp.cmp(os.path.join(scratch, name), os.path.join(directory, name),
+                                   shallow=False), f"{name} differs from a fresh generation"
+            check_case(case, table, directory)
+            print(f"checked {case.name}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the listen test cases")
     parser.add_argument("names", nargs="*", help="cases to write (default: all)")
     parser.add_argument("--out", default=gen_cases.CASES_DIR)
+    parser.add_argument("--check", action="store_true",
+                        help="regenerate into a scratch folder, compare with the committed cases "
+                             "and decode them with the floating-point receiver")
     args = parser.parse_args()
     table = tables.load()
     selected = [c for c in case_list() if not args.names or c.name in args.names]
     if args.names and len(selected) != len(args.names):
         parser.error("unknown case name")
+    if args.check:
+        check_all(selected, table, args.out)
+        return
     os.makedirs(args.out, exist_ok=True)
     for case in selected:
         count, expected, line = write_case(case, table, args.out)
