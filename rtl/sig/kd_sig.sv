@@ -28,6 +28,7 @@ module kd_sig
   localparam int unsigned FULL_NDBPS_W = kd_sig_rate_pkg::FULL_NDBPS_W;
   localparam int unsigned UNITS_W = 14;
   localparam int unsigned PIPE_STAGES = 5;
+  localparam int unsigned WIDTH_1MHZ = kd_sig_rate_pkg::WIDTH_1MHZ;
 
   // Durations in eighths of T_u (half a short guard interval)
   localparam int unsigned UNITS_LTF1 = 20;
@@ -44,7 +45,6 @@ module kd_sig
   logic narrow;
   logic [BIT_COUNT_W-1:0] sig_length;
   kd_fmt_e format_now;
-  logic [2:0] rate_width;
 
   // Collection state
   logic [SIG_BITS-1:0] sig_bits;
@@ -105,7 +105,6 @@ module kd_sig
   assign narrow = (cfg.bw == BW_1MHZ);
   assign sig_length = narrow ? BIT_COUNT_W'(SIG_1M_BITS) : BIT_COUNT_W'(SIG_BITS);
   assign format_now = narrow ? FMT_1M : format_latched;
-  assign rate_width = narrow ? 3'(BW_1MHZ) : 3'(fields_1.bw);
 
   // Latch the STF end
   always_ff @(posedge clk) begin
@@ -213,7 +212,13 @@ module kd_sig
     logic [FIELD_W-1:0] crc_received;
     logic [FIELD_W-1:0] crc_expected;
     if (unit.enable && parse_start) begin
-      layout = tables.sig_layout[format_now];
+      // Select the layout with constant indices, as the format has a fourth code with no table
+      case (format_now)
+        FMT_LONG: layout = tables.sig_layout[SIG_LAYOUT_LONG];
+        FMT_1M:   layout = tables.sig_layout[SIG_LAYOUT_1M];
+        default:  layout = tables.sig_layout[SIG_LAYOUT_SHORT];
+      endcase
+
       fields_1.fmt <= format_now;
       fields_1.mu <= field_value(sig_bits, layout[FIELD_MU_SU]) != '0;
       fields_1.stbc <= field_value(sig_bits, layout[FIELD_STBC]) != '0;
@@ -249,6 +254,8 @@ module kd_sig
     logic [1:0] n_ss_index;
     logic odd_stbc;
     logic [FULL_NDBPS_W-1:0] n_dbps;
+    logic [kd_sig_rate_pkg::FULL_NCBPS_W-1:0] n_cbps;
+    logic [kd_sig_rate_pkg::RECIPROCAL_W-1:0] reciprocal;
     logic pair_match0;
     logic pair_match1;
     logic ldpc_allowed;
@@ -257,8 +264,21 @@ module kd_sig
     logic mcs_ok;
     if (unit.enable && stage_valid[0]) begin
       n_ss_index = fields_1.stbc ? {1'b0, fields_1.nsts[1]} : fields_1.nsts;
-      odd_stbc = fields_1.stbc && !fields_1.nsts[0];
-      n_dbps = odd_stbc ? '0 : kd_sig_rate_pkg::N_DBPS_TABLE[rate_width][fields_1.mcs][n_ss_index];
+      odd_stbc   = fields_1.stbc && !fields_1.nsts[0];
+
+      // Look up the rates, the SIG widths by their 2-bit field so that no read passes the end
+      if (narrow) begin
+        n_dbps = kd_sig_rate_pkg::N_DBPS_TABLE[WIDTH_1MHZ][fields_1.mcs][n_ss_index];
+        n_cbps = kd_sig_rate_pkg::N_CBPS_TABLE[WIDTH_1MHZ][fields_1.mcs][n_ss_index];
+        reciprocal = kd_sig_rate_pkg::RECIPROCAL_TABLE[WIDTH_1MHZ][fields_1.mcs][n_ss_index];
+      end else begin
+        n_dbps = kd_sig_rate_pkg::N_DBPS_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];
+        n_cbps = kd_sig_rate_pkg::N_CBPS_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];
+        reciprocal = kd_sig_rate_pkg::RECIPROCAL_TABLE[fields_1.bw][fields_1.mcs][n_ss_index];
+      end
+      if (odd_stbc) begin
+        n_dbps = '0;
+      end
 
       // A 1 MHz SIG has no bandwidth field, and MCS 10 exists there in both builds
       width_ok = narrow || (kd_bw_e'(fields_1.bw) == cfg.bw && kd_bw_e'(fields_1.bw) <= MAX_BW);
@@ -288,8 +308,8 @@ module kd_sig
       // A 1 MHz SIG carries no ID, so it passes the ID filter
       id_match_2 <= !cfg.id_filter_enable || narrow || pair_match0 || pair_match1;
       n_dbps_2 <= n_dbps;
-      n_cbps_2 <= kd_sig_rate_pkg::N_CBPS_TABLE[rate_width][fields_1.mcs][n_ss_index];
-      reciprocal_2 <= kd_sig_rate_pkg::RECIPROCAL_TABLE[rate_width][fields_1.mcs][n_ss_index];
+      n_cbps_2 <= n_cbps;
+      reciprocal_2 <= reciprocal;
       numerator_2 <= NUMERATOR_W'(SERVICE_BITS) + {fields_1.length, 3'b000}
           + (fields_1.coding ? NUMERATOR_W'(0) : NUMERATOR_W'(TAIL_BITS));
       n_ltf_2 <= (fields_1.nsts == 2'd0) ? 3'd1 : (fields_1.nsts == 2'd1) ? 3'd2 : 3'd4;
