@@ -577,6 +577,20 @@ Weaknesses found by reasoning or by probes
        ``w1_long`` for the mutant runs (the 684-symbol PPDU is also played by ``top/w1_long_mcs10``)
        and moving the self-check list to a subset in CI were not done. A run on 2 cores was not
        measured.
+   * - Listen bound of a PPDU without data symbols
+     - The computed end of an S1G_SHORT PPDU with no data symbol (an aggregated BCC SIG with
+       LENGTH 0, an NDP, an LDPC SIG with no data symbol) is the end of its SIG field, which
+       comes before the SIG has been decoded. Such a PPDU is back in listen one cycle after its
+       SIG report, past the 64 cycles of the interface specification, and ``cca_busy`` falls
+       with it. A top-level probe gave its ``rx_end`` 144 cycles after the last sample at 2 MHz
+       and 497 at 8 MHz. The receiver cannot know the end any sooner.
+   * - Drain limit and a PPDU overtaken in DRAIN
+     - The controller ends a PPDU whose back end stays 4,096 cycles in DRAIN without an LDPC
+       codeword report (``doc/ctl.rst``). A PPDU whose drain is overtaken by the next PPDU
+       entering its data is not covered, because the count restarts there. That needs the
+       decoder of the earlier PPDU to be still reporting codewords about 5,000 cycles after its
+       end, which only an iteration cap above the reset values could cause. The limit was set
+       by reasoning from the 768-cycle limit and the 160 us of LTF1 and SIG, not from runs.
 
 
 Features not yet built or not shown
