@@ -203,6 +203,14 @@ Weaknesses found by reasoning or by probes
        earlier ones weigh too much in the fit by a power of two, and which pilots these are
        depends on their order in the pattern. This was found by reading the RTL, and no case
        was run to measure it.
+   * - Weight reads against a walk
+     - ``kd_eq`` reads the weights of each SIG and data tone as the tone arrives, and the tone
+       port has no backpressure, so only the spacing of the symbols keeps those reads after the
+       estimator's walk. Three walks rest on that spacing alone: the LTF1D walk at 1 MHz against
+       the SIG1 tones, the D-LTF walk of S1G_LONG against data symbol 0, and the second walk of
+       a smoothed S1G_SHORT estimate against the first data tones. A symbol that came early
+       would read weights that are not ready (``kd_eq_check`` ``a_weights_ready``). This was
+       found by reasoning, and no case that makes a symbol come early was run.
    * - Width check
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
