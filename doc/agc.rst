@@ -127,9 +127,10 @@ one step:
   window of noise at the old index can then lie in the early blocks, which the detector reads as a
   rise of up to about 2 dB, below the reset margin of 3 dB.
 
-Noise alone dips 10 dB below the listen band too rarely to matter, and in listen g_l equals g,
-so such a dip moves the index no further than a decay step. A dip of 20 dB below its mean, which
-would move it to the middle of the band, has a chance below 1e-7 per window at 1 MHz.
+In listen g_l equals g, so a dip of the noise more than 10 dB below the listen band moves the
+index no further than a decay step. Noise in the middle of the band reads more than 20 dB below
+the band in a window 22 dB below its mean, which at 1 MHz, with four samples per window, comes
+with a chance of about 2e-8 per window.
 
 ``tb_agc`` plays the ``tone_after_ppdu`` case at 2 MHz: noise 12 dB and a constant tone at 15 dB
 on tone 7, a PPDU at 50 dB with a data phase, and a response STF at 45 dB 160 us (SIFS) after its
@@ -178,8 +179,8 @@ by 1 dB per 255 or more windows in the same way, until it lies 16 dB below the t
      - 35.04 to 36.08 dB
    * - With the back-off
      - 1 s
-     - 34.07 to 36.22 dB
-     - 35.02 to 36.85 dB
+     - 35.03 to 36.53 dB
+     - 35.01 to 36.36 dB
 
 The first block starts 1 ms after reset. ``make test`` plays 100 ms as the ``creep`` case of
 ``tb_agc``. Without the back-off the level rose by 4 dB within 60 ms and then held to 1 s, because
@@ -426,9 +427,10 @@ followed at once. ``tb_agc`` plays the cases below as ``floor_rise``, ``floor_fa
    * - The loop started while a signal 55 dB above the noise is on the air for 2 ms, then
        100 us of noise and an STF 43 dB above it (2 and 8 MHz)
      - ``noise_floor_db`` within 2 dB of the noise at the ``freeze`` after the STF
-   * - A PPDU 56 dB above the noise 210 us after the start, with a data phase, then 50 us of
-       noise (1, 2 and 4 MHz)
-     - ``noise_floor_db`` within 1 dB of the noise at the next ``freeze``
+   * - A PPDU 61 dB above the noise 100 us after the start, with a data phase, then 50 us of
+       noise and an STF 15 dB above it (1, 2 and 4 MHz)
+     - The reported floor rises by 1 dB at most from before the first PPDU to the ``freeze``
+       after the STF, and ``noise_floor_db`` lies within 1 dB of the noise
    * - An STF 4 dB above the noise 200 us after the start (2 and 4 MHz)
      - The reported floor rises by 0.5 dB at most from the start of the STF to the ``freeze``
        after it, and lies within 1 dB of the noise

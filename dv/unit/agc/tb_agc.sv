@@ -681,13 +681,18 @@ module tb_agc;
     noise_db  = NOISE_DB;
   endtask
 
-  // A strong PPDU 210 us after the start, then the floor 50 us after its end
+  // A PPDU 61 dB over the noise 100 us after the start, then 50 us after its end the STF of a
+  // PPDU 15 dB over the noise. At the strong PPDU's index the noise lies below the ADC's LSB.
+  // The floor at the second STF's detection must still lie on the noise.
   task automatic run_floor_after_strong(input kd_bw_e bw);
-    $display("tb_agc: width code %0d, floor after a PPDU 56 dB over the noise", bw);
+    real floor_before;
+    real floor_after;
+    $display("tb_agc: width code %0d, floor after a PPDU 61 dB over the noise", bw);
     restart(bw, 15.0);
-    play(210 * lag / 8);
-    signal_db[0] = 71.0;
-    signal_db[1] = 71.0;
+    play(100 * lag / 8);
+    floor_before = real'(u_agc.floor_reported) / 256.0;
+    signal_db[0] = 76.0;
+    signal_db[1] = 76.0;
     signal_on = 1'b1;
     play(10 * lag);
     status.freeze <= 1'b1;
@@ -698,13 +703,25 @@ module tb_agc;
     status.freeze <= 1'b0;
     signal_on = 1'b0;
     play(50 * lag / 8);
+    signal_db[0] = 30.0;
+    signal_db[1] = 30.0;
+    signal_on = 1'b1;
+    play(10 * lag);
     status.freeze <= 1'b1;
     @(posedge clk);
     @(posedge clk);
-    check(status.noise_floor_db >= 14 && status.noise_floor_db <= 16, $sformatf(
-          "noise floor %0d dB 50 us after the PPDU, noise 15 dB", status.noise_floor_db));
+    floor_after = real'(u_agc.floor_reported) / 256.0;
+    check(
+        floor_after - floor_before <= 1.0 && status.noise_floor_db >= 14
+          && status.noise_floor_db <= 16,
+        $sformatf(
+        "noise floor %0.2f dB before the PPDU and %0.2f dB at the next detection, noise 15 dB",
+        floor_before,
+        floor_after
+        ));
     status.freeze <= 1'b0;
-    noise_db = NOISE_DB;
+    signal_on = 1'b0;
+    noise_db  = NOISE_DB;
   endtask
 
   // A weak STF 200 us after the start: its windows must not raise the floor
