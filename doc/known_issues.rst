@@ -308,8 +308,9 @@ Weaknesses found by reasoning or by probes
        the noise floor by about 1 dB per millisecond, so after such a PPDU of
        more than about 2 ms the floor is too high until it falls back, and a
        weak PPDU that follows can be ended early as carrier lost (reasoned). A
-       fall of the noise by more than about 18 dB takes longer than 1 ms to
-       follow (calculated). The early-listen case of ``unit/agc`` reads the
+       fall of the noise by 10 to 12 dB is followed at the weight of 1/64 only,
+       within 0.5 ms in ``unit/agc`` (calculated up to about 1 ms). The
+       early-listen case of ``unit/agc`` reads the
        floor 22.0 to 22.2 dB over four seeds against its limit of 22 dB after
        rounding, so its margin is thin. The listen back-off also lowers a weak
        signal that stays in listen for more than about 1 ms by 1 dB per 255
@@ -318,6 +319,17 @@ Weaknesses found by reasoning or by probes
        the two-chain configuration only, and the station build's gain loop is
        run by the top-level tests only. The creep of the noise level was
        measured over 1 s, not over months.
+   * - Gain steps seen by the detector
+     - The detector's rise check compares powers at the ADC, and ``kd_det`` has no port
+       that carries the gain, so a gain rise still reads to it as a power rise. The gain
+       loop returns to its listen index in one step after a PPDU with a data phase, but
+       after a signal that ends while the loop listens (the rest of a PPDU whose SIG
+       failed, or one heard in listen) up to about one loop window of noise at the old
+       index stays in the early blocks, which reads as a rise of up to about 2 dB
+       (reasoned). With ``DET_CFG`` rise margins of 2 dB or less a tone on the air can
+       then be reported. The detector skips the blocks of the start's first eight windows
+       only, so the start's last step, and decay steps of up to 3 dB in listen, read as
+       rises too. ``unit/agc`` and ``unit/det`` check these at 2 MHz only.
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound
