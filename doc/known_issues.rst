@@ -9,60 +9,8 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-A failing test is entered here in a table of two columns, the test (``top/<name>``,
-``sim4/<name>`` or ``unit/<bench>:<case>``) and the reason.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top/tp_wrapped_w4``
-     - MPDUs with a bad FCS when the traveling-pilot patterns are not in ascending tone order
-   * - ``top/sta_tp_wrapped_w4``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_descending_w2``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/sta_tp_descending_w2``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_descending_w4``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/sta_tp_descending_w4``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_wrapped_w4_more``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_wrapped_w2``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_descending_w8``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_wrapped_w8``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/tp_descending_w1``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/sta_tp_descending_w1``
-     - As ``top/tp_wrapped_w4``
-   * - ``top/smooth_rotation_w8``
-     - An 8 MHz MCS 8 MPDU with a bad FCS when smoothing is allowed on a flat channel, with
-       the tone rotation of 8 MHz
-   * - ``top/smooth_rotation_w8_more``
-     - As ``top/smooth_rotation_w8``
-   * - ``top/chan_grow_w1_w4``
-     - ``kd_fft_check`` ``a_tone_starts_with_first`` fires in the first PPDU after ``CHAN`` grows
-       four times or more while listening
-   * - ``top/sta_chan_grow_w1_w4``
-     - As ``top/chan_grow_w1_w4``
-   * - ``top/chan_grow_w1_w8``
-     - As ``top/chan_grow_w1_w4``
-   * - ``top/chan_grow_w2_w8``
-     - As ``top/chan_grow_w1_w4``
-   * - ``top/dead_chain_w2``
-     - Every PPDU ends SIG CRC with no ``rxv_sig_valid`` when chain 1 of the access point gives
-       zeros
-   * - ``top/dead_chain_w4``
-     - As ``top/dead_chain_w2``
-   * - ``top/dead_chain_w8``
-     - As ``top/dead_chain_w2``
+No test is listed. When a test fails, it is entered here in a table of two columns, the test
+(``top/<name>``, ``sim4/<name>`` or ``unit/<bench>:<case>``) and the reason.
 
 Missed targets and checks not run
 ---------------------------------
