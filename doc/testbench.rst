@@ -218,7 +218,8 @@ line. The test then fails on its exit status.
        its MPDUs good or bad (a bad one is compared by length only), ``O`` open, ``-`` as the case
        says. An open PPDU may go undetected or end with any reason. Its MPDUs are compared by
        length only when their FCS is bad and are not expected when its reason delivers nothing,
-       and the listen probe and the ``cca_release`` and ``cca_bound`` checks skip it.
+       and the listen probe and the ``cca_release`` and ``cca_bound`` checks skip it. An MPDU
+       with a bad FCS under ``F`` or ``O`` is listed in the capture plan as unpaired.
    * - ``+false_detections``
      - off
      - Allows ``rx_start`` with no PPDU of the case in the air. Each such detection must still

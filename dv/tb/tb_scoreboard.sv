@@ -727,7 +727,7 @@ module tb_scoreboard
     if (position >= next_mpdu) next_mpdu = position + 1;
     wanted = mpdus[position];
     wanted.delivered = 1'b1;
-    add_to_plan(wanted.case_index, mpdu);
+    add_to_plan(unplanned_bits(wrong_bits, ppdus[wanted.ppdu]) ? -1 : wanted.case_index, mpdu);
     ppdu  = ppdus[wanted.ppdu];
     where = $sformatf("MPDU %0d of PPDU %0d", wanted.subframe, ppdu.index);
 
@@ -849,6 +849,12 @@ module tb_scoreboard
       end
       note($sformatf("%s ended %s, which its open outcome allows", where, reason_name(ppdu.reason)));
     end
+  endfunction
+
+  // List an MPDU with a bad FCS of a PPDU whose outcome rule allows it as unpaired, so that the
+  // capture check compares only its length and its bad-FCS flag
+  function automatic bit unplanned_bits(bit wrong_bits, exp_ppdu ppdu);
+    return wrong_bits && outcome_of(ppdu) inside {"O", "F"};
   endfunction
 
   // Drop a PPDU of open outcome that was not detected
