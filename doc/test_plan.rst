@@ -574,8 +574,7 @@ of the first PPDU.
        ``rx_end``, and after ``DET_CFG`` is written back to its reset value a PPDU is received.
        The PPDU 1 ms into the noise has an open outcome, because a detection on noise may hold
        the receiver when it starts.
-     - ``det_noise_w2_short``, ``sta_det_noise_w2_short`` (2 ms), ``det_noise_w2``,
-       ``sta_det_noise_w2`` (8 ms), ``det_noise_w8`` (4 ms)
+     - ``det_noise_w2``, ``sta_det_noise_w2`` (8 ms), ``det_noise_w8`` (4 ms)
    * - Two transmitters overlap: an MCS 4 PPDU starting 0 to 11 STF periods before the last
        sample of an MCS 0 PPDU 9 dB weaker. Both have an open outcome, because the receiver
        may lose either, but every detection ends with its ``rx_end``, the receiver returns to

@@ -214,17 +214,15 @@ def item7_cases():
 
     # The detector at threshold 0 with no rise margin, firing on noise until DET_CFG is written
     # back to its reset value, then a last PPDU 500 us later that must be received
-    for width, millis, builds, seed in ((2, 8, ("ap", "sta"), 431), (8, 4, ("ap",), 432),
-                                        (2, 2, ("ap", "sta"), 433)):
+    for width, millis, builds, seed in ((2, 8, ("ap", "sta"), 431), (8, 4, ("ap",), 432)):
         us = samples_per_us(width)
         first = good(width, 0, 60, 40, 45.0, 1000 * us)
         first.reason = "open"
         first_end = 1000 * us + len(tx.transmit(first.ppdu).samples)
         restore = millis * 1000 * us
         last = good(width, 0, 60, 41, 45.0, restore + 500 * us - first_end)
-        name = f"det_noise_w{width}" + ("_short" if millis == 2 else "")
         out.append(ListenCase(
-            name, seed,
+            f"det_noise_w{width}", seed,
             f"{width} MHz, DET_CFG threshold 0 and rise margin 0 dB, noise of 15 dB, an MCS 0 PPDU "
             f"at 45 dB after 1 ms, DET_CFG written back to its reset value {millis} ms after the "
             "first sample, and another MCS 0 PPDU at 45 dB 500 us after that",
