@@ -18,12 +18,17 @@ memory. The difference of the two symbols gives each chain's noise sum over the 
 Adjacent even and odd bins arrive N/2 apart in bit-reversed order, and their correlation gives
 the timing offset.
 
-After the last LTF1B tone the unit sends the offset on ``timing_offset`` and then walks the bins
-once. Each averaged estimate is rotated by the phase slope of (s + T_cp/4) samples, optionally
-smoothed, combined into maximal-ratio weights with per-chain noise, and written to the weights
-memory. ``estimate_ready`` rises when the walk is complete. D-LTF and SIG-B repeat the same steps
-without a rotation and without a timing offset, and replace the estimate. ``estimate_ready`` is
-low from the first LTF1A tone and during every walk.
+After the last LTF1B tone the unit finds the offset and then walks the bins once. Each averaged
+estimate is rotated by the phase slope of (s + T_cp/4) samples, optionally smoothed, combined
+into maximal-ratio weights with per-chain noise, and written to the weights memory.
+``estimate_ready`` rises when the walk is complete, and the offset leaves on ``timing_offset`` in
+the same cycle. D-LTF and SIG-B repeat the same steps without a rotation and without a timing
+offset, and replace the estimate. ``estimate_ready`` is low from the first LTF1A tone and during
+every walk.
+
+The offset is held until the walk is done because ``kd_sync`` starts the SIG1 burst on it, and
+does so at once when the SIG1 samples are already in the ring. The SIG1 tones then reach
+``kd_eq`` N + 5 cycles after the offset, which is earlier than a walk ends.
 
 Structure
 ---------
@@ -61,7 +66,7 @@ memories, the noise and correlation sums, the timing offset with its CORDIC, and
      - front
      - 2 x 44
      - 43
-     - noise sums, a sum of zero replaced by one
+     - register, the noise sums raised for the reference (see Weights)
    * - ``pass_data``
      - front
      - 64
@@ -138,9 +143,9 @@ sent per PPDU, with the tag of the LTF1 symbols.
 Weights
 -------
 
-Each chain c gets a noise ratio r_c = sigma_q^2 / sigma_c^2, where q is the chain with the
-smallest noise sum (r_q = 1, and every ratio is at most 1). A noise sum of zero counts as one.
-Per bin, with the estimate H_c in FFT output units:
+Each chain c gets a noise ratio r_c = sigma_q^2 / sigma_c^2, limited to 1, where q is the
+reference chain (r_q = 1). A noise sum of zero counts as one, so no reciprocal is ever taken of
+zero. Per bin, with the estimate H_c in FFT output units:
 
 * the tone power is P = sum over c of ``r_c |H_c|^2``,
 * the weight is w_c = r_c conj(H_c) / P, so one chain gives 1 / H,
@@ -150,6 +155,45 @@ Per bin, with the estimate H_c in FFT output units:
 The noise variance of a chain is sigma_c^2 = S_c / (2 U), where S_c is its difference energy and
 U the number of used tones (56, 114 or 242 at 2, 4 and 8 MHz). At 1 MHz it is S_c / (4 U) with
 U = 26 (see 1 MHz).
+
+The reference chain must carry a signal, or the ratios of the other chains underflow to zero
+and the weights of a live chain are lost. A chain that is switched off or not fitted gives
+zeros, and so a noise sum of zero. The front therefore also sums the energy E_c of each chain's
+averaged estimate over the used tones, restarted with every pair of symbols, and ranks the
+chains as below. It raises the noise sum of every chain below the best rank present to at least
+the smallest sum of that rank, and the weights pass takes the chain with the smallest sum it is
+given as the reference.
+
+.. list-table:: Rank of a chain for the reference
+   :header-rows: 1
+
+   * - Rank
+     - Condition
+   * - Live
+     - 2 E_c > S_c with two symbols, 4 E_c > S_c with four (1 MHz)
+   * - Silent
+     - E_c = 0
+   * - Other
+     - neither
+
+Noise alone leaves E_c = S_c / 4 with two symbols and S_c / 16 with four, so a chain is live
+from an LTF SNR of about -3 dB (two symbols) or -1 dB (four). The reference is therefore the
+chain with the smallest noise sum among the live chains, else among the others, else chain 0.
+A chain whose sum was raised to the reference's gets a ratio of 1, as a quieter chain would.
+The combinations of interest are as follows:
+
+* A chain of zeros is silent, and its sum is raised to that of the live chain. Its weights are
+  zero, and the other chains combine as if it were absent.
+* A chain with a signal and no noise (a noiseless test input) is live, and with its sum of one
+  it is the reference. The other chains' ratios fall to zero, and the CSI reads 65535.
+* A chain with a small nonzero noise sum and no signal (a few LSB of noise) is not live. A
+  live chain is the reference, and the quiet chain's ratio is limited to 1, which weights it
+  below its own noise and adds next to nothing to the combined tone.
+
+With every chain of the reference's rank and every noisier chain weighted exactly, the combined
+SNR is never below that of the best live chain alone. A chain that is quieter than the
+reference but not live gets a ratio of 1 and is weighted less than maximal-ratio combining
+would.
 
 Width check
 -----------
@@ -222,9 +266,13 @@ averaging it in only adds spread to the foreign score.
 Weights interface
 -----------------
 
-Read data come exactly two cycles after ``read_enable`` (``READ_LATENCY``). ``kd_eq`` reads only
-while ``estimate_ready`` is high, and the walk never writes the memory then, so a read always
-returns ``read_valid``.
+Read data come exactly two cycles after ``read_enable`` (``READ_LATENCY``). ``kd_eq`` must read
+only while ``estimate_ready`` is high, and the walk never writes the memory then, so a read
+always returns ``read_valid``. ``kd_eq`` reads on every SIG and data tone, so this rests on the
+order of the symbols. The SIG1 tones at 2, 4 and 8 MHz cannot come before the offset, which
+leaves with ``estimate_ready``. The SIG1 tones after LTF1D at 1 MHz, the data after SIG-B of an
+S1G_LONG PPDU and the data after a good SIG with smoothing rely on the real-time spacing of the
+symbols instead (see Smoothing).
 
 .. list-table::
    :header-rows: 1
@@ -245,7 +293,7 @@ returns ``read_valid``.
    * - ``estimate_tag``
      - PPDU tag of the symbols behind the estimate
    * - ``noise[15:10]``
-     - exponent p of the quietest chain's difference energy S
+     - exponent p of the reference chain's difference energy S
    * - ``noise[9:0]``
      - fraction f, so that S = (1 + f/1024) * 2^p
 
@@ -259,6 +307,13 @@ Smoothing
 With ``cfg.smoothing_enable`` and the SIG smoothing bit both set, each chain's estimate is
 filtered with the taps (1, 2, 1) / 4 across adjacent used tones during the walk. A neighbour that
 is unused (the band edge, DC, the 4 and 8 MHz null tones) is replaced by the centre tone.
+
+The tone rotation of IEEE Std 802.11-2020, 23.3.7 (Mathematical description of signals), is
+part of the estimated channel, so a neighbour across a change of the rotation is replaced by the
+centre tone too. At 8 MHz the rotation is -1 from tone -64 up, so tones -65 and -64 are not
+smoothed together. At 4 MHz it changes at DC, between unused tones, and at 1 and 2 MHz there is
+none. The width check leaves out the same pair, and the pairs (2m, 2m + 1) of the timing offset
+never straddle a change.
 
 For S1G_SHORT and S1G_1M the SIG is not known when the LTF1 walk (the LTF1D walk at 1 MHz)
 runs, so the first estimate is unsmoothed. When ``sig_result.done`` reports a good SIG with
@@ -276,9 +331,9 @@ slope of the channel delay is not taken off.
 Latency
 -------
 
-At LTF1B the offset leaves about 25 cycles after the last tone. At 1 MHz it leaves after the
-A/B walk, 95 cycles after the last LTF1B tone in ``unit/chest``. A walk takes about N + 40 cycles, and the
-width event leaves at the end of the LTF1 walk.
+The offset leaves at the end of the LTF1 walk (the A/B walk at 1 MHz), together with the width
+event. A walk takes about N + 40 cycles. ``unit/chest`` prints the offset's delay after the last
+LTF1B tone for each case.
 The reciprocal (``kd_recip``) returns the mantissa in Q1.15 (1.0 = 32768) and the exponent
 floor(log2(x)) five cycles after its input, so that 1/x = mantissa * 2^-(15 + exponent). An input
 of zero is treated as one.
@@ -351,11 +406,17 @@ described in the equalizer guide (``doc/eq.rst``), and it fails a case on any wi
 ``dv/unit/chest`` runs the estimator alone on LTF1 tones that its own NumPy generator
 (``gen.py``) writes, because the reference model has no 1 MHz format yet. Each case plays LTF1A
 and LTF1B, and at 1 MHz waits for the timing offset before LTF1C and LTF1D, as ``kd_sync`` does.
-The bench requires one timing offset with the generator's value (within one sample below
-20 dB SNR), a width event exactly for the foreign cases, a ready estimate, and a smoothed one
-after the SIG where the case reports one. ``check.py``
-reads the weights memory back and requires sum_c(w_c H_c) = 1 within -30 dB against the
-generator's floating-point average (four symbols at 1 MHz).
+The generator applies the tone rotation of each width. The bench requires one timing offset
+with the generator's value (within one sample below 20 dB SNR), a width event exactly for the
+foreign cases, a ready estimate, and a smoothed one after the SIG where the case reports one.
+At 2, 4 and 8 MHz it also reads the weights of every SIG1 tone as ``kd_eq`` would at the
+earliest, with the SIG1 burst started in the cycle after the offset, and requires the estimate
+to be ready for each read and every read to return data. ``check.py`` reads the weights memory
+back and requires sum_c(w_c H_c) = 1 against the generator's floating-point average (four
+symbols at 1 MHz) within -30 dB on average and -15 dB on the worst tone. It also requires the
+CSI to match sum_c(|H_c|^2 / sigma_c^2), with sigma_c^2 from the generator's symbol
+differences, within 0.5 dB in the median and 1.5 dB on every tone, and to read 65535 where
+that value is past the packed maximum.
 
 .. list-table:: Cases of ``unit/chest``
    :header-rows: 1
@@ -384,11 +445,27 @@ generator's floating-point average (four symbols at 1 MHz).
    * - ``w2_low_snr``, ``w4_low_snr``, ``w8_low_snr_mrc``
      - own LTF at 3, 3 and 0 dB
      - no event, weights
+   * - ``w2_smoothing``, ``w4_smoothing``, ``w8_smoothing``
+     - own LTF on a flat channel at 30 dB, then a good S1G_SHORT SIG with smoothing
+     - smoothed weights, no smoothing across the 8 MHz rotation change
+   * - ``w8_smoothing_two_taps``
+     - as ``w8_smoothing`` with one chain on the two-tap channel
+     - as ``w8_smoothing``
+   * - ``w2_silent_chain0``, ``w2_silent_chain1``, ``w8_silent_chain1``, ``w1_silent_chain0``
+     - own LTF on one chain, zeros on the other
+     - weights and CSI of the live chain alone
+   * - ``w2_faint_chain0``
+     - own LTF on chain 1, noise of 0.25 LSB rms and no signal on chain 0
+     - weights and CSI of chain 1
+   * - ``w4_noiseless_chain1``
+     - own LTF on both chains, chain 1 without noise
+     - weights of chain 1, CSI at 65535
 
 You run it as the test runner does, with
-``python3 dv/run_tests.py --build build/test --only 'unit/chest$'``. The bound checker ``kd_chest_check`` asserts
-that weight reads only meet a complete estimate and never a walk write, that read data return
-two cycles after the request, and that the timing offset is a single pulse.
+``python3 dv/run_tests.py --build build/test --only 'unit/chest$'``. The bound checker
+``kd_chest_check`` asserts that weight reads only meet a complete estimate and never a walk
+write, that read data return two cycles after the request, and that the timing offset is a
+single pulse.
 
 The estimator's mutants M04 and M19 survive their test and are proven equivalent on copies of
 the mutated expressions in ``dv/mutants/equivalence`` (``m04.sv``, ``m19.sv``). You run the proof

@@ -9,8 +9,60 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-No test is listed. When a test fails, it is entered here in a table of two columns, the test
-(``top/<name>``, ``sim4/<name>`` or ``unit/<bench>:<case>``) and the reason.
+A failing test is entered here in a table of two columns, the test (``top/<name>``,
+``sim4/<name>`` or ``unit/<bench>:<case>``) and the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top/tp_wrapped_w4``
+     - MPDUs with a bad FCS when the traveling-pilot patterns are not in ascending tone order
+   * - ``top/sta_tp_wrapped_w4``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_descending_w2``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/sta_tp_descending_w2``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_descending_w4``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/sta_tp_descending_w4``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_wrapped_w4_more``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_wrapped_w2``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_descending_w8``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_wrapped_w8``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/tp_descending_w1``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/sta_tp_descending_w1``
+     - As ``top/tp_wrapped_w4``
+   * - ``top/smooth_rotation_w8``
+     - An 8 MHz MCS 8 MPDU with a bad FCS when smoothing is allowed on a flat channel, with
+       the tone rotation of 8 MHz
+   * - ``top/smooth_rotation_w8_more``
+     - As ``top/smooth_rotation_w8``
+   * - ``top/chan_grow_w1_w4``
+     - ``kd_fft_check`` ``a_tone_starts_with_first`` fires in the first PPDU after ``CHAN`` grows
+       four times or more while listening
+   * - ``top/sta_chan_grow_w1_w4``
+     - As ``top/chan_grow_w1_w4``
+   * - ``top/chan_grow_w1_w8``
+     - As ``top/chan_grow_w1_w4``
+   * - ``top/chan_grow_w2_w8``
+     - As ``top/chan_grow_w1_w4``
+   * - ``top/dead_chain_w2``
+     - Every PPDU ends SIG CRC with no ``rxv_sig_valid`` when chain 1 of the access point gives
+       zeros
+   * - ``top/dead_chain_w4``
+     - As ``top/dead_chain_w2``
+   * - ``top/dead_chain_w8``
+     - As ``top/dead_chain_w2``
 
 Missed targets and checks not run
 ---------------------------------
@@ -194,16 +246,28 @@ Weaknesses found by reasoning or by probes
        (``w1_traveling``, ``w1_long``), inside the bench's limit, so traveling pilots at 1 MHz
        understate the SNR. The smoothed estimate's share (6/64) is assumed from the 2 MHz
        filter and was not run.
+   * - Pilot fit weights
+     - ``kd_eq`` weights each pilot of a data symbol by its CSI mantissa shifted by its exponent
+       below the largest exponent of the symbol (``doc/eq.rst``). The largest exponent is
+       gathered as the pilots are read, and the first pilot's angle leaves the CORDIC four reads
+       later, so at 4 and 8 MHz the first count - 4 pilots read are weighted against the largest
+       exponent of the pilots read so far. Where a later pilot has a larger exponent, the
+       earlier ones weigh too much in the fit by a power of two, and which pilots these are
+       depends on their order in the pattern. This was found by reading the RTL, and no case
+       was run to measure it.
    * - Width check
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
-       from PER runs of the RTL. A foreign-width PPDU below about 8 dB SNR can pass it (its
-       highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and then only the
-       SIG CRC is left. An own 1 MHz PPDU with one chain at 1 dB SNR, below every sensitivity
-       point, can fail it (lowest score 0.324). A channel with
-       strong delay spread lowers the score of an own PPDU as well, and no top-level test of
-       a foreign width or of a 1 MHz PPDU has run against it. In this branch ``kd_ctl`` does
-       not yet take ``chest_event``, so no top-level test ended a PPDU on it.
+       from PER runs of the RTL. It ends a 1 MHz PPDU at a wider receiver and a narrower PPDU
+       centred in a wider channel. A foreign-width PPDU of that kind below about 8 dB SNR can
+       pass it (its highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and
+       then only the SIG CRC is left. A 2 MHz PPDU at a receiver set to 1 MHz passed it in
+       about one case in ten at 43 dB SNR and then ended with SIG CRC. A 2 MHz PPDU in one half
+       of a 4 MHz channel, and a 2 or 4 MHz PPDU in part of an 8 MHz channel, pass it at any
+       SNR and are refused at their SIG as another width. An own 1 MHz PPDU with one chain at
+       1 dB SNR, below every sensitivity point, can fail it (lowest score 0.324). A channel
+       with strong delay spread lowers the score of an own PPDU as well. The top-level tests
+       of a foreign width are ``top/w2_rx_w1_ppdu`` and ``top/sta_w2_rx_w1_ppdu``.
    * - 1 MHz channel estimate
      - ``unit/chest`` plays tones from its own NumPy generator, not from the reference
        model, and tones straight into ``kd_chest`` rather than through ``kd_sync`` and

@@ -380,8 +380,8 @@ set and what happens when a write meets it.
      - A chain-1 strobe without a chain-0 strobe; the sample is dropped
    * - ERR_STATUS
      - 1
-     - The back end went idle before any terminal event of its PPDU, and the controller ended
-       the PPDU with reason carrier lost
+     - The back end went idle before any terminal event of its PPDU, or stayed 4,096 cycles in
+       its drain without progress, and the controller ended the PPDU with reason carrier lost
    * - ERR_STATUS
      - 2
      - No SIG report came within 4,096 samples of a detection, and the controller ended the PPDU
@@ -391,7 +391,8 @@ Receive vector
 ~~~~~~~~~~~~~~
 
 The RXV registers mirror the receive vector ports. The sequence number changes at ``rx_start``,
-the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``.
+the SIG fields, RSSI and CFO at ``rxv_sig_valid``, and SNR and SFO at ``rx_end``. A read in the
+cycle of the pulse returns the new value, as the ports show it.
 
 .. list-table::
    :header-rows: 1
@@ -541,12 +542,17 @@ until you write them.
      - Table
      - Bits
    * - 0x400 + 0x80 f + 4 k
-     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 18 in
-       ``kd_sig_field_e`` order
+     - SIG layout of format f (0 S1G_SHORT SIG, 1 S1G_LONG SIG-A), field k = 0 to 18: 0 MU/SU,
+       1 STBC, 2 uplink indication, 3 bandwidth, 4 NSTS, 5 ID, 6 short GI, 7 coding, 8 LDPC
+       extra symbol, 9 MCS, 10 smoothing, 11 aggregation, 12 LENGTH, 13 response indication,
+       14 traveling pilots, 15 NDP indication, 16 CRC, 17 tail, 18 reserved
+       (``KD_SIG_FIELD_*`` in the header)
      - [5:0] offset of the first air bit, [11:8] width
    * - 0x500
      - CRC of the 48-bit SIG and SIG-A
-     - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits
+     - [7:0] polynomial, [15:8] initial value, [23:16] output XOR, [29:24] covered bits. The
+       first three are each aligned to bit 7, the polynomial without its x^W term, so CRC-4
+       x^4 + x + 1 preset to ones with the remainder complemented is 0x30, 0xF0, 0xF0
    * - 0x504
      - CRC of the 36-bit S1G_1M SIG
      - as 0x500
@@ -557,7 +563,8 @@ until you write them.
      - Pattern count of width w (0 2 MHz, 1 4 MHz, 2 8 MHz, 3 1 MHz)
      - [5:0] count, 1 to 32
    * - 0x800 + 0x200 w + 0x10 m + 4 j
-     - Pilots 2j and 2j+1 of pattern m of width w (w as for the pattern count, so 1 MHz at 0xE00)
+     - Pilots 2j and 2j+1 of pattern m of width w (w as for the pattern count, so 1 MHz at 0xE00),
+       in any tone order, pilot k taking pilot value k
      - [8:0] pilot 2j, [24:16] pilot 2j+1, signed subcarrier indices
 
 Addresses 0x44C to 0x47F, 0x4CC to 0x4FF, 0x508 to 0x57F, 0x5CC to 0x5FF and 0x610 to 0x7FF are
