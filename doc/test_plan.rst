@@ -542,11 +542,10 @@ of the first PPDU.
 
    * - Feature
      - Tests
-   * - An aggregated BCC PPDU whose SIG leaves no bit for the MPDU path (LENGTH 0 at 2, 4 and
-       8 MHz in both formats, LENGTH 1 at 1 MHz MCS 10) ends with one ``rx_end``, good with no
-       MPDU or unsupported, and the receiver is back in listen at the computed end, so the PPDU
-       200 us later is received. At 1 MHz, MCS 10 with LENGTH 2 and 3 and MCS 0 with LENGTH 1 and
-       2 end good with no MPDU.
+   * - An aggregated BCC PPDU whose data field leaves no bit after the tail (LENGTH 0 at 2, 4
+       and 8 MHz in both formats, LENGTH 1 at 1 MHz MCS 10) ends unsupported after its SIG, and
+       the receiver is back in listen at the computed end, so the PPDU 200 us later is received.
+       At 1 MHz, MCS 10 with LENGTH 2 and 3 and MCS 0 with LENGTH 1 and 2 end good with no MPDU.
      - ``empty_data_w2``, ``sta_empty_data_w2``, ``sta_empty_data_w4``, ``empty_data_w8``,
        ``empty_data_w1``, ``sta_empty_data_w1``
    * - A tone of 12 or 15 dB on a pilot tone, over noise of 12 dB and present from before the reset,
@@ -581,9 +580,7 @@ of the first PPDU.
        listen and the clean PPDU 400 us later is received, with no assertion of the receiver.
      - ``sta_overlap_w4``, ``overlap_w8``
 
-The interface specification does not say which reason the empty PPDUs of the first row end
-with, so the tests accept good and unsupported (``+outcome=U``) and require the SIG fields,
-``rxv_quality_valid`` with a good end and none with an unsupported one. The open outcome
+The open outcome
 (``+outcome=O``) lets such a PPDU go undetected or end with any reason, and compares the bytes of
 its MPDUs only when their FCS is good. Detections outside the case's PPDUs are allowed only in
 the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``

@@ -223,9 +223,8 @@ line. The test then fails on its exit status.
      - In ``bring_up``, one register write (address and data in hex) at a sample line of the play
    * - ``+outcome=<letters>``
      - none
-     - One letter per PPDU of the case: ``U`` good or unsupported, ``F`` good with the FCS of
-       its MPDUs good or bad (a bad one is compared by length only), ``O`` open, ``-`` as the case
-       says. An open PPDU may go undetected or end with any reason. Its MPDUs are compared by
+     - One letter per PPDU of the case: ``F`` good with the FCS of its MPDUs good or bad (a bad
+       one is compared by length only), ``O`` open, ``-`` as the case says. An open PPDU may go undetected or end with any reason. Its MPDUs are compared by
        length only when their FCS is bad and are not expected when its reason delivers nothing,
        and the listen probe and the ``cca_release`` and ``cca_bound`` checks skip it. An MPDU
        with a bad FCS under ``F`` or ``O`` is listed in the capture plan as unpaired.

@@ -74,8 +74,12 @@ def good(width, mcs, length, sequence, level_db, gap, fmt="short", cfo_hz=0.0):
 
 
 def empty(width, mcs, length, level_db, gap, fmt="short", seed=0x2D):
-    """An aggregated BCC PPDU whose SIG gives LENGTH symbols, each sent, and no MPDU."""
+    """An aggregated BCC PPDU whose SIG gives LENGTH symbols, each sent, and no MPDU.
+
+    A data field that leaves no bit after the tail is unsupported, and any other ends good.
+    """
     n_dbps = phy.mcs_params(width, mcs)[2]
+    reason = "good" if length * n_dbps > phy.TAIL_BITS else "unsupported"
 
     # Pick a PSDU long enough for the transmitter to give at least LENGTH data symbols. The
     # symbols sent carry the start of that unaggregated data field, which leaves the receiver no
@@ -83,7 +87,7 @@ def empty(width, mcs, length, level_db, gap, fmt="short", seed=0x2D):
     psdu = bytes(max(0, (length * n_dbps - phy.SERVICE_BITS - phy.TAIL_BITS) // 8 + 1))
     ppdu = tx.Ppdu(fmt="1m" if width == 1 else fmt, width=width, mcs=mcs, id=sig_id(width),
                    psdu=psdu, seed=seed, extra={"AGGREGATION": 1, "LENGTH": length})
-    return Burst(ppdu, level_db, gap, cut_after=length)
+    return Burst(ppdu, level_db, gap, reason=reason, cut_after=length)
 
 
 def item1_cases():
@@ -102,8 +106,8 @@ def item1_cases():
         out.append(ListenCase(
             f"empty_data_w{width}", seed,
             f"{width} MHz aggregated BCC PPDUs whose SIG gives LENGTH 0 (S1G_SHORT MCS 0, "
-            "S1G_LONG MCS 3, S1G_SHORT MCS 1), each with no data symbol and followed 200 us "
-            "later by a PPDU that must be received, at 55 dB over noise of 15 dB",
+            "S1G_LONG MCS 3, S1G_SHORT MCS 1), each with no data symbol, unsupported and "
+            "followed 200 us later by a PPDU that must be received, at 40 dB over noise of 15 dB",
             width, bursts, builds=builds, ctrl=gen_cases.CTRL_RX_ENABLE))
 
     # One MCS 10 symbol of 6 bits, all of them tail, and the controls that leave bits
@@ -116,9 +120,9 @@ def item1_cases():
               good(1, 0, 30, 5, 58.0, 200)]
     out.append(ListenCase(
         "empty_data_w1", 404,
-        "1 MHz aggregated BCC PPDUs: MCS 10 with LENGTH 1 (6 data bits, all tail), a good "
-        "PPDU, then MCS 10 with LENGTH 2 and 3 and MCS 0 with LENGTH 1 and 2, which carry "
-        "no MPDU, then a good PPDU, at 43 dB over noise of 15 dB",
+        "1 MHz aggregated BCC PPDUs: MCS 10 with LENGTH 1 (6 data bits, all tail), which is "
+        "unsupported, a good PPDU, then MCS 10 with LENGTH 2 and 3 and MCS 0 with LENGTH 1 and "
+        "2, which end good with no MPDU, then a good PPDU, at 43 dB over noise of 15 dB",
         1, bursts, ctrl=gen_cases.CTRL_RX_ENABLE))
     return out
 
@@ -404,6 +408,7 @@ def check_case(case, table, directory):
             assert len(matches) == 1, f"{where}: not found at line {want.start}"
             got = matches[0]
             if not want.mpdus:
+                # The model ends a data field of no bit after the tail good when it has a symbol
                 assert got.reason in ("good", "unsupported") and not got.mpdus, \
                     f"{where}: {got.reason} with {len(got.mpdus)} MPDUs"
             elif case.any_fcs:

@@ -821,8 +821,8 @@ module tb_scoreboard
     end
   endfunction
 
-  // Outcome rules of single PPDUs, one letter per PPDU of the case: U good or unsupported, F good
-  // with any FCS, O any outcome or none, and - as the case says
+  // Outcome rules of single PPDUs, one letter per PPDU of the case: F good with any FCS, O any
+  // outcome or none, and - as the case says
 
   function automatic byte outcome_of(exp_ppdu ppdu);
     if (ppdu.index < outcome_letters.len()) return outcome_letters[ppdu.index];
@@ -838,10 +838,7 @@ module tb_scoreboard
     string where = $sformatf("PPDU %0d of play %0d", ppdu.index, ppdu.play);
     byte letter = outcome_of(ppdu);
     if (ppdu.seen_reason < 0 || ppdu.seen_reason == ppdu.reason) return;
-    if (letter == "U" && ppdu.reason == REASON_GOOD && ppdu.seen_reason == REASON_UNSUPPORTED) begin
-      ppdu.reason = REASON_UNSUPPORTED;
-      note($sformatf("%s ended unsupported, which +outcome allows in place of good", where));
-    end else if (letter == "O") begin
+    if (letter == "O") begin
       ppdu.reason = reason_e'(ppdu.seen_reason);
       if (ppdu.reason == REASON_UNSUPPORTED && !ppdu.sig_seen) ppdu.width_fail = 1'b1;
       if (delivers_nothing(ppdu)) begin
