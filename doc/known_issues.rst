@@ -642,6 +642,26 @@ Weaknesses found by reasoning or by probes
        and moving the self-check list to a subset in CI were not done. A run on 2 cores was not
        measured.
 
+   * - Listen tests of the receiver start
+     - ``start_weak_w2`` and the ``start_strong_`` tests do not fail on an RTL whose noise floor
+       lets its first windows in unchecked (the RTL of ``47a0c61``), although the same cases were
+       reported to end carrier lost there. Their bring-up has the noise on the air through the
+       reset and the boot, and one chain's samples are played into both chains of the access
+       point. Only the ``enable_mid_ppdu_`` tests show that floor fault.
+   * - Overlap tests
+     - ``sta_overlap_w4`` and ``overlap_w8`` do not meet the detector's restart race of
+       ``a_return_on_time`` on the RTL of ``47a0c61``, which depends on the cycle at which the
+       detector is disabled. The ``det_noise_`` tests meet it, a few times in 8 ms at 2 MHz.
+   * - Model carrier-loss floor
+     - The model's receiver takes its floor from up to four symbols before each detection, not
+       from an average over the listen as the interface specification does. In the
+       ``enable_mid_ppdu_`` cases those symbols still hold the end of the PPDU during which the
+       receiver started, so ``gen_listen.py --check`` decodes their second PPDU with the first
+       taken out of the air. The expected result of these cases is the specification's.
+   * - Empty data fields in the model
+     - The model's receiver ends an aggregated 1 MHz MCS 10 PPDU of LENGTH 1 good with no MPDU,
+       where the interface specification makes it unsupported. The ``empty_data_w1`` case gives
+       the specification's reason, and ``gen_listen.py --check`` accepts either from the model.
 
 Features not yet built or not shown
 -----------------------------------

@@ -580,7 +580,11 @@ of the first PPDU.
        listen and the clean PPDU 400 us later is received, with no assertion of the receiver.
      - ``sta_overlap_w4``, ``overlap_w8``
 
-The open outcome
+A PPDU whose SIG gives no data symbol has its computed end at the end of its SIG, before the
+SIG can be decoded. The interface specification lets its ``cca_busy`` term fall with its
+``rx_end`` then, and says nothing of the return to listen, so the tests require the front state
+LISTEN 64 cycles after that ``rx_end`` instead of 64 cycles after the computed end
+(``+outcome=E``). The open outcome
 (``+outcome=O``) lets such a PPDU go undetected or end with any reason, and compares the bytes of
 its MPDUs only when their FCS is good. Detections outside the case's PPDUs are allowed only in
 the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``

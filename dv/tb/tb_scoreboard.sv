@@ -88,6 +88,7 @@ module tb_scoreboard
       ppdu.start_cycle = first_cycle + longint'(ppdu.start_line) * cycles_per_sample;
       ppdu.end_cycle = first_cycle + longint'(ppdu.end_line) * cycles_per_sample;
       ppdu.last_sample_cycle = ppdu.end_cycle - cycles_per_sample;
+      if (outcome_of(ppdu) == "E") ppdu.width_fail = 1'b0;
       if (i == 0 && play == 0 && corrupt("unexpected_detection")) begin
         ppdu.start_cycle = ppdu.end_cycle;
       end
@@ -822,7 +823,7 @@ module tb_scoreboard
   endfunction
 
   // Outcome rules of single PPDUs, one letter per PPDU of the case: F good with any FCS, O any
-  // outcome or none, and - as the case says
+  // outcome or none, E a data field with no symbol, and - as the case says
 
   function automatic byte outcome_of(exp_ppdu ppdu);
     if (ppdu.index < outcome_letters.len()) return outcome_letters[ppdu.index];
@@ -831,6 +832,12 @@ module tb_scoreboard
 
   function automatic bit open_outcome(int index);
     return outcome_of(ppdus[index]) == "O";
+  endfunction
+
+  // A PPDU with no data symbol has its computed end at the end of its SIG, before the SIG can be
+  // decoded, so it is back in listen only from its rx_end on
+  function automatic bit listen_after_end(int index);
+    return outcome_of(ppdus[index]) == "E";
   endfunction
 
   // Take the reason seen where the letter of the PPDU allows it

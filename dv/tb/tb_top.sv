@@ -537,9 +537,25 @@ module tb_top;
     if (rst_n === 1'b1 && next_probe < u_scoreboard.ppdus.size()
         && cycle == u_scoreboard.release_due(next_probe) - STATUS_READ_CYCLES
         && !u_scoreboard.ppdus[next_probe].aborted && !u_scoreboard.next_in_air(next_probe)
-        && !u_scoreboard.open_outcome(next_probe)) begin
+        && !u_scoreboard.open_outcome(next_probe) && !u_scoreboard.listen_after_end(next_probe)) begin
       fork
         probe_listen(next_probe);
+      join_none
+    end
+  end
+
+  // Read STATUS 64 cycles after the rx_end of a PPDU with no data symbol
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rx_end === 1'b1) begin
+      fork
+        begin
+          @(posedge clk);
+          if (u_scoreboard.last_closed >= 0 && u_scoreboard.listen_after_end(u_scoreboard.last_closed)) begin
+            automatic int index = u_scoreboard.last_closed;
+            repeat (LISTEN_LIMIT_CYCLES - STATUS_READ_CYCLES - 1) @(posedge clk);
+            probe_listen(index);
+          end
+        end
       join_none
     end
   end
