@@ -88,6 +88,7 @@ module tb_scoreboard
       ppdu.start_cycle = first_cycle + longint'(ppdu.start_line) * cycles_per_sample;
       ppdu.end_cycle = first_cycle + longint'(ppdu.end_line) * cycles_per_sample;
       ppdu.last_sample_cycle = ppdu.end_cycle - cycles_per_sample;
+      if (outcome_of(ppdu) == "E") ppdu.width_fail = 1'b0;
       if (i == 0 && play == 0 && corrupt("unexpected_detection")) begin
         ppdu.start_cycle = ppdu.end_cycle;
       end
@@ -727,7 +728,7 @@ module tb_scoreboard
     if (position >= next_mpdu) next_mpdu = position + 1;
     wanted = mpdus[position];
     wanted.delivered = 1'b1;
-    add_to_plan(wanted.case_index, mpdu);
+    add_to_plan(unplanned_bits(wrong_bits, ppdus[wanted.ppdu]) ? -1 : wanted.case_index, mpdu);
     ppdu  = ppdus[wanted.ppdu];
     where = $sformatf("MPDU %0d of PPDU %0d", wanted.subframe, ppdu.index);
 
@@ -821,8 +822,8 @@ module tb_scoreboard
     end
   endfunction
 
-  // Outcome rules of single PPDUs, one letter per PPDU of the case: U good or unsupported, F good
-  // with any FCS, O any outcome or none, and - as the case says
+  // Outcome rules of single PPDUs, one letter per PPDU of the case: F good with any FCS, O any
+  // outcome or none, E a data field with no symbol, and - as the case says
 
   function automatic byte outcome_of(exp_ppdu ppdu);
     if (ppdu.index < outcome_letters.len()) return outcome_letters[ppdu.index];
@@ -833,15 +834,18 @@ module tb_scoreboard
     return outcome_of(ppdus[index]) == "O";
   endfunction
 
+  // A PPDU with no data symbol has its computed end at the end of its SIG, before the SIG can be
+  // decoded, so it is back in listen only from its rx_end on
+  function automatic bit listen_after_end(int index);
+    return outcome_of(ppdus[index]) == "E";
+  endfunction
+
   // Take the reason seen where the letter of the PPDU allows it
   function automatic void take_outcome(exp_ppdu ppdu);
     string where = $sformatf("PPDU %0d of play %0d", ppdu.index, ppdu.play);
     byte letter = outcome_of(ppdu);
     if (ppdu.seen_reason < 0 || ppdu.seen_reason == ppdu.reason) return;
-    if (letter == "U" && ppdu.reason == REASON_GOOD && ppdu.seen_reason == REASON_UNSUPPORTED) begin
-      ppdu.reason = REASON_UNSUPPORTED;
-      note($sformatf("%s ended unsupported, which +outcome allows in place of good", where));
-    end else if (letter == "O") begin
+    if (letter == "O") begin
       ppdu.reason = reason_e'(ppdu.seen_reason);
       if (ppdu.reason == REASON_UNSUPPORTED && !ppdu.sig_seen) ppdu.width_fail = 1'b1;
       if (delivers_nothing(ppdu)) begin
@@ -849,6 +853,12 @@ module tb_scoreboard
       end
       note($sformatf("%s ended %s, which its open outcome allows", where, reason_name(ppdu.reason)));
     end
+  endfunction
+
+  // List an MPDU with a bad FCS of a PPDU whose outcome rule allows it as unpaired, so that the
+  // capture check compares only its length and its bad-FCS flag
+  function automatic bit unplanned_bits(bit wrong_bits, exp_ppdu ppdu);
+    return wrong_bits && outcome_of(ppdu) inside {"O", "F"};
   endfunction
 
   // Drop a PPDU of open outcome that was not detected
