@@ -392,7 +392,9 @@ Registers record the codeword.
 The computed end is the sample index of the first sample after the PPDU,
 derived from the SIG length, MCS, aggregation setting and guard interval and
 counted from the timing measured on LTF1 (see Clear channel assessment). The
-receiver is back in listen within 64 cycles (2 us) of it. Decoding of the last
+receiver is back in listen within 64 cycles (2 us) of it, or of its ``rx_end``
+for a PPDU whose computed end has passed at its SIG report (a SIG with no data
+symbol, which is refused). Decoding of the last
 symbols continues after that, and the last byte and ``rx_end`` arrive within
 768 cycles of the PPDU's last data sample. This limit holds at the reset
 iteration caps of ``LDPC_CFG`` and for a MAC that takes each beat as it is
