@@ -187,8 +187,8 @@ The combinations of interest are as follows:
 * A chain with a signal and no noise (a noiseless test input) is live, and with its sum of one
   it is the reference. The other chains' ratios fall to zero, and the CSI reads 65535.
 * A chain with a small nonzero noise sum and no signal (a few LSB of noise) is not live. A
-  live chain is the reference, and the quiet chain's ratio is limited to 1, which weights it
-  below its own noise and adds next to nothing to the combined tone.
+  live chain is the reference, and the quiet chain is weighted as if it had the reference's
+  noise, which adds next to nothing to the combined tone.
 
 With every chain of the reference's rank and every noisier chain weighted exactly, the combined
 SNR is never below that of the best live chain alone. A chain that is quieter than the
