@@ -9,8 +9,22 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-No test is listed. When a test fails, it is entered here in a table of two columns, the test
-(``top/<name>``, ``sim4/<name>`` or ``unit/<bench>:<case>``) and the reason.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top/tone_w2``
+     - A constant tone of 12 dB on pilot tone +7 over noise of 12 dB is still detected once,
+       about 300 us after the ``rx_end`` of the fourth PPDU (MCS 3, 40 bytes, 47 dB), and the
+       detection ends unsupported. The tone must never be reported.
+   * - ``top/sta_tone_w2``
+     - The same detection in the station build.
+   * - ``top/tone_w8``
+     - With a tone of 15 dB on pilot tone +75 at 8 MHz, the second PPDU (MCS 1, 50 bytes, 49 dB)
+       ends good with its SIG right, but its MPDU is 50 zero bytes with a bad FCS, as if every
+       data LLR were 0. The model's receiver decodes it.
 
 Missed targets and checks not run
 ---------------------------------

@@ -582,9 +582,10 @@ of the first PPDU.
 
 A PPDU whose SIG gives no data symbol has its computed end at the end of its SIG, before the
 SIG can be decoded. The interface specification lets its ``cca_busy`` term fall with its
-``rx_end`` then, and says nothing of the return to listen, so the tests require the front state
-LISTEN 64 cycles after that ``rx_end`` instead of 64 cycles after the computed end
-(``+outcome=E``). The open outcome
+``rx_end`` then, and says nothing of the return to listen, so the tests count the 64 cycles of the
+return to listen and the 192 cycles of the ``cca_busy`` bound from the later of the computed end
+and the ``rx_end`` (``+outcome=E``). An S1G_LONG PPDU sleeps past its ``rx_end`` to a computed end
+that includes its D-STF and D-LTF. The open outcome
 (``+outcome=O``) lets such a PPDU go undetected or end with any reason, and compares the bytes of
 its MPDUs only when their FCS is good. Detections outside the case's PPDUs are allowed only in
 the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``

@@ -226,8 +226,8 @@ line. The test then fails on its exit status.
      - One letter per PPDU of the case: ``F`` good with the FCS of its MPDUs good or bad (a bad
        one is compared by length only), ``O`` open, ``E`` a SIG that gives no data symbol, ``-``
        as the case says. An ``E`` PPDU has ``nsym 0`` without being of another width, so it must
-       give ``rxv_sig_valid``, and its computed end lies before its SIG is decoded, so the listen
-       probe reads ``STATUS`` 64 cycles after its ``rx_end`` instead. An open PPDU may go undetected or end with any reason. Its MPDUs are compared by
+       give ``rxv_sig_valid``, and its computed end can lie before its SIG is decoded, so the listen
+       probe and ``cca_bound`` count from the later of its computed end and its ``rx_end``. An open PPDU may go undetected or end with any reason. Its MPDUs are compared by
        length only when their FCS is bad and are not expected when its reason delivers nothing,
        and the listen probe and the ``cca_release`` and ``cca_bound`` checks skip it. An MPDU
        with a bad FCS under ``F`` or ``O`` is listed in the capture plan as unpaired.

@@ -555,8 +555,14 @@ module tb_scoreboard
     end else if (next_bound < ppdus.size() && cycle >= ppdus[next_bound].end_cycle) begin
       // A PPDU of another width is still in the air at its end here, so energy detect holds
       if (ppdus[next_bound].aborted || !ppdus[next_bound].started || next_in_bound(next_bound)
-          || ppdus[next_bound].width_fail || open_outcome(next_bound)) next_bound++;
-      else bound_waiting = ppdus[next_bound].end_cycle;
+          || ppdus[next_bound].width_fail || open_outcome(next_bound)) begin
+        next_bound++;
+      end else if (!listen_after_end(next_bound)) begin
+        bound_waiting = ppdus[next_bound].end_cycle;
+      end else if (ppdus[next_bound].ended) begin
+        bound_waiting = ppdus[next_bound].rx_end_cycle > ppdus[next_bound].end_cycle
+                        ? ppdus[next_bound].rx_end_cycle : ppdus[next_bound].end_cycle;
+      end
     end
   end
 
@@ -835,7 +841,8 @@ module tb_scoreboard
   endfunction
 
   // A PPDU with no data symbol has its computed end at the end of its SIG, before the SIG can be
-  // decoded, so it is back in listen only from its rx_end on
+  // decoded, so the listen probe and the cca_busy bound count from the later of its computed end
+  // and its rx_end
   function automatic bit listen_after_end(int index);
     return outcome_of(ppdus[index]) == "E";
   endfunction

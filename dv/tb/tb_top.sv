@@ -544,7 +544,8 @@ module tb_top;
     end
   end
 
-  // Read STATUS 64 cycles after the rx_end of a PPDU with no data symbol
+  // Read STATUS 64 cycles after the later of the computed end and the rx_end of a PPDU with no
+  // data symbol
   always @(posedge clk) begin
     if (rst_n === 1'b1 && rx_end === 1'b1) begin
       fork
@@ -552,7 +553,9 @@ module tb_top;
           @(posedge clk);
           if (u_scoreboard.last_closed >= 0 && u_scoreboard.listen_after_end(u_scoreboard.last_closed)) begin
             automatic int index = u_scoreboard.last_closed;
-            repeat (LISTEN_LIMIT_CYCLES - STATUS_READ_CYCLES - 1) @(posedge clk);
+            automatic longint due = cycle + LISTEN_LIMIT_CYCLES - STATUS_READ_CYCLES - 1;
+            if (u_scoreboard.release_due(index) - STATUS_READ_CYCLES > due) due = u_scoreboard.release_due(index) - STATUS_READ_CYCLES;
+            while (cycle < due) @(posedge clk);
             probe_listen(index);
           end
         end
