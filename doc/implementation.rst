@@ -3558,6 +3558,301 @@ types grew for 1 MHz, and the blocks of ``kd_det``, ``kd_sync``, ``kd_chest``, `
 ``kd_demap``, ``kd_dint``, ``kd_vit``, ``kd_sig`` and ``kd_ldpc_handoff`` changed themselves for
 1 MHz and the width check, so ``make pnr-status`` lists every other block as stale.
 
+Synthesis and blocks after the receiver fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fixes of the empty data field, the traveling-pilot order, the smoothing at the 8 MHz rotation,
+the gain loop's return to listen and noise floor, the FFT's stale marks, the SIG window and the
+drain limit, and the live-chain reference of the combining weights changed the RTL of ``kd_sig``,
+``kd_ctl``, ``kd_eq_reorder``, ``kd_chest_front``, ``kd_chest_ltf``, ``kd_chest_weights``,
+``kd_agc``, ``kd_det`` and ``kd_fft_stage``. ``make synth`` ran on commit ``316a5d7``, which holds
+them. Both builds meet timing at 32 MHz: the worst setup slack is 4,251 ps at a port and 14,729 ps
+inside the access-point build, and 4,339 and 14,592 ps in the station build. The access-point
+build has 564,809 cells, 81,686 register bits and 122 macros (97,679 um2, 16,310 of it in macros),
+and the station build 433,687 cells, 78,995 register bits and 108 macros (75,944 um2, 12,136 in
+macros). The table compares each unit with the run of ``5aa2f40`` above. The largest growth is
+the live-chain rank of ``kd_chest_front`` in the access-point build, which measures the energy and
+the difference energy of each chain's estimate. ``kd_chest`` of the station build, which has one
+chain, did not grow.
+
+.. list-table:: Cells of each unit before and after the fixes (``make synth``, ``5aa2f40`` and ``316a5d7``)
+   :header-rows: 1
+
+   * - Unit
+     - Access point, before
+     - After
+     - Change
+     - Station, before
+     - After
+     - Change
+   * - ``kd_ldpc``
+     - 263,579
+     - 263,500
+     - -79
+     - 195,031
+     - 195,157
+     - +126
+   * - ``kd_eq``
+     - 60,497
+     - 60,885
+     - +388
+     - 56,860
+     - 57,360
+     - +500
+   * - ``kd_fft``
+     - 51,151
+     - 51,089
+     - -62
+     - 36,381
+     - 36,496
+     - +115
+   * - ``kd_chest``
+     - 50,415
+     - 52,493
+     - +2,078
+     - 42,125
+     - 41,965
+     - -160
+   * - ``kd_vit``
+     - 32,738
+     - 32,635
+     - -103
+     - 20,998
+     - 20,935
+     - -63
+   * - ``kd_sync``
+     - 27,026
+     - 26,930
+     - -96
+     - 17,615
+     - 17,649
+     - +34
+   * - ``kd_det``
+     - 20,676
+     - 20,701
+     - +25
+     - 15,807
+     - 15,762
+     - -45
+   * - ``kd_dint``
+     - 12,025
+     - 11,872
+     - -153
+     - 7,741
+     - 7,806
+     - +65
+   * - ``kd_sig``
+     - 10,849
+     - 10,985
+     - +136
+     - 10,857
+     - 10,988
+     - +131
+   * - ``kd_demap``
+     - 8,496
+     - 8,484
+     - -12
+     - 8,427
+     - 8,391
+     - -36
+   * - ``kd_ctl``
+     - 8,894
+     - 8,802
+     - -92
+     - 8,735
+     - 8,651
+     - -84
+   * - ``kd_agc``
+     - 6,140
+     - 6,401
+     - +261
+     - 3,232
+     - 3,403
+     - +171
+   * - ``kd_mpdu``
+     - 4,830
+     - 4,858
+     - +28
+     - 5,051
+     - 4,843
+     - -208
+   * - ``kd_ring``
+     - 1,139
+     - 1,147
+     - +8
+     - 632
+     - 635
+     - +3
+   * - Whole build
+     - 562,214
+     - 564,809
+     - +2,595
+     - 433,063
+     - 433,687
+     - +624
+
+The 20 blocks whose sources the fixes changed were laid out again by ``make pnr-<block>
+PNR_CORES=2``, on the commits named in the table, whose block sources are those of the final RTL
+(``make pnr-status`` gives all 20 as current). Each block was routed with no DRC error and no
+unrouted net, met setup and hold at ``WC`` and ``BC``, and was proven equivalent to its RTL.
+``kd_sig`` first stopped before its equivalence check, because the reference writer found two
+table reads that could pass the end of their table (the SIG layout indexed by the format code, and
+the rate tables by the three-bit width). They are now read with constant indices or the two-bit
+field, and the second run passed. The other 54 blocks were not laid out again and stay stale, as
+the section above says.
+
+.. list-table:: Blocks laid out after the receiver fixes (``make pnr-<block>``, ``make pnr-summary``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Standard cells after layout
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - Equivalence
+     - Commit
+   * - ``kd_agc_ap_pnr``
+     - 6,236
+     - 7,349
+     - 5,879, 53
+     - 5,917, 12
+     - proven
+     - ``d79698f``
+   * - ``kd_agc_sta_pnr``
+     - 3,357
+     - 3,986
+     - 5,751, 54
+     - 5,859, 13
+     - proven
+     - ``e773dbc``
+   * - ``kd_chest_front_ap_pnr``
+     - 15,665
+     - 20,568
+     - 5,845, 58
+     - 5,900, 15
+     - proven
+     - ``187392b``
+   * - ``kd_chest_front_sta_pnr``
+     - 24,651
+     - 29,536
+     - 5,846, 58
+     - 5,900, 15
+     - proven
+     - ``187392b``
+   * - ``kd_chest_weights_ap_pnr``
+     - 35,702
+     - 42,307
+     - 5,713, 58
+     - 5,833, 16
+     - proven
+     - ``187392b``
+   * - ``kd_chest_weights_sta_pnr``
+     - 16,985
+     - 20,910
+     - 5,869, 56
+     - 5,909, 14
+     - proven
+     - ``187392b``
+   * - ``kd_ctl_ap_pnr``
+     - 11,220
+     - 18,636
+     - 4,736, 66
+     - 5,367, 19
+     - proven
+     - ``474019a``
+   * - ``kd_ctl_sta_pnr``
+     - 11,248
+     - 18,466
+     - 4,752, 57
+     - 5,376, 15
+     - proven
+     - ``474019a``
+   * - ``kd_det_ap_pnr``
+     - 18,737
+     - 23,465
+     - 5,384, 52
+     - 5,686, 13
+     - proven
+     - ``245f0f0``
+   * - ``kd_det_sta_pnr``
+     - 14,374
+     - 17,634
+     - 5,496, 50
+     - 5,739, 11
+     - proven
+     - ``245f0f0``
+   * - ``kd_eq_reorder_ap_pnr``
+     - 21,706
+     - 26,901
+     - 5,522, 53
+     - 5,743, 13
+     - proven
+     - ``7cabbaf``
+   * - ``kd_eq_reorder_sta_pnr``
+     - 21,429
+     - 26,491
+     - 5,667, 53
+     - 5,810, 13
+     - proven
+     - ``7cabbaf``
+   * - ``kd_fft_first_stages_ap_pnr``
+     - 7,791
+     - 10,841
+     - 14,223, 74
+     - 16,448, 19
+     - proven
+     - ``d0f26fd``
+   * - ``kd_fft_first_stages_sta_pnr``
+     - 15,170
+     - 17,653
+     - 14,778, 40
+     - 16,694, 10
+     - proven
+     - ``d0f26fd``
+   * - ``kd_fft_last_stages_ap_pnr``
+     - 13,528
+     - 16,422
+     - 3,959, 55
+     - 4,980, 14
+     - proven
+     - ``0bae69b``
+   * - ``kd_fft_last_stages_sta_pnr``
+     - 6,714
+     - 8,301
+     - 3,900, 59
+     - 4,960, 16
+     - proven
+     - ``0bae69b``
+   * - ``kd_fft_middle_stages_ap_pnr``
+     - 24,567
+     - 32,539
+     - 14,178, 59
+     - 16,414, 16
+     - proven
+     - ``0bae69b``
+   * - ``kd_fft_middle_stages_sta_pnr``
+     - 12,330
+     - 14,467
+     - 14,529, 41
+     - 16,579, 9
+     - proven
+     - ``0bae69b``
+   * - ``kd_sig_ap_pnr``
+     - 13,780
+     - 16,888
+     - 9,312, 60
+     - 14,043, 16
+     - proven
+     - ``1e8e950``
+   * - ``kd_sig_sta_pnr``
+     - 13,800
+     - 17,005
+     - 9,605, 60
+     - 14,183, 16
+     - proven
+     - ``8a93e03``
+
+
 Blocks after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

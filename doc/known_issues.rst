@@ -91,8 +91,8 @@ Missed targets and checks not run
        a wait state does not prove that the two met. The LDPC codeword counts of a PPDU that
        overflows before its computed end, and the rule that a cut PPDU counts no codeword with
        bits after its ``rx_end``, are checked only as the bounds of the ``ldpc`` line. An NDP SIG
-       gives no data symbol, so its computed end comes before its SIG is decoded, and the
-       interface specification's return to LISTEN within 64 cycles of it cannot hold.
+       gives no data symbol, so its computed end comes before its SIG is decoded, and its
+       return to LISTEN is counted from its ``rx_end`` (interface specification).
        ``reserved_sig`` checks only that the receiver is back in LISTEN 64 cycles after the
        ``rx_end``. The model's receiver counts the SIGs of ``unsupported_sig`` as one stream of the
        configured width, so the case generator computes their ends by the rule of
@@ -623,13 +623,6 @@ Weaknesses found by reasoning or by probes
        ``w1_long`` for the mutant runs (the 684-symbol PPDU is also played by ``top/w1_long_mcs10``)
        and moving the self-check list to a subset in CI were not done. A run on 2 cores was not
        measured.
-   * - Listen bound of a PPDU without data symbols
-     - The computed end of an S1G_SHORT PPDU with no data symbol (an aggregated BCC SIG with
-       LENGTH 0, an NDP, an LDPC SIG with no data symbol) is the end of its SIG field, which
-       comes before the SIG has been decoded. Such a PPDU is back in listen one cycle after its
-       SIG report, past the 64 cycles of the interface specification, and ``cca_busy`` falls
-       with it. A top-level probe gave its ``rx_end`` 144 cycles after the last sample at 2 MHz
-       and 497 at 8 MHz. The receiver cannot know the end any sooner.
    * - Drain limit and a PPDU overtaken in DRAIN
      - The controller ends a PPDU whose back end stays 4,096 cycles in DRAIN without an LDPC
        codeword report (``doc/ctl.rst``). A PPDU whose drain is overtaken by the next PPDU
