@@ -3701,6 +3701,10 @@ the rate tables by the three-bit width). They are now read with constant indices
 field, and the second run passed. The other 54 blocks were not laid out again and stay stale, as
 the section above says.
 
+``make gate-sim`` on the netlists of this synthesis passed all four tests from unknown state:
+``ldpc_w4_repeat`` with 1,064 checks, ``mcs0_clean`` 1,001, ``sta_ldpc_w4_repeat`` 1,048 and
+``sta_mcs0_clean`` 985, none failed.
+
 .. list-table:: Blocks laid out after the receiver fixes (``make pnr-<block>``, ``make pnr-summary``)
    :header-rows: 1
 
