@@ -102,9 +102,10 @@ written with a result variable and one final ``return`` is counted correctly.
 Results
 -------
 
-The figures below were measured by the coverage step of ``.ci/run`` at commit ``dd1f728``, with
-the clock-gated bank lines, the handoff checker and the LDPC cover module, on 8 jobs. The step
-took 536 s of wall time and 3,800 s of CPU time, and 180 benches and tests passed.
+The figures below were measured by the coverage step of ``.ci/run`` at commit ``b34353f``, whose
+RTL is the final one, on 8 jobs from a fresh clone. The step took 918 s of wall time and 6,480 s
+of CPU time. Every bench and test of the run passed except ``top/tone_w2``, which fails as
+``doc/known_issues.rst`` lists and leaves no database.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -113,58 +114,57 @@ took 536 s of wall time and 3,800 s of CPU time, and 180 benches and tests passe
      - Lines
      - Branches
    * - agc
-     - 165/199 (82.9 %)
-     - 97/100 (97.0 %)
+     - 243/243 (100 %)
+     - 118/118 (100 %)
    * - chest
-     - 292/296 (98.6 %)
-     - 176/182 (96.7 %)
+     - 370/375 (98.7 %)
+     - 210/216 (97.2 %)
    * - common
      - 100/102 (98.0 %)
      - 74/76 (97.4 %)
    * - ctl
-     - 349/356 (98.0 %)
-     - 167/172 (97.1 %)
+     - 390/397 (98.2 %)
+     - 198/202 (98.0 %)
    * - demap
-     - 87/87 (100 %)
-     - 30/30 (100 %)
+     - 108/108 (100 %)
+     - 50/50 (100 %)
    * - det
-     - 192/193 (99.5 %)
-     - 138/142 (97.2 %)
+     - 217/218 (99.5 %)
+     - 144/148 (97.3 %)
    * - dint
      - 121/133 (91.0 %)
-     - 94/96 (97.9 %)
+     - 95/96 (99.0 %)
    * - eq
-     - 450/473 (95.1 %)
-     - 309/326 (94.8 %)
+     - 507/532 (95.3 %)
+     - 346/364 (95.1 %)
    * - fft
      - 67/67 (100 %)
      - 59/64 (92.2 %)
    * - ldpc
-     - 601/612 (98.2 %)
+     - 598/609 (98.2 %)
      - 199/202 (98.5 %)
    * - mpdu
-     - 172/174 (98.9 %)
-     - 89/92 (96.7 %)
+     - 188/190 (98.9 %)
+     - 99/102 (97.1 %)
    * - ring
      - 24/24 (100 %)
      - 20/20 (100 %)
    * - sig
-     - 158/158 (100 %)
-     - 125/126 (99.2 %)
+     - 174/174 (100 %)
+     - 133/134 (99.3 %)
    * - sync
-     - 231/231 (100 %)
-     - 144/146 (98.6 %)
+     - 253/253 (100 %)
+     - 156/158 (98.7 %)
    * - vit
-     - 213/213 (100 %)
-     - 108/108 (100 %)
+     - 218/218 (100 %)
+     - 116/116 (100 %)
    * - Total
-     - 3222/3318 (97.1 %)
-     - 1829/1882 (97.2 %)
+     - 3578/3643 (98.2 %)
+     - 2017/2066 (97.6 %)
 
-``verilator_coverage`` counted 1,257 of 1,334 line points (94.2 %) and the same 1,829 of 1,882
-branch points. Both totals meet the 90 % target. Of the 96 lines and 53 branches never
-reached, 67 lines and 20 branches open on a ``return``, which this Verilator never counts as
-reached.
+``verilator_coverage`` counted 1,411 of 1,470 line points (96.0 %) and the same 2,017 of 2,066
+branch points. Both totals meet the 90 % target. Of the missed lines and branches, 53 lines and
+18 branches open on a ``return``, which this Verilator never counts as reached.
 
 .. list-table:: Cover points, ``make coverage``
    :header-rows: 1

@@ -97,13 +97,9 @@ Missed targets and checks not run
        ``rx_end``. The model's receiver counts the SIGs of ``unsupported_sig`` as one stream of the
        configured width, so the case generator computes their ends by the rule of
        ``doc/sig.rst`` on its own.
-   * - Coverage of the gain loop
-     - ``kd_agc`` reached 82.9 % of its lines in the last ``make coverage``
-       run, below the 90 % that the whole RTL is held to. With the new unit
-       cases ``unit/agc`` alone reaches every line and branch
-       (``doc/coverage.rst``, Holes of the gain loop), but ``make coverage``
-       has not been run again. Toggle, expression and state-machine coverage
-       are not collected.
+   * - Coverage kinds
+     - Line, branch and cover-point coverage are collected (``doc/coverage.rst``). Toggle,
+       expression and state-machine coverage are not.
    * - Tools of the CI machine
      - ``.ci/run`` installs its Debian and Python packages. The simulators, the
        proof tools, slang and the vendor tools come with the machine image and
@@ -610,19 +606,16 @@ Weaknesses found by reasoning or by probes
        takes the core's banks but not its decoder.
    * - CPU time of CI
      - ``.ci/run`` misses its aim of about 30 minutes and 120 CPU-minutes on 8 cores. On commit
-       ``620af4f`` (the final RTL) on this 8-core machine, with nothing else running for most of
-       it, the steps up to ``targets`` took 2,228 s of wall time and 9,030 s of CPU time, and the
-       coverage step took 855 s of wall time on ``9795c8b``, which only moved three coverage
-       exclusions and taught the coverage script to skip the tests that only ``make test`` runs.
-       The run as a whole is therefore about 52 minutes and roughly 240 CPU-minutes, against 15
-       minutes and 78 CPU-minutes at ``1dd127e``. The largest steps were ``mutants`` (1,287 s,
-       5,901 CPU-s) and ``selftest`` (406 s, 1,393 CPU-s). Ten mutant rows run ``unit/eq``, which
-       took about 405 CPU-s a run after its 684-symbol 1 MHz case (``w1_long``) was added, and the
-       unmutated run of every mutant bench took 1,127 CPU-s. On 2 cores the run would take about
-       two hours, so a later landing on such a machine can miss CI's 120-minute limit. Shortening
-       ``w1_long`` for the mutant runs (the 684-symbol PPDU is also played by ``top/w1_long_mcs10``)
-       and moving the self-check list to a subset in CI were not done. A run on 2 cores was not
-       measured.
+       ``b34353f`` (the final RTL), from a fresh clone with an empty home folder on this 8-core
+       machine with little else running, it passed in 3,534 s (58.9 minutes) of wall time and
+       16,811 s (280 minutes) of CPU time, against 15 minutes and 78 CPU-minutes at ``1dd127e``.
+       The largest steps were ``mutants`` (1,675 s, 7,397 CPU-s), ``coverage`` (918 s, 6,480
+       CPU-s) and ``selftest`` (411 s, 1,376 CPU-s). Ten mutant rows run ``unit/eq``, about 525
+       CPU-s each, because of its 684-symbol 1 MHz case (``w1_long``), and the unmutated run of
+       every mutant bench took 1,431 CPU-s. On 2 cores the run would take well over two hours,
+       past CI's 120-minute limit. Shortening ``w1_long`` for the mutant runs (the 684-symbol PPDU
+       is also played by ``top/w1_long_mcs10``) and moving the self-check list to a subset in CI
+       were not done. A run on 2 cores was not measured.
    * - Drain limit and a PPDU overtaken in DRAIN
      - The controller ends a PPDU whose back end stays 4,096 cycles in DRAIN without an LDPC
        codeword report (``doc/ctl.rst``). A PPDU whose drain is overtaken by the next PPDU
