@@ -189,7 +189,7 @@ decision (SIG report, carrier loss) wins over ``sig_event``, which wins over ``m
      - carrier lost, ERR_STATUS bit 1
      - unchanged
      - back to IDLE
-   * - 4,096 cycles in DRAIN without a codeword report
+   * - ``DRAIN_LIMIT`` cycles in DRAIN without a codeword report
      - carrier lost, ERR_STATUS bit 1
      - unchanged
      - flushed
@@ -365,7 +365,7 @@ repeated equalizer reads while the equalizer keeps its data, table writes refuse
 event after the computed end, a detection while the previous PPDU drains, a SIG that never
 comes, the return to LISTEN within 64 cycles after every kind of end, a width check with the
 SIG window open (the window and the decode enables drop in the first LISTEN cycle), a drain
-whose MPDU unit never finishes (cut after 4,096 cycles while the next PPDU waits for its
+whose MPDU unit never finishes (cut at ``DRAIN_LIMIT`` while the next PPDU waits for its
 ``rx_start``), a long LDPC drain kept alive by codeword reports, the sig unit enabled in
 the cycle of its PPDU's timing offset and not for an offset with another tag, ``RX_EN`` cleared in
 mid-PPDU, the ID filter with two pairs, a reset in mid-PPDU followed by a transfer that
