@@ -329,7 +329,11 @@ Weaknesses found by reasoning or by probes
        (reasoned). With ``DET_CFG`` rise margins of 2 dB or less a tone on the air can
        then be reported. The detector skips the blocks of the start's first eight windows
        only, so the start's last step, and decay steps of up to 3 dB in listen, read as
-       rises too. ``unit/agc`` and ``unit/det`` check these at 2 MHz only.
+       rises too. A 3 dB step meets the reset margin of 3 dB: in a top-level run at 2 MHz
+       with noise of 12 dB, a tone of 12 dB on pilot tone +7 and eight PPDUs, a decay step on
+       a dip of the noise 200 us after a PPDU was reported as a detection about 13 blocks
+       later, which ended unsupported (one in the run, against six before the return after a
+       PPDU and the start skip). ``unit/agc`` and ``unit/det`` check these at 2 MHz only.
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound
