@@ -2,6 +2,7 @@
 # Test case generator
 
 import argparse
+import filecmp
 import os
 import sys
 from dataclasses import dataclass, field
@@ -114,6 +115,14 @@ class Recorded:
     history: int
     chains: int = 1
     from_start: bool = False
+
+
+def assert_regenerated(name, scratch, directory):
+    """Fail unless the three files of a case written to scratch equal the committed ones."""
+    for suffix in (".smp", ".cfg", ".exp"):
+        file = name + suffix
+        assert filecmp.cmp(os.path.join(scratch, file), os.path.join(directory, file),
+                           shallow=False), f"{file} differs from a fresh generation"
 
 
 def plain(frame, index=0):

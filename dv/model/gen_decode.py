@@ -345,10 +345,7 @@ def check_all(selected, directory):
         for case in selected:
             table = load_with_order(case.pilot_order)
             write_case(case, table, scratch)
-            for suffix in (".smp", ".cfg", ".exp"):
-                name = case.name + suffix
-                assert filecmp.cmp(os.path.join(scratch, name), os.path.join(directory, name),
-                                   shallow=False), f"{name} differs from a fresh generation"
+            gen_cases.assert_regenerated(case.name, scratch, directory)
             check_case(case, table, directory)
             print(f"checked {case.name}")
 

@@ -2,7 +2,6 @@
 # Listen case generator
 
 import argparse
-import filecmp
 import os
 import sys
 import tempfile
@@ -427,10 +426,7 @@ def check_all(selected, table, directory):
     with tempfile.TemporaryDirectory() as scratch:
         for case in selected:
             write_case(case, table, scratch)
-            for suffix in (".smp", ".cfg", ".exp"):
-                name = case.name + suffix
-                assert filecmp.cmp(os.path.join(scratch, name), os.path.join(directory, name),
-                                   shallow=False), f"{name} differs from a fresh generation"
+            gen_cases.assert_regenerated(case.name, scratch, directory)
             check_case(case, table, directory)
             print(f"checked {case.name}")
 
