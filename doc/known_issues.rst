@@ -377,7 +377,7 @@ Weaknesses found by reasoning or by probes
        (calculated, not simulated in RTL). Clearing and setting
        ``CTRL.RX_EN`` does not restart it, so noise that rose near the target
        while the receiver was off is lowered again only by the back-off of
-       1 dB per millisecond.
+       1 dB per millisecond (reasoned, not simulated).
    * - Detector
      - An STF that starts less than 4 blocks (4 L samples, 8 L at 1 MHz)
        after an enable or a reset can be missed or reported about one period
@@ -434,26 +434,14 @@ Weaknesses found by reasoning or by probes
        saturates at the Q3.12 limit of 8 counts less in the sum than in the
        model (reasoned, not simulated).
    * - First PPDU after reset at low SNR
-     - The gain loop starts at the index 64 and lowers noise that lies between 16 dB below
-       its target and 2.5 dB above it only by the listen back-off of 1 dB per 255 windows,
-       about 1 dB per millisecond (``doc/agc.rst``). Noise within a few dB of the target
-       at the reset index therefore stays there for several milliseconds after reset or
-       after ``CTRL.AGC_EN`` is set, against the rule of ``doc/agc.rst`` that noise sits
-       13 to 23 dB below the target in listen. The first STF window of a PPDU is then
-       attacked down to the level of the noise before it, and the detector sees too
-       little power rise to report it. In the two-chain 2 MHz MCS 0 runs of ``make
-       sensitivity`` (noise 50.2 dB at the antenna, 0.8 dB below the target at the
-       reset index) the access-point build never detected PPDU 0, whose STF starts 940
-       samples after the first sample, and ``top/reset_sens_mcs0_ppdu0`` fails on it
-       (Failing tests above). The station's own PPDU 0 was detected with 1.25 dB of
-       rise to spare. Software can avoid it by starting the receiver at a manual gain
-       low enough for the noise (``AGC_CFG`` index 24, ``CTRL`` with ``RX_EN`` alone)
-       and setting ``AGC_EN`` after that, so that the loop climbs to the listen band
-       within about 100 samples, which received the same PPDU in one run. The
-       specification sets no bound on the antenna noise that the gain loop must
-       bring down from reset. A start rule in the gain loop that lowers such noise at
-       once was written and run against the gain-loop and detector tests, but is not
-       part of this RTL.
+     - The start rule of ``doc/agc.rst`` (Start) brings the noise into the listen band within
+       12 windows after reset and whenever ``CTRL.AGC_EN`` rises, and ``top/reset_sens_mcs0_ppdu0``
+       (noise 0.8 dB below the target at the reset index, STF 940 samples after the first
+       sample) passes. An STF that arrives before the start's bound is pulled down with the
+       noise and can be missed (Gain loop start above). Switching the receiver off and on
+       again does not run the start, so noise that changed by more than the listen rules
+       follow while the receiver was off is brought down only by the listen back-off of
+       1 dB per millisecond (reasoned, not simulated).
    * - CORDIC flush
      - The detector's angle CORDIC, the synchronizer's CFO CORDIC and the
        estimator's timing-offset CORDIC take no flush, because their next

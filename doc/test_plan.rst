@@ -109,7 +109,7 @@ Reception
    * - Detection with the gain loop from reset of the first PPDU of the two-chain 2 MHz
        MCS 0 BCC run of ``make sensitivity``, whose noise lies 1 dB below the gain target at
        the reset index
-     - ``reset_sens_mcs0_ppdu0`` (fails, ``doc/known_issues.rst``)
+     - ``reset_sens_mcs0_ppdu0``
    * - The first STF after the gain loop starts, at the start bound of ``doc/agc.rst`` (100 us,
        counted from the first sample after ``CTRL.RX_EN`` is set with ``CTRL.AGC_EN`` after reset,
        or after ``CTRL.AGC_EN`` is set), one MCS 0 PPDU at 10 dB SNR over noise of 0, 25,
