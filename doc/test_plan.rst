@@ -444,7 +444,7 @@ Every test that plays an LDPC case reads ``LDPC_CODEWORDS``, ``LDPC_FAILED`` and
    * - ``CTRL.RX_EN`` cleared 200 cycles after ``rxv_sig_valid`` and in the decode tail: the PPDU
        ends good with every MPDU, ``STATUS`` is idle 64 cycles after its ``rx_end``, and a play
        with the receiver off is not detected
-     - ``ldpc_rx_en_meet`` (fails, ``doc/known_issues.rst``)
+     - ``ldpc_rx_en_meet``
    * - Reset around the decoder's start on the first codeword, 56 and 64 cycles before the first
        beat of a reference play, and while the last codeword is delivered (beat 290 of 300),
        each with a read of ``BUILD`` in the first cycle after reset and a clean play after it
