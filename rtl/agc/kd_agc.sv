@@ -89,7 +89,9 @@ module kd_agc
         .symbol_valid(symbol_valid[chain]),
         .symbol_power(symbol_power[chain]),
         .detect_valid(detect_valid[chain]),
-        .detect_power(detect_power[chain])
+        .detect_power(detect_power[chain]),
+        .sample_gain_low(status.sample_gain_low[chain]),
+        .sample_gain_high(status.sample_gain_high[chain])
     );
 
     // Keep the latest window of each chain

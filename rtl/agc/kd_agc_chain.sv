@@ -26,7 +26,9 @@ module kd_agc_chain
     output logic                     symbol_valid,
     output logic signed [ QDB_W-1:0] symbol_power,
     output logic                     detect_valid,
-    output logic signed [ QDB_W-1:0] detect_power
+    output logic signed [ QDB_W-1:0] detect_power,
+    output logic        [GAIN_W-1:0] sample_gain_low,
+    output logic        [GAIN_W-1:0] sample_gain_high
 );
 
   // Loop constants
@@ -57,6 +59,7 @@ module kd_agc_chain
   localparam int unsigned DB_W = 10;
   localparam int unsigned STEP_W = QDB_W;
   localparam int unsigned MEAN_W = STEP_W + START_MEAN_LOG2;
+  localparam int unsigned SPAN_W = 5;
 
   localparam logic signed [ADC_W-1:0] CODE_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] CODE_MIN = {1'b1, {(ADC_W - 1) {1'b0}}};
@@ -129,6 +132,14 @@ module kd_agc_chain
   logic                        judge;
   logic                        restored;
   logic                        steer_due;
+
+  logic                        gain_change;
+  logic                        span_active;
+  logic        [   SPAN_W-1:0] span_count;
+  logic        [   GAIN_W-1:0] span_low;
+  logic        [   GAIN_W-1:0] span_high;
+  logic        [   GAIN_W-1:0] span_from_low;
+  logic        [   GAIN_W-1:0] span_from_high;
 
   // Select the window per width
   always_comb begin
@@ -533,6 +544,33 @@ module kd_agc_chain
       end
     end
   end
+
+  // Report the index range of each sample. A new index reaches the ADC within the L/4 samples
+  // that the loop skips after a change, so those samples may carry the old or the new index, or
+  // any index of the changes made meanwhile. The range runs on the free clock, because the
+  // detector reads samples while this unit is disabled. The samples after reset may carry any
+  // index.
+  assign gain_change = enable && (next_gain != gain);
+  assign span_active = span_count != '0;
+  assign span_from_low = span_active ? span_low : gain;
+  assign span_from_high = span_active ? span_high : gain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_count <= SPAN_W'(SETTLE_RESET);
+      span_low   <= '0;
+      span_high  <= '1;
+    end else if (gain_change) begin
+      span_count <= SPAN_W'(settle_samples);
+      span_low   <= (next_gain < span_from_low) ? next_gain : span_from_low;
+      span_high  <= (next_gain > span_from_high) ? next_gain : span_from_high;
+    end else if (sample_valid && span_active) begin
+      span_count <= span_count - 1'b1;
+    end
+  end
+
+  assign sample_gain_low  = span_from_low;
+  assign sample_gain_high = span_from_high;
 
   // Report antenna-referred power
   always_ff @(posedge clk) begin

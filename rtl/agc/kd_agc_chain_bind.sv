@@ -1,4 +1,4 @@
-// Gain loop back-off checker binding
+// Gain loop checker binding of one chain
 
 bind kd_agc_chain kd_agc_chain_check u_kd_agc_chain_check (
     .clk(clk),
@@ -12,5 +12,7 @@ bind kd_agc_chain kd_agc_chain_check u_kd_agc_chain_check (
     .acquiring(acquire_count != '0),
     .starting(start_active),
     .gain(gain),
-    .next_gain(next_gain)
+    .next_gain(next_gain),
+    .sample_gain_low(sample_gain_low),
+    .sample_gain_high(sample_gain_high)
 );

@@ -1,4 +1,4 @@
-// Gain loop back-off assertions
+// Gain loop assertions of one chain
 
 module kd_agc_chain_check
   import kd_pkg::*;
@@ -14,7 +14,9 @@ module kd_agc_chain_check
     input logic              acquiring,
     input logic              starting,
     input logic [GAIN_W-1:0] gain,
-    input logic [GAIN_W-1:0] next_gain
+    input logic [GAIN_W-1:0] next_gain,
+    input logic [GAIN_W-1:0] sample_gain_low,
+    input logic [GAIN_W-1:0] sample_gain_high
 );
 
   localparam int unsigned COUNT_W = 9;
@@ -22,6 +24,7 @@ module kd_agc_chain_check
 
   logic [COUNT_W-1:0] steady_windows;
   logic               backoff_taken;
+  logic [ GAIN_W-1:0] gain_before;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -58,5 +61,17 @@ module kd_agc_chain_check
   // Keep a back-off out of acquisition
   a_backoff_listen :
   assert property (backoff_taken |=> !acquiring);
+
+  // Report a sample index range that holds the index in use, and the old one after a change
+  a_sample_gain_current :
+  assert property ((sample_gain_low <= gain) && (gain <= sample_gain_high));
+
+  always_ff @(posedge clk) begin
+    gain_before <= gain;
+  end
+
+  a_sample_gain_change :
+  assert property (enable && (next_gain != gain) |=> (sample_gain_low <= gain_before)
+      && (gain_before <= sample_gain_high));
 
 endmodule

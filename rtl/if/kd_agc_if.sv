@@ -19,6 +19,10 @@ interface kd_agc_if #(
   logic                      symbol_power_valid;
   logic        [POWER_W-1:0] symbol_power_db;
 
+  // Lowest and highest index that can apply to the sample on the sample bus in this cycle
+  logic        [ GAIN_W-1:0] sample_gain_low[CHAINS];
+  logic        [ GAIN_W-1:0] sample_gain_high[CHAINS];
+
   modport agc(
       input freeze,
       input data_phase,
@@ -29,7 +33,9 @@ interface kd_agc_if #(
       output saturation_count,
       output noise_floor_db,
       output symbol_power_valid,
-      output symbol_power_db
+      output symbol_power_db,
+      output sample_gain_low,
+      output sample_gain_high
   );
   modport ctl(
       output freeze,
@@ -42,5 +48,9 @@ interface kd_agc_if #(
       input noise_floor_db,
       input symbol_power_valid,
       input symbol_power_db
+  );
+  modport det(
+      input sample_gain_low,
+      input sample_gain_high
   );
 endinterface

@@ -26,7 +26,9 @@ module kd_agc_sta_pnr
     output logic [15:0]              status_saturation_count[CHAINS],
     output logic [POWER_W-1:0]       status_noise_floor_db,
     output logic                     status_symbol_power_valid,
-    output logic [POWER_W-1:0]       status_symbol_power_db
+    output logic [POWER_W-1:0]       status_symbol_power_db,
+    output logic [ GAIN_W-1:0]       status_sample_gain_low[CHAINS],
+    output logic [ GAIN_W-1:0]       status_sample_gain_high[CHAINS]
 );
 
   kd_unit_if unit ();
@@ -54,6 +56,8 @@ module kd_agc_sta_pnr
   assign status_noise_floor_db = status.noise_floor_db;
   assign status_symbol_power_valid = status.symbol_power_valid;
   assign status_symbol_power_db = status.symbol_power_db;
+  assign status_sample_gain_low = status.sample_gain_low;
+  assign status_sample_gain_high = status.sample_gain_high;
 
   kd_agc #(
       .CHAINS(CHAINS)

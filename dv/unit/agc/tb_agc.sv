@@ -67,6 +67,28 @@ module tb_agc;
     end
   end
 
+  // Check that the index range reported with each sample holds the index that the RF model
+  // applied to it
+  logic [GAIN_W-1:0] applied_gain[CHAINS];
+  int gain_range_samples = 0;
+  int gain_range_misses = 0;
+  always @(posedge clk) begin
+    if (rst_n && samples.valid) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        gain_range_samples++;
+        if (applied_gain[chain] < status.sample_gain_low[chain]
+            || applied_gain[chain] > status.sample_gain_high[chain]) begin
+          if (gain_range_misses < 5) begin
+            $display("tb_agc:   sample %0d chain %0d at index %0d, reported range %0d to %0d",
+                     sample_index, chain, applied_gain[chain], status.sample_gain_low[chain],
+                     status.sample_gain_high[chain]);
+          end
+          gain_range_misses++;
+        end
+      end
+    end
+  end
+
   // Time the release of energy detect
   int   signal_off_cycle = 0;
   int   busy_fall_cycle = -1;
@@ -199,6 +221,7 @@ module tb_agc;
           im += $pow(10.0, signal_db[chain] / 20.0) * tone_im;
         end
         scale = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        applied_gain[chain] = gain_delay[chain][RF_DELAY-1];
         if (spike_next) re += 4096.0 / scale;
         code_re = clip12(re * scale);
         code_im = clip12(im * scale);
@@ -1186,6 +1209,7 @@ module tb_agc;
       for (int chain = 0; chain < CHAINS; chain++) begin
         real scale;
         scale = $pow(10.0, (real'(gain_delay[chain][RF_DELAY-1]) - 64.0) / 20.0);
+        applied_gain[chain] = gain_delay[chain][RF_DELAY-1];
         samples.re[chain] <= ADC_W'(clip12(re * scale));
         samples.im[chain] <= ADC_W'(clip12(im * scale));
         if (chain == 0) begin
@@ -1343,6 +1367,14 @@ module tb_agc;
         check(status.saturation_count[0] == 0, "saturation count cleared by reset");
       end
     join
+
+    begin_case("sample_gain_range");
+    check(gain_range_samples > 0 && gain_range_misses == 0, $sformatf(
+          "%0d chain samples, %0d outside the reported index range",
+          gain_range_samples,
+          gain_range_misses
+          ));
+    end_case();
 
     $display("tb_agc: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_agc: failures");
