@@ -16,6 +16,7 @@ module kd_det
     input kd_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
     kd_sample_if.dst samples,
+    kd_agc_if.det agc,
     kd_ring_rd_if.reader ring,
     kd_det_if.det report
 );
@@ -33,6 +34,7 @@ module kd_det
   localparam int unsigned POWER_SUM_W = 2 * ADC_W + 1 + CHAIN_BITS + $clog2(9 * MAX_LAG);
   localparam int unsigned EARLY_W = 2 * ADC_W + 1 + CHAIN_BITS + $clog2(MAX_LAG) + 2;
   localparam int unsigned FETCHED_W = $clog2(13 * MAX_LAG / 4 + 1);
+  localparam int unsigned GAIN_STEP_W = 8;
   localparam int unsigned HISTORY_BLOCKS = 13;
   localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
   // One word with all four taps takes ten cycles, one more when a ring write takes the grant
@@ -140,7 +142,10 @@ module kd_det
   logic                             lane_block_start;
   logic                             lane_block_end;
 
-  // Sums
+  // Sums. Only bits 4 to 11 of the product index are used, to find its block.
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [      INDEX_W-1:0] product_index;
+  // verilator lint_on UNUSEDSIGNAL
   logic                             sum_valid;
   logic         [      INDEX_W-1:0] sum_index;
   logic                             sum_complete;
@@ -149,6 +154,7 @@ module kd_det
   logic         [  POWER_SUM_W-1:0] power;
   logic         [      EARLY_W-1:0] early_power;
   logic                             early_valid;
+  logic signed  [  GAIN_STEP_W-1:0] gain_step;
   logic                             qualify_complete;
   logic                             peak_busy;
   logic                             peak_detect;
@@ -432,6 +438,7 @@ module kd_det
       .lane_block_start(lane_block_start),
       .lane_block_end(lane_block_end),
       .lane_sample(lane_sample),
+      .product_index(product_index),
       .sum_valid(sum_valid),
       .sum_index(sum_index),
       .sum_complete(sum_complete),
@@ -442,6 +449,22 @@ module kd_det
       .early_valid(early_valid)
   );
 
+  // Take the gain step between the early blocks and the window of each summed sample
+  kd_det_gain #(
+      .CHAINS(CHAINS),
+      .STEP_W(GAIN_STEP_W)
+  ) u_gain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_log2(block_log2),
+      .sample_valid(samples.valid),
+      .sample_index_bits(samples.index[11:4]),
+      .sample_gain_low(agc.sample_gain_low),
+      .sample_gain_high(agc.sample_gain_high),
+      .query_index_bits(product_index[11:4]),
+      .gain_step(gain_step)
+  );
+
   // Qualify only against a complete power history
   assign qualify_complete = sum_complete && early_valid;
 
@@ -449,7 +472,8 @@ module kd_det
   kd_det_peak #(
       .CORR_W(CORR_W),
       .POWER_SUM_W(POWER_SUM_W),
-      .EARLY_W(EARLY_W)
+      .EARLY_W(EARLY_W),
+      .GAIN_STEP_W(GAIN_STEP_W)
   ) u_peak (
       .clk(clk),
       .rst_n(rst_n),
@@ -467,6 +491,7 @@ module kd_det
       .corr_im(corr_im),
       .power(power),
       .early_power(early_power),
+      .gain_step(gain_step),
       .detect(peak_detect),
       .stf_end(report.stf_end),
       .coarse_cfo(report.coarse_cfo),

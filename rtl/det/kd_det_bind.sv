@@ -15,6 +15,7 @@ bind kd_det kd_det_check #(
     .early_valid(early_valid),
     .sums_known(!$isunknown({corr_re, corr_im, power})),
     .early_known(!$isunknown(early_power)),
+    .gain_step_known(!$isunknown(gain_step)),
     .request(ring.request),
     .word_address(ring.word_address),
     .grant(ring.grant),

@@ -6,6 +6,7 @@ module kd_det_peak
     parameter int unsigned CORR_W = 37,
     parameter int unsigned POWER_SUM_W = 35,
     parameter int unsigned EARLY_W = 33,
+    parameter int unsigned GAIN_STEP_W = 8,
     localparam int unsigned LAG_LOG2_W = 3
 ) (
     input  logic                          clk,
@@ -24,6 +25,7 @@ module kd_det_peak
     input  logic signed [     CORR_W-1:0] corr_im,
     input  logic        [POWER_SUM_W-1:0] power,
     input  logic        [    EARLY_W-1:0] early_power,
+    input  logic signed [GAIN_STEP_W-1:0] gain_step,
     output logic                          detect,
     output logic        [    INDEX_W-1:0] stf_end,
     output logic signed [      CFO_W-1:0] coarse_cfo,
@@ -40,7 +42,7 @@ module kd_det_peak
   localparam int unsigned MAG_W = CORR_W;
   localparam int unsigned SCALED_W = MAG_W + 8;
   localparam int unsigned DB_W = 10;
-  localparam int unsigned RISE_W = DB_W + 2;
+  localparam int unsigned RISE_W = DB_W + 3;
   localparam int unsigned CORDIC_W = 16;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned SHIFT_W = $clog2(MAG_W);
@@ -66,7 +68,7 @@ module kd_det_peak
   logic        [   SCALED_W-1:0] threshold_power;
   logic        [       DB_W-1:0] power_qdb;
   logic        [       DB_W-1:0] early_qdb;
-  logic        [     RISE_W-1:0] rise_needed;
+  logic signed [     RISE_W-1:0] rise_needed;
   logic                          correlated;
   logic                          risen;
 
@@ -143,10 +145,12 @@ module kd_det_peak
       .quarter_db(early_qdb)
   );
 
+  // Refer both powers to the antenna. The gain step is the highest index of the window less the
+  // lowest of the early blocks, so a step that no sample can have seen never counts as a rise.
   assign rise_needed = RISE_W'(early_qdb) + RISE_W'({rise_db, 2'b00})
-      + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB);
+      + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB) + (RISE_W'(gain_step) <<< 2);
   assign correlated = sum_complete && (scaled_magnitude >= threshold_power);
-  assign risen = RISE_W'(power_qdb) >= rise_needed;
+  assign risen = $signed(RISE_W'(power_qdb)) >= rise_needed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -21,6 +21,7 @@ module kd_det_sums
     input  logic                          lane_block_start,
     input  logic                          lane_block_end,
     input  logic        [   SAMPLE_W-1:0] lane_sample     [TAPS][CHAINS],
+    output logic        [    INDEX_W-1:0] product_index,
     output logic                          sum_valid,
     output logic        [    INDEX_W-1:0] sum_index,
     output logic                          sum_complete,
@@ -50,7 +51,6 @@ module kd_det_sums
   logic        [ ENERGY_W-1:0] drop_energy;
 
   logic                        product_valid;
-  logic        [  INDEX_W-1:0] product_index;
   logic                        product_add;
   logic                        product_subtract;
   logic                        product_block_start;

@@ -183,6 +183,7 @@ module kd_rx_core
       .unit(det_unit),
       .cfg(cfg),
       .samples(samples),
+      .agc(agc_status),
       .ring(det_read),
       .report(detection)
   );

@@ -20,6 +20,8 @@ module kd_det_sta_pnr
     input  logic signed [ADC_W-1:0]     samples_re[CHAINS],
     input  logic signed [ADC_W-1:0]     samples_im[CHAINS],
     input  logic [INDEX_W-1:0]          samples_index,
+    input  logic [ GAIN_W-1:0]          agc_sample_gain_low[CHAINS],
+    input  logic [ GAIN_W-1:0]          agc_sample_gain_high[CHAINS],
     output logic                        ring_request,
     output logic [RING_WORD_ADDR_W-1:0] ring_word_address,
     input  logic                        ring_grant,
@@ -34,6 +36,7 @@ module kd_det_sta_pnr
 
   kd_unit_if unit ();
   kd_sample_if #(.CHAINS(CHAINS)) samples ();
+  kd_agc_if #(.CHAINS(CHAINS)) agc ();
   kd_ring_rd_if #(
       .CHAINS(CHAINS),
       .WORD_ADDR_W(RING_WORD_ADDR_W)
@@ -50,6 +53,9 @@ module kd_det_sta_pnr
   assign samples.re = samples_re;
   assign samples.im = samples_im;
   assign samples.index = samples_index;
+
+  assign agc.sample_gain_low = agc_sample_gain_low;
+  assign agc.sample_gain_high = agc_sample_gain_high;
 
   assign ring_request = ring.request;
   assign ring_word_address = ring.word_address;
@@ -73,6 +79,7 @@ module kd_det_sta_pnr
       .unit(unit),
       .cfg(cfg),
       .samples(samples),
+      .agc(agc),
       .ring(ring),
       .report(report)
   );

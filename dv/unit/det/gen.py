@@ -13,6 +13,14 @@ LAGS = {0: 16, 1: 32, 2: 64, 4: 8}
 FFT_SIZES = {0: 64, 1: 128, 2: 256, 4: 32}
 USED_TONES = {0: 26, 1: 52, 2: 104, 4: 13}
 STF_PERIODS = {0: 10, 1: 10, 2: 10, 4: 20}
+WIDTH_NAMES = {0: "2mhz", 1: "4mhz", 2: "8mhz", 4: "1mhz"}
+# Blocks of the detector's power history: one period, two at 1 MHz
+BLOCKS = {0: 16, 1: 32, 2: 64, 4: 16}
+CYCLES_PER_SAMPLE = {0: 16, 1: 8, 2: 4, 4: 32}
+# The RF front end applies a new gain index 32 cycles after it is set
+RF_DELAY_CYCLES = 32
+# A pilot tone of each width, in cycles per sample
+PILOT_TONES = {0: 7 / 64, 1: 11 / 128, 2: 11 / 256, 4: 7 / 32}
 
 # Short training tones of the 20 MHz legacy preamble, subcarriers -26..26
 LEGACY_STF = np.zeros(53, dtype=complex)
@@ -87,7 +95,8 @@ def quantize(samples):
     return re, im
 
 
-def write_case(path, bw, chains, samples, expect, rise_db=3):
+def write_case(path, bw, chains, samples, expect, rise_db=3, gains=None):
+    """Write a case; gains, when given, holds the lowest and highest index of every sample."""
     re, im = quantize(samples)
     with open(path, "w") as handle:
         handle.write(
@@ -96,10 +105,13 @@ def write_case(path, bw, chains, samples, expect, rise_db=3):
             f"{expect.get('reset_at', -1)} {expect.get('flush_at', -1)} "
             f"{expect.get('second_stf_end', -1)} {expect.get('off_at', -1)} "
             f"{expect.get('on_at', -1)} {expect.get('angle_restart', 0)} "
-            f"{expect.get('antiperiodic', 0)}\n"
+            f"{expect.get('antiperiodic', 0)} {0 if gains is None else 1}\n"
         )
         for n in range(samples.shape[1]):
-            handle.write(" ".join(f"{re[c, n]} {im[c, n]}" for c in range(chains)) + "\n")
+            line = " ".join(f"{re[c, n]} {im[c, n]}" for c in range(chains))
+            if gains is not None:
+                line += " " + " ".join(f"{gains[c, n, 0]} {gains[c, n, 1]}" for c in range(chains))
+            handle.write(line + "\n")
 
 
 def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead, antiperiodic=False,
@@ -143,6 +155,172 @@ def burst_case(rng, bw, chains, cfo_hz, snr_db, level_dbfs, dstf, lead, antiperi
         # Come back to listen two symbols after the STF, ahead of the D-STF
         expect["enable_at"] = lead + 20 * lag
     return samples, expect
+
+
+def gain_schedule(n, chains, base, changes):
+    """Index set by the gain loop for every sample; changes holds (sample, chain or None, step)."""
+    index = np.full((chains, n), base, dtype=int)
+    for sample, chain, step in changes:
+        for c in range(chains) if chain is None else [chain]:
+            index[c, sample:] += step
+    return index
+
+
+def through_front_end(antenna, index, bw):
+    """ADC samples of the antenna signal, and the index range of each sample as the loop reports it.
+
+    The ADC sees a new index RF_DELAY_CYCLES after it is set. The loop reports the old and the new
+    index as the range of the L/4 samples that follow a change, then the new one alone.
+    """
+    delay = max(1, RF_DELAY_CYCLES // CYCLES_PER_SAMPLE[bw])
+    settle = LAGS[bw] // 4
+    applied = np.concatenate([np.repeat(index[:, :1], delay, axis=1), index[:, :-delay]], axis=1)
+    samples = antenna * 10 ** ((applied - 64) / 20)
+    padded = np.concatenate([np.repeat(index[:, :1], settle, axis=1), index], axis=1)
+    windows = np.lib.stride_tricks.sliding_window_view(padded, settle + 1, axis=1)
+    gains = np.stack([windows.min(axis=2), windows.max(axis=2)], axis=2)
+    return samples, gains
+
+
+def tone_and_noise(rng, bw, chains, n, noise_db, tone_db):
+    """Antenna noise and a constant tone on a pilot tone, in dB relative to 1 LSB squared at index 64."""
+    antenna = 10 ** (noise_db / 20) * complex_noise(rng, n, chains)
+    for chain in range(chains):
+        antenna[chain] += 10 ** (tone_db / 20) * np.exp(
+            2j * np.pi * (PILOT_TONES[bw] * np.arange(n) + rng.random()))
+    return antenna
+
+
+def no_detection():
+    return {"detections": 0, "stf_end": 0, "cfo": 0, "enable_at": -1}
+
+
+def decay_tone_case(rng, bw, chains):
+    """A tone 3 dB over the noise while the loop's index steps by 1 to 6 dB in listen.
+
+    The power at the antenna never rises, so nothing may be detected. Each step up raises the
+    power at the ADC by its size for the 13 blocks in which the early blocks still hold samples
+    at the old index.
+    """
+    block = BLOCKS[bw]
+    n = 170 * block
+    antenna = tone_and_noise(rng, bw, chains, n, 12, 15)
+    steps = [(30, None, 2), (50, 0, 3), (70, None, 1), (90, None, 6), (100, 0, -1), (110, None, 4),
+             (130, None, 5), (131, 1, 3)]
+    changes = [(at * block + int(rng.integers(block)), chain, step) for at, chain, step in steps]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 76, changes), bw)
+    return samples, no_detection(), gains
+
+
+def gain_start_last_case(rng, bw, chains):
+    """The loop's start under a tone, its last step 5 dB up and later than the usual bound.
+
+    The start's first steps fall in the blocks that the detector skips after the start. The last
+    one comes at block 11, as when a freeze holds the start, and reads as a power rise at the ADC.
+    """
+    block = BLOCKS[bw]
+    lag = LAGS[bw]
+    n = 70 * block
+    antenna = tone_and_noise(rng, bw, chains, n, 12, 15)
+    first = 16 + lag // 2
+    second = first + lag // 4 + lag // 2
+    eighth = second + lag // 4 + 6 * (lag // 2)
+    last = 11 * block + int(rng.integers(block))
+    changes = [(first, None, 17), (first, 1, 1), (second, None, -1), (eighth, None, 1),
+               (last, 0, 5), (last, 1, 4)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    return samples, no_detection(), gains
+
+
+def listen_end_case(rng, bw, chains):
+    """A signal heard in listen, attacked by 6 dB, and the loop's return two blocks after its end.
+
+    The signal has random phases at a constant power 30 dB over the tone, so its first sample
+    already fails the correlation test and its onset is not reported. The loop returns by 4 and
+    2 dB. The tone lies 15 dB over the noise, so that the case holds a rise margin of 1 dB, and
+    the samples at the lower index in the early blocks read as a rise of up to 3 dB at the ADC.
+    """
+    block = BLOCKS[bw]
+    lag = LAGS[bw]
+    n = 90 * block
+    antenna = tone_and_noise(rng, bw, chains, n, 12, 27)
+    start = 30 * block + int(rng.integers(block))
+    length = 25 * block + int(rng.integers(block))
+    for chain in range(chains):
+        antenna[chain, start:start + length] += 10 ** (57 / 20) * np.exp(
+            2j * np.pi * rng.random(length))
+    back = start + length + 2 * block
+    changes = [(start + lag // 2, None, -6), (back, None, 4), (back + 3 * lag // 4, None, 2)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 70, changes), bw)
+    return samples, no_detection(), gains
+
+
+def stf_gain_case(rng, bw, chains, snr_db, changes_before, attack):
+    """Noise, index steps before an STF, and with attack the steps of the loop inside the STF.
+
+    changes_before holds (samples before the STF, step). An attacked STF lies 33 dB over the
+    noise and clips at the listen index. The loop turns it down by 14 dB after its first window
+    and by 6 dB more after the next, and up by 4 dB after the third.
+    """
+    lag = LAGS[bw]
+    rate = RATES[bw]
+    block = BLOCKS[bw]
+    lead = 50 * block + int(rng.integers(block))
+    stf = stf_field(bw)
+    burst = np.concatenate([stf, unit_power(ofdm_noise_like(rng, bw, 2))])
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = 10e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / rate)
+    for chain in range(chains):
+        level = 10 ** ((12 + snr_db - 3 * chain) / 20)
+        signal = np.zeros(n, dtype=complex)
+        signal[lead:lead + burst.size] = burst * level * np.exp(2j * np.pi * rng.random())
+        antenna[chain] += signal * rotation
+    changes = [(lead - before, None, step) for before, step in changes_before]
+    if attack:
+        first = lead + lag // 2
+        changes += [(first, 0, -14), (first, 1, -11), (first + 3 * lag // 4, None, -6),
+                    (first + 3 * lag // 2, None, 4)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 81, changes), bw)
+    expect = {
+        "detections": 1,
+        "stf_end": lead + stf.size,
+        "cfo": int(round(cfo_hz / rate * 2**24)),
+        "enable_at": -1,
+    }
+    return samples, expect, gains
+
+
+def start_bound_case(rng, bw, chains):
+    """The loop's start, its last step at the first bound, and an STF 4 dB over the noise from
+    the second bound (doc/agc.rst, Start), which must be detected."""
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    rate = RATES[bw]
+    first_bound = {4: 76, 0: 136, 1: 264, 2: 528}[bw]
+    lead = {4: 140, 0: 200, 1: 400, 2: 800}[bw]
+    stf = stf_field(bw)
+    burst = np.concatenate([stf, unit_power(ofdm_noise_like(rng, bw, 2))])
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = -20e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / rate)
+    for chain in range(chains):
+        signal = np.zeros(n, dtype=complex)
+        signal[lead:lead + burst.size] = 10 ** (16 / 20) * burst * np.exp(2j * np.pi * rng.random())
+        antenna[chain] += signal * rotation
+    start = 16 + lag // 2
+    changes = [(start, None, 17), (start + 3 * lag // 4, None, -1),
+               (first_bound - lag // 4, 0, 2), (first_bound - lag // 4, 1, -2)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    expect = {
+        "detections": 1,
+        "stf_end": lead + stf.size,
+        "cfo": int(round(cfo_hz / rate * 2**24)),
+        "enable_at": -1,
+    }
+    return samples, expect, gains
 
 
 def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
@@ -418,6 +596,31 @@ def main():
     write_case(build / "det_gain_start_tone_2mhz.txt", 0, chains, samples, expect)
     names.append("gain_start_tone_2mhz")
     print(f"gen: det_gain_start_tone_2mhz.txt, {samples.shape[1]} samples")
+
+    # Tone and noise while the loop's index steps in listen, after its start and after a signal
+    # that ends in listen, and STFs right after a step and with the loop's attack
+    for bw in (4, 0, 1, 2):
+        width = WIDTH_NAMES[bw]
+        seed = 20261240 + 8 * bw
+        gain_cases = [
+            (f"decay_tone_{width}", decay_tone_case(np.random.default_rng(seed), bw, chains), 3),
+            (f"gain_start_last_{width}",
+             gain_start_last_case(np.random.default_rng(seed + 1), bw, chains), 3),
+            (f"listen_end_tone_{width}", listen_end_case(np.random.default_rng(seed + 2), bw, chains),
+             1),
+            (f"stf_after_step_{width}",
+             stf_gain_case(np.random.default_rng(seed + 3), bw, chains, 5, [(2 * BLOCKS[bw], 3)],
+                           False), 3),
+            (f"stf_attack_{width}",
+             stf_gain_case(np.random.default_rng(seed + 4), bw, chains, 33,
+                           [((1 if bw == 0 else 4) * BLOCKS[bw], 3)], True), 3),
+            (f"gain_start_stf_{width}",
+             start_bound_case(np.random.default_rng(seed + 5), bw, chains), 3),
+        ]
+        for name, (samples, expect, gains), rise_db in gain_cases:
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
 
     # Noise with the detector's enable dropped for a few cycles again and again by the bench
     rng_toggle = np.random.default_rng(20261227)

@@ -39,6 +39,7 @@ module tb_det;
       .WORD_ADDR_W(AP_RING_LOG2 - 2)
   ) burst_read ();
   kd_det_if report ();
+  kd_agc_if #(.CHAINS(AP_CHAINS)) gain ();
 
   kd_ring #(
       .CHAINS(AP_CHAINS),
@@ -63,6 +64,7 @@ module tb_det;
       .unit(det_unit),
       .cfg(cfg),
       .samples(samples),
+      .agc(gain),
       .ring(det_read),
       .report(report)
   );
@@ -84,6 +86,7 @@ module tb_det;
       .WORD_ADDR_W(STA_RING_LOG2 - 2)
   ) burst_read_sta ();
   kd_det_if report_sta ();
+  kd_agc_if #(.CHAINS(STA_CHAINS)) gain_sta ();
 
   kd_ring #(
       .CHAINS(STA_CHAINS),
@@ -108,6 +111,7 @@ module tb_det;
       .unit(det_unit_sta),
       .cfg(cfg),
       .samples(samples_sta),
+      .agc(gain_sta),
       .ring(det_read_sta),
       .report(report_sta)
   );
@@ -153,6 +157,7 @@ module tb_det;
       .unit(det_unit_anti),
       .cfg(cfg),
       .samples(samples),
+      .agc(gain),
       .ring(det_read_anti),
       .report(report_anti)
   );
@@ -176,6 +181,8 @@ module tb_det;
   assign samples_sta.index = samples.index;
   assign samples_sta.re[0] = samples.re[0];
   assign samples_sta.im[0] = samples.im[0];
+  assign gain_sta.sample_gain_low[0] = gain.sample_gain_low[0];
+  assign gain_sta.sample_gain_high[0] = gain.sample_gain_high[0];
 
   // Standalone arctangent
   logic cordic_in_valid = 1'b0;
@@ -379,6 +386,9 @@ module tb_det;
     real error_hz;
     int code;
     int antiperiodic;
+    int with_gains;
+    int gain_low[AP_CHAINS];
+    int gain_high[AP_CHAINS];
 
     file = $fopen({build, "/det_", name, ".txt"}, "r");
     if (file == 0) begin
@@ -388,7 +398,7 @@ module tb_det;
     end
     code = $fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         bw,
         n,
         expect_detections,
@@ -402,7 +412,8 @@ module tb_det;
         off_at,
         on_at,
         angle_restart,
-        antiperiodic
+        antiperiodic,
+        with_gains
     );
     failed_before = failed;
     cfg.det_rise_db = 8'(rise_db);
@@ -438,6 +449,11 @@ module tb_det;
     for (int sample = 0; sample < n; sample ++) begin
       for (int chain = 0; chain < AP_CHAINS; chain++) begin
         code = $fscanf(file, "%d %d", re[chain], im[chain]);
+      end
+      for (int chain = 0; chain < AP_CHAINS; chain++) begin
+        gain_low[chain]  = 64;
+        gain_high[chain] = 64;
+        if (with_gains != 0) code = $fscanf(file, "%d %d", gain_low[chain], gain_high[chain]);
       end
       if (sample == enable_at) begin
         det_unit.enable <= 1'b1;
@@ -486,6 +502,8 @@ module tb_det;
       for (int chain = 0; chain < AP_CHAINS; chain++) begin
         samples.re[chain] <= ADC_W'(re[chain]);
         samples.im[chain] <= ADC_W'(im[chain]);
+        gain.sample_gain_low[chain] <= GAIN_W'(gain_low[chain]);
+        gain.sample_gain_high[chain] <= GAIN_W'(gain_high[chain]);
       end
       @(posedge clk);
       samples.valid <= 1'b0;
@@ -689,6 +707,8 @@ module tb_det;
     for (int chain = 0; chain < AP_CHAINS; chain++) begin
       samples.re[chain] = '0;
       samples.im[chain] = '0;
+      gain.sample_gain_low[chain] = GAIN_W'(64);
+      gain.sample_gain_high[chain] = GAIN_W'(64);
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
