@@ -107,11 +107,11 @@ below. The loop resumes when ``freeze`` drops.
 Return after a signal
 ---------------------
 
-The detector's rise check compares digital powers, so a gain rise reads to it as a power rise
-for the 13 STF periods in which the samples before the rise stay in its early blocks. A climb of
-3 dB per window from a PPDU's frozen index back to the listen index would let a constant tone,
-which passes the correlation test, be reported after every PPDU. The loop therefore returns in
-one step:
+The detector takes every gain step out of its rise check (``doc/det.rst``, Gain steps). It counts
+every block of a run of steps at any index of the run, so a climb of 3 dB per window from a
+PPDU's frozen index back to the listen index would hold down the rise check of an STF whose early
+blocks reach into the climb. The loop therefore returns in one step, where the early blocks still
+hold the end of the PPDU:
 
 * When ``freeze`` falls after a data phase (``data_phase`` was high during the freeze), the PPDU
   has ended at its computed end, and the index returns to g_l in that cycle if g_l is higher.
@@ -124,8 +124,8 @@ one step:
 * After a signal that ends while the loop listens (a PPDU after a SIG failure, or one heard in
   listen), the first window more than 10 dB below the listen band returns the index to g_l, and
   one more than 20 dB below it to the middle of the band (decay row above). Up to about one
-  window of noise at the old index can then lie in the early blocks, which the detector reads as a
-  rise of up to about 2 dB, below the reset margin of 3 dB.
+  window of noise at the old index can then lie in the early blocks, and the detector counts
+  the step against the rise of the samples whose early blocks hold it.
 
 In listen g_l equals g, so a dip of the noise more than 10 dB below the listen band moves the
 index no further than a decay step. Noise in the middle of the band reads more than 20 dB below
@@ -234,8 +234,9 @@ The bounds below are counted from the first sample after the start begins. By th
 last start step has taken effect. An STF that starts at the second bound or later is detected as
 it is in listen, because the detector's early blocks (up to 4 L samples before the STF, 8 L at
 1 MHz, ``doc/det.rst``) then hold noise inside the band. The detector also leaves the samples of
-the start's first eight windows out of its early blocks, because a tone that is on the air from
-the start would otherwise read the start steps as a power rise.
+the start's first eight windows out of its early blocks, and counts the later start steps as
+gain steps in its rise check, because a tone that is on the air from the start would otherwise
+read the start steps as a power rise.
 
 .. list-table:: Start bounds
    :header-rows: 1
@@ -361,6 +362,13 @@ Reports
        is never high outside the data phase.
    * - ``settled``
      - See above.
+   * - ``sample_gain_low[c]``, ``sample_gain_high[c]``
+     - Lowest and highest index of chain c that can apply to the sample on the sample bus in
+       this cycle. For the L/4 samples after a change of the index, in which the new index
+       reaches the ADC, they span the old and the new index and any index set meanwhile, and for
+       the 16 samples after reset they span 0 to 127. Otherwise both are the index. They run on
+       the free clock, also while the unit is disabled, for the detector (``doc/det.rst``, Gain
+       steps).
 
 The energy-detect window is separate from the loop window and runs during skips and while
 frozen. ``energy_busy`` therefore falls at most 132, 164, 180 and 188 cycles (1, 2, 4 and 8 MHz)
@@ -493,7 +501,10 @@ only in cycles where ``data_phase`` is high, that ``noise_floor_db`` holds while
 high or the unit is disabled, and that once 64 windows are averaged no window raises the live
 average by more than 3/64 dB. ``kd_agc_chain_check`` (bound with ``kd_agc_chain_bind``) asserts
 that a back-off lowers the index by exactly 1 dB, comes at least 255 listen windows after the
-previous gain step, and does not start acquisition, and that no start step starts acquisition.
+previous gain step, and does not start acquisition, that no start step starts acquisition, and
+that the sample index range holds the index in use and, in the cycle after a change, the old
+index. ``tb_agc`` checks in all its cases that the index that its RF model applied to a sample
+lies in the range reported with it (1,131,188 chain samples, none outside).
 
 Burst test
 ----------

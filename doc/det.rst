@@ -8,7 +8,7 @@ while its enable is high, which ``kd_ctl`` grants in LISTEN.
 
 The detector reads every sample it uses from the sample ring through its read port, four samples
 per word. It does not take sample values from ``samples``; it uses the strobe and the index only to
-know which ring words are complete. A word is processed once its last sample has arrived, at one
+know which ring words are complete and to which block the gain range of each sample belongs. A word is processed once its last sample has arrived, at one
 sample per cycle.
 
 Correlation and power
@@ -69,9 +69,10 @@ A sample qualifies when all of these hold:
 
 * the window is complete (``ready``),
 * 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of \|C\|/P,
-* 10 log10(P) - 10 log10(E) - R >= ``cfg.det_rise_db``, evaluated in quarter decibels, where R
-  is the ratio of the window to the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz
-  (152 against 48 samples, 5.01 dB).
+* 10 log10(P) - 10 log10(E) - R - G >= ``cfg.det_rise_db``, evaluated in quarter decibels, where
+  R is the ratio of the window to the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz
+  (152 against 48 samples, 5.01 dB), and G is the gain step of the sample in dB (Gain steps
+  below).
 
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
@@ -105,10 +106,97 @@ The rise check is what rejects periodic content inside a PPDU, such as the D-STF
 PPDU, also after an early return to listen: the early blocks then lie inside the PPDU and the
 power does not rise.
 
-The rise check compares powers at the ADC, so a rise of the gain reads as a rise of the power.
-The gain loop therefore returns to its listen index in one step after a PPDU instead of climbing
-back (``doc/agc.rst``, Return after a signal), which keeps a tone that is present all along from
-being reported after every PPDU.
+Gain steps
+----------
+
+P and E are summed at the ADC, while the gain loop sets the index of each chain. A step up of g
+dB raises the power at the ADC by g dB while the power at the antenna stays, and for the 13
+blocks in which the early blocks still hold samples at the old index a tone on the air would
+pass the rise check. The check therefore compares antenna-referred powers. G is the highest
+index that a sample of the window can carry less the lowest index that a sample of the early
+blocks can carry, in dB, and the largest of these values over the chains. A step up counts in
+full against the rise and a step down in full for it, and a block that holds a step counts with
+both indices, so a gain change never reads as a rise.
+
+The gain loop reports with every sample on the sample bus the lowest and highest index that can
+apply to it (``sample_gain_low`` and ``sample_gain_high`` of ``kd_agc_if``, ``doc/agc.rst``).
+``kd_det_gain`` follows these ranges on the free clock, whether the detector is enabled or not,
+because a rebuild reads samples that arrived while it was disabled. It keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Contents
+   * - Steady index
+     - The low end of the latest sample's range, per chain.
+   * - Newest run
+     - Per chain the lowest and highest index since its first step and the index before it,
+       and the ages in blocks of its first and last step.
+   * - Older run
+     - Per chain the lowest and highest index of the previous run and of every block before
+       it, and the age of its last step.
+
+A sample whose range differs from the steady index is a step. A step belongs to the newest run
+when it comes within 2 blocks of the run's last step, such as the attack and acquisition steps
+of one STF, except that a step down starts a new run unless the newest run began with one. The
+attack of an STF therefore never shares a run with a step up just before it, which would put the
+attacked index into the early blocks of that STF. When a new run starts, the newest run becomes
+the older one. If the older run is still in reach then, it is replaced by a range of any index,
+which fails the rise check of every sample whose blocks reach it. A run leaves reach 31 blocks
+after its last step.
+
+For a summed sample of block b the early blocks are b - 13 to b - 11, and the window is taken as
+b - 10 to b, which holds it at every width. Blocks newer than the newest run carry the steady
+index, blocks between the runs the index before the newest run, and blocks in a run, or at and
+before the older run, any index of its range. Early blocks that reach into both runs take any
+index. G is computed from the block of the sample in the product stage and registered with the
+sums. A sample more than 15 blocks behind the newest arrived sample takes G = 127 dB and fails
+the rise check, so that no query reaches a run that has left reach. ``tb_det`` requires that no
+sample with a complete window of the access-point instance lies more than 15 blocks behind, and
+reports the largest lag of each case. After reset any index is taken up to the first sample.
+
+The gain loop still returns to its listen index in one step after a PPDU (``doc/agc.rst``,
+Return after a signal), so the step lies where the early blocks hold the end of the PPDU anyway.
+
+``tb_det`` writes the index range of every sample next to its codes. The ADC applies a new index
+32 cycles after it is set, and the range holds the old and the new index for the L/4 samples
+after the change, as the gain loop reports it. The cases below run at every width, on both
+chains of the access point and on chain 0 in the station instance, with noise of 12 dB at the
+antenna and, where named, a tone on a pilot tone.
+
+.. list-table:: Gain step cases of ``tb_det`` (``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Required
+   * - ``decay_tone_<width>``
+     - Tone at 15 dB, index steps of +2, +3, +1, +6, -1, +4 and +5 dB in listen, 20 blocks
+       apart, some on one chain only
+     - No detection
+   * - ``gain_start_last_<width>``
+     - Tone at 15 dB, the start's steps from index 64 (``cfg.agc_enable`` set), its last step of
+       +5 dB at block 11
+     - No detection
+   * - ``listen_end_tone_<width>``
+     - Tone at 27 dB, rise margin 1 dB, a signal 30 dB over the tone with random phases, attacked
+       by 6 dB, and steps of +4 and +2 dB two blocks after its end
+     - No detection
+   * - ``stf_after_step_<width>``
+     - STF 5 dB over the noise, two blocks after a step of +3 dB
+     - One detection
+   * - ``stf_attack_<width>``
+     - STF 33 dB over the noise, clipped at the listen index, turned down by 14 and 6 dB and up
+       by 4 dB in its first periods, one block (2 MHz) or four blocks after a step of +3 dB
+     - One detection
+   * - ``gain_start_stf_<width>``
+     - The start's steps, its last at the first bound, and an STF 4 dB over the noise from the
+       second bound (``doc/agc.rst``, Start)
+     - One detection
+
+Every STF of these cases was reported with ``stf_end`` within -9 to +2 samples of its end, inside
+the limits of -L to +L/4, and its CFO within 719 Hz.
 
 Report
 ------
@@ -186,13 +274,14 @@ detector is still catching up is found. No peak qualifies before ``ready``.
 
 The ``tb_det`` case ``gain_start_tone_2mhz`` plays a tone 3 dB over the noise from reset with
 ``cfg.agc_enable`` set, and raises the level at the ADC by 18 dB 42 samples after the reset and
-by 1 dB more at sample 100, as the start does. No detection is allowed. The skipped
-blocks keep the samples before the first step out of the early blocks.
+by 1 dB more at sample 100, as the start does. The bench reports a constant index with these
+samples, so the skipped blocks alone keep the samples before the first step out of the early
+blocks. No detection is allowed. Start steps after the skipped blocks count as gain steps (Gain steps).
 
 The checker also asserts that no unknown value reaches the correlation, power and early-power
-sums. In the four-state simulator a ring word that was never written since reset reads as
-unknown, so a rebuild that read one would fail this check, as a rebuild with history across a time
-with the receiver off did before the history was dropped.
+sums, or the gain step of a complete window. In the four-state simulator a ring word that was
+never written since reset reads as unknown, so a rebuild that read one would fail this check, as
+a rebuild with history across a time with the receiver off did before the history was dropped.
 
 The block powers of the rise check are kept in registers that are not reset. Each rebuild counts
 the blocks it has written, and the early power counts as valid only when all 13 blocks have been
@@ -351,6 +440,11 @@ Known limits
   and would be missed with a margin of 6 dB.
 * A reset of the detector alone, or the receiver switched off, leaves the ring's history untrusted
   until 13 blocks have passed.
+* The gain step is the largest over the chains, so a step of a weak chain costs the whole rise,
+  although that chain adds little to P and E. A third run of steps within 31 blocks of the
+  older one, and early blocks that reach into both runs, fail the rise check for the samples
+  that reach them. None of these is met by a test, and how often they cost an STF in listen
+  has not been measured.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -301,6 +301,17 @@ module tb_det;
     end
   end
 
+  // Find the largest distance in blocks from a summed sample with a complete window to the newest
+  // sample, which the gain history of the access-point instance must reach
+  int largest_lag;
+
+  always @(posedge clk) begin
+    if (rst_n && det_unit.enable && u_det.sum_valid && u_det.qualify_complete
+        && (int'(u_det.u_gain.lag) > largest_lag)) begin
+      largest_lag = int'(u_det.u_gain.lag);
+    end
+  end
+
   // Time the rebuild from each entry to listen
   always @(posedge clk) begin
     if (!det_unit.enable || !rst_n) begin
@@ -441,6 +452,7 @@ module tb_det;
     detections_sta = 0;
     detections_anti = 0;
     angle_armed = (angle_restart != 0);
+    largest_lag = 0;
     toggling = (name.substr(0, 5) == "toggle");
     toggles = 0;
     angle_restarted = 1'b0;
@@ -516,6 +528,8 @@ module tb_det;
     repeat (64) @(posedge clk);
     $fclose(file);
     $display("tb_det:   last entry to listen ready after %0d cycles", ready_cycles);
+    check(largest_lag <= 15, $sformatf(
+          "%s: largest lag of a complete window %0d blocks, at most 15", name, largest_lag));
 
     // Check the access-point instance
     if (angle_restart != 0) begin
