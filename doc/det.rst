@@ -8,8 +8,8 @@ while its enable is high, which ``kd_ctl`` grants in LISTEN.
 
 The detector reads every sample it uses from the sample ring through its read port, four samples
 per word. It does not take sample values from ``samples``; it uses the strobe and the index only to
-know which ring words are complete and to which block the gain range of each sample belongs. A word is processed once its last sample has arrived, at one
-sample per cycle.
+know which ring words are complete and to which block the gain range of each sample belongs. A
+word is processed once its last sample has arrived, at one sample per cycle.
 
 Correlation and power
 ---------------------
@@ -198,6 +198,15 @@ antenna and, where named, a tone on a pilot tone.
 Every STF of these cases was reported with ``stf_end`` within -9 to +2 samples of its end, inside
 the limits of -L to +L/4, and its CFO within 719 Hz.
 
+The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
+``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to 17
+blocks behind the newest one. G must never be lower than the highest index of the window
+blocks, up to the queried sample, less the lowest index of the early blocks, and must be 127
+beyond the lag limit. With a run every 6 blocks (blocks of 16 and 64 samples) and every 60
+blocks (16 samples), 0 of about 280,000 queries fell short. With a run every 60 blocks, G
+equalled that bound for 86 % of the queries within the limit, and exceeded it by 8 dB on
+average, mostly where a third run had left the older one at any index.
+
 Report
 ------
 
@@ -276,7 +285,8 @@ The ``tb_det`` case ``gain_start_tone_2mhz`` plays a tone 3 dB over the noise fr
 ``cfg.agc_enable`` set, and raises the level at the ADC by 18 dB 42 samples after the reset and
 by 1 dB more at sample 100, as the start does. The bench reports a constant index with these
 samples, so the skipped blocks alone keep the samples before the first step out of the early
-blocks. No detection is allowed. Start steps after the skipped blocks count as gain steps (Gain steps).
+blocks. No detection is allowed. Start steps after the skipped blocks count as gain steps (Gain
+steps).
 
 The checker also asserts that no unknown value reaches the correlation, power and early-power
 sums, or the gain step of a complete window. In the four-state simulator a ring word that was

@@ -183,7 +183,7 @@ def through_front_end(antenna, index, bw):
 
 
 def tone_and_noise(rng, bw, chains, n, noise_db, tone_db):
-    """Antenna noise and a constant tone on a pilot tone, in dB relative to 1 LSB squared at index 64."""
+    """Antenna noise and a tone on a pilot tone, in dB relative to 1 LSB squared at index 64."""
     antenna = 10 ** (noise_db / 20) * complex_noise(rng, n, chains)
     for chain in range(chains):
         antenna[chain] += 10 ** (tone_db / 20) * np.exp(
@@ -606,8 +606,8 @@ def main():
             (f"decay_tone_{width}", decay_tone_case(np.random.default_rng(seed), bw, chains), 3),
             (f"gain_start_last_{width}",
              gain_start_last_case(np.random.default_rng(seed + 1), bw, chains), 3),
-            (f"listen_end_tone_{width}", listen_end_case(np.random.default_rng(seed + 2), bw, chains),
-             1),
+            (f"listen_end_tone_{width}",
+             listen_end_case(np.random.default_rng(seed + 2), bw, chains), 1),
             (f"stf_after_step_{width}",
              stf_gain_case(np.random.default_rng(seed + 3), bw, chains, 5, [(2 * BLOCKS[bw], 3)],
                            False), 3),

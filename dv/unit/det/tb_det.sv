@@ -623,6 +623,194 @@ module tb_det;
     $display("check: %s: %s", name, (failed == failed_before) ? "PASS" : "FAIL");
   endtask
 
+  // Standalone gain history, played with random index steps
+  localparam int unsigned HISTORY_CHAINS = 2;
+  localparam int unsigned HISTORY_LAG_LIMIT = 15;
+
+  logic [2:0] history_log2 = 3'd4;
+  logic history_valid = 1'b0;
+  logic [7:0] history_index_bits = '0;
+  logic [GAIN_W-1:0] history_low[HISTORY_CHAINS];
+  logic [GAIN_W-1:0] history_high[HISTORY_CHAINS];
+  logic [7:0] history_query_bits = '0;
+  logic signed [7:0] history_step;
+
+  kd_det_gain #(
+      .CHAINS(HISTORY_CHAINS),
+      .STEP_W(8)
+  ) u_gain_history (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_log2(history_log2),
+      .sample_valid(history_valid),
+      .sample_index_bits(history_index_bits),
+      .sample_gain_low(history_low),
+      .sample_gain_high(history_high),
+      .query_index_bits(history_query_bits),
+      .gain_step(history_step)
+  );
+
+  // Play random runs of index steps, as the gain loop reports them with a range for the quarter
+  // block after each change, a run every spacing_blocks on average, and query random blocks up to
+  // 17 blocks behind the newest sample.
+  // The reported step must never fall short of the highest index of the window blocks, up to
+  // the queried sample, less the lowest index of the early blocks, and must be 127 beyond the
+  // lag limit.
+  task automatic run_gain_history(input string name, input int log2, input int count,
+                                  input int spacing_blocks);
+    int block_samples;
+    int settle;
+    int failed_before;
+    int gain_now[HISTORY_CHAINS];
+    int range_low[HISTORY_CHAINS];
+    int range_high[HISTORY_CHAINS];
+    int range_left[HISTORY_CHAINS];
+    int planned_at[HISTORY_CHAINS][$];
+    int planned_step[HISTORY_CHAINS][$];
+    int lows[HISTORY_CHAINS][$];
+    int highs[HISTORY_CHAINS][$];
+    int queries;
+    int reached;
+    int exact;
+    int short_steps;
+    int far_wrong;
+    longint excess;
+    failed_before = failed;
+    block_samples = 1 << log2;
+    settle = block_samples / 4;
+    queries = 0;
+    reached = 0;
+    exact = 0;
+    short_steps = 0;
+    far_wrong = 0;
+    excess = 0;
+    $display("tb_det: gain history %s, blocks of %0d samples, %0d samples, a run every %0d blocks",
+             name, block_samples, count, spacing_blocks);
+    history_log2 <= 3'(log2);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    for (int chain = 0; chain < HISTORY_CHAINS; chain++) begin
+      gain_now[chain] = 64;
+      range_left[chain] = 0;
+    end
+    for (int sample = 0; sample < count; sample++) begin
+      // Plan a step, a run of attack steps or a return, on one chain or both
+      if ($urandom_range(spacing_blocks * block_samples) == 0) begin
+        int kind = $urandom_range(9);
+        int first = $urandom_range(HISTORY_CHAINS);
+        int last = (first == HISTORY_CHAINS) ? HISTORY_CHAINS - 1 : first;
+        if (first == HISTORY_CHAINS) first = 0;
+        for (int chain = first; chain <= last; chain++) begin
+          if (kind < 5) begin
+            planned_at[chain].push_back(sample);
+            planned_step[chain].push_back($urandom_range(6) + 1);
+          end else if (kind == 5) begin
+            planned_at[chain].push_back(sample);
+            planned_step[chain].push_back(-1);
+          end else if (kind < 9) begin
+            for (int step = 0; step < 4; step++) begin
+              planned_at[chain].push_back(sample + step * (3 * block_samples / 4)
+                                          + $urandom_range(block_samples / 2));
+              planned_step[chain].push_back((step < 2) ? -int'($urandom_range(20)) - 1
+                                            : int'($urandom_range(8)) - 4);
+            end
+          end else begin
+            planned_at[chain].push_back(sample);
+            planned_step[chain].push_back(int'($urandom_range(40)) - 10);
+          end
+        end
+      end
+
+      // Apply the steps due and take each chain's range for this sample
+      for (int chain = 0; chain < HISTORY_CHAINS; chain++) begin
+        for (int plan = planned_at[chain].size() - 1; plan >= 0; plan--) begin
+          if (planned_at[chain][plan] <= sample) begin
+            int old = gain_now[chain];
+            gain_now[chain] = old + planned_step[chain][plan];
+            if (gain_now[chain] < 0) gain_now[chain] = 0;
+            if (gain_now[chain] > 127) gain_now[chain] = 127;
+            if (range_left[chain] == 0) begin
+              range_low[chain]  = old;
+              range_high[chain] = old;
+            end
+            if (gain_now[chain] < range_low[chain]) range_low[chain] = gain_now[chain];
+            if (gain_now[chain] > range_high[chain]) range_high[chain] = gain_now[chain];
+            range_left[chain] = settle;
+            planned_at[chain].delete(plan);
+            planned_step[chain].delete(plan);
+          end
+        end
+        if (range_left[chain] > 0) begin
+          lows[chain].push_back(range_low[chain]);
+          highs[chain].push_back(range_high[chain]);
+          range_left[chain]--;
+        end else begin
+          lows[chain].push_back(gain_now[chain]);
+          highs[chain].push_back(gain_now[chain]);
+        end
+        history_low[chain]  <= GAIN_W'(lows[chain][sample]);
+        history_high[chain] <= GAIN_W'(highs[chain][sample]);
+      end
+      history_valid <= 1'b1;
+      history_index_bits <= 8'(sample >> 4);
+      @(posedge clk);
+      history_valid <= 1'b0;
+
+      // Query two random samples behind the newest one
+      repeat (2) begin
+        int lag = $urandom_range(HISTORY_LAG_LIMIT + 2);
+        int block = sample / block_samples - lag;
+        int queried;
+        int expected;
+        int window_first = (block - 10) * block_samples;
+        if (block >= 14) begin
+          queried = block * block_samples + $urandom_range(block_samples - 1);
+          if (queried > sample) queried = sample;
+          history_query_bits <= 8'(queried >> 4);
+          @(posedge clk);
+          #1;
+          expected = -128;
+          for (int chain = 0; chain < HISTORY_CHAINS; chain++) begin
+            int window_high = 0;
+            int early_low = 127;
+            for (int at = window_first; at <= queried; at++) begin
+              if (highs[chain][at] > window_high) window_high = highs[chain][at];
+            end
+            for (int at = (block - 13) * block_samples; at < window_first; at++) begin
+              if (lows[chain][at] < early_low) early_low = lows[chain][at];
+            end
+            if (window_high - early_low > expected) expected = window_high - early_low;
+          end
+          queries++;
+          if (lag > HISTORY_LAG_LIMIT) begin
+            if (history_step != 8'sd127) far_wrong++;
+          end else if (int'(history_step) < expected) begin
+            if (short_steps < 5) begin
+              $display("tb_det:   sample %0d, block %0d back: step %0d, expected at least %0d",
+                       sample, lag, history_step, expected);
+            end
+            short_steps++;
+          end else begin
+            reached++;
+            if (int'(history_step) == expected) exact++;
+            excess += longint'(int'(history_step) - expected);
+          end
+        end
+      end
+    end
+    $display("tb_det:   %0d queries, %0d within the lag limit, %0d of them exact", queries, reached,
+             exact);
+    $display("tb_det:   mean excess within the limit %0.2f dB",
+             real'(excess) / real'((reached > 0) ? reached : 1));
+    check(queries > 0 && short_steps == 0, $sformatf(
+          "%s: %0d steps short of the sample ranges", name, short_steps));
+    check(far_wrong == 0, $sformatf("%s: %0d queries beyond the lag limit not at 127", name,
+                                    far_wrong));
+    $display("check: %s: %s", name, (failed == failed_before) ? "PASS" : "FAIL");
+  endtask
+
   // Sweep the arctangent against real arithmetic
   task automatic run_cordic();
     real reference_x[$];
@@ -728,6 +916,9 @@ module tb_det;
     rst_n <= 1'b1;
 
     run_cordic();
+    run_gain_history("gain_history_16", 4, 30000, 6);
+    run_gain_history("gain_history_64", 6, 60000, 6);
+    run_gain_history("gain_history_sparse", 4, 60000, 60);
 
     list = $fopen({build, "/det_cases.txt"}, "r");
     if (list == 0) begin
