@@ -203,9 +203,10 @@ The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chain
 blocks behind the newest one. G must never be lower than the highest index of the window
 blocks, up to the queried sample, less the lowest index of the early blocks, and must be 127
 beyond the lag limit. With a run every 6 blocks (blocks of 16 and 64 samples) and every 60
-blocks (16 samples), 0 of about 280,000 queries fell short. With a run every 60 blocks, G
-equalled that bound for 86 % of the queries within the limit, and exceeded it by 8 dB on
-average, mostly where a third run had left the older one at any index.
+blocks (16 samples), none of the 262,751 queries within the limit fell short, and all 32,945
+beyond it gave 127. With a run every 60 blocks, G equalled that bound for 86 % of the queries
+within the limit, and exceeded it by 8 dB on average, mostly where a third run had left the
+older one at any index.
 
 Report
 ------

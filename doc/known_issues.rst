@@ -350,20 +350,14 @@ Weaknesses found by reasoning or by probes
        run by the top-level tests only. The creep of the noise level was
        measured over 1 s, not over months.
    * - Gain steps seen by the detector
-     - The detector's rise check compares powers at the ADC, and ``kd_det`` has no port
-       that carries the gain, so a gain rise still reads to it as a power rise. The gain
-       loop returns to its listen index in one step after a PPDU with a data phase, but
-       after a signal that ends while the loop listens (the rest of a PPDU whose SIG
-       failed, or one heard in listen) up to about one loop window of noise at the old
-       index stays in the early blocks, which reads as a rise of up to about 2 dB
-       (reasoned). With ``DET_CFG`` rise margins of 2 dB or less a tone on the air can
-       then be reported. The detector skips the blocks of the start's first eight windows
-       only, so the start's last step, and decay steps of up to 3 dB in listen, read as
-       rises too. A 3 dB step meets the reset margin of 3 dB: in a top-level run at 2 MHz
-       with noise of 12 dB, a tone of 12 dB on pilot tone +7 and eight PPDUs, a decay step on
-       a dip of the noise 200 us after a PPDU was reported as a detection about 13 blocks
-       later, which ended unsupported (one in the run, against six before the return after a
-       PPDU and the start skip). ``unit/agc`` and ``unit/det`` check these at 2 MHz only.
+     - The rise check takes the gain steps out with the index ranges that ``kd_agc`` reports
+       (``doc/det.rst``, Gain steps), and counts them on the safe side. A step of any chain
+       counts against the whole rise, although a weak chain adds little to the powers. A
+       block that holds part of a step counts with both indices. A third run of steps within
+       31 blocks of the older run, and early blocks that reach into both runs, fail the rise
+       check of the samples that reach them. No test measures what these rules cost, and how
+       often they cost an STF in listen is not known (reasoned). ``unit/det`` checks tone
+       cases and STFs after gain steps at every width.
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound
