@@ -186,6 +186,9 @@ antenna and, where named, a tone on a pilot tone.
    * - ``stf_after_step_<width>``
      - STF 5 dB over the noise, two blocks after a step of +3 dB
      - One detection
+   * - ``stf_after_steps_<width>``
+     - STF 5 dB over the noise, 12 and two blocks after steps of +2 dB
+     - One detection
    * - ``stf_attack_<width>``
      - STF 33 dB over the noise, clipped at the listen index, turned down by 14 and 6 dB and up
        by 4 dB in its first periods, one block (2 MHz) or four blocks after a step of +3 dB
@@ -204,9 +207,9 @@ blocks behind the newest one. G must never be lower than the highest index of th
 blocks, up to the queried sample, less the lowest index of the early blocks, and must be 127
 beyond the lag limit. With a run every 6 blocks (blocks of 16 and 64 samples) and every 60
 blocks (16 samples), none of the 262,751 queries within the limit fell short, and all 32,945
-beyond it gave 127. With a run every 60 blocks, G equalled that bound for 86 % of the queries
-within the limit, and exceeded it by 8 dB on average, mostly where a third run had left the
-older one at any index.
+beyond it gave 127. With a run every 60 blocks, G equalled that bound for 96.5 % of the queries
+within the limit (the bench requires 90 %), and exceeded it by 1.4 dB on average, mostly where
+a third run had left the older one at any index.
 
 Report
 ------

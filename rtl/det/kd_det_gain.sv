@@ -116,8 +116,9 @@ module kd_det_gain
   // Find samples whose index is not the steady one
   always_comb begin
     for (int chain = 0; chain < CHAINS; chain++) begin
-      chain_down[chain] = sample_gain_low[chain] != steady[chain];
-      chain_step[chain] = chain_down[chain] || (sample_gain_high[chain] != steady[chain]);
+      chain_down[chain] = sample_gain_low[chain] < steady[chain];
+      chain_step[chain] = (sample_gain_low[chain] != steady[chain])
+          || (sample_gain_high[chain] != steady[chain]);
     end
   end
 
@@ -126,8 +127,8 @@ module kd_det_gain
 
   // Start a new run at a step down unless the newest run began with one. The steps of an attack
   // then never share a run with a step up just before the STF, which would put the attacked
-  // index into the early blocks of that STF. A range holds the steady index, so a low end that
-  // differs from it marks a step down.
+  // index into the early blocks of that STF. The steady index follows the low end of the range,
+  // so a step up never reads as a step down when its range closes.
   assign run_fresh   = run_expired || !run_adjacent || (step_down && !run_down);
 
   always_ff @(posedge clk) begin

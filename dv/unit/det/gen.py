@@ -616,6 +616,9 @@ def main():
                            [((1 if bw == 0 else 4) * BLOCKS[bw], 3)], True), 3),
             (f"gain_start_stf_{width}",
              start_bound_case(np.random.default_rng(seed + 5), bw, chains), 3),
+            (f"stf_after_steps_{width}",
+             stf_gain_case(np.random.default_rng(seed + 6), bw, chains, 5,
+                           [(12 * BLOCKS[bw], 2), (2 * BLOCKS[bw], 2)], False), 3),
         ]
         for name, (samples, expect, gains), rise_db in gain_cases:
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db, gains)

@@ -655,9 +655,9 @@ module tb_det;
   // 17 blocks behind the newest sample.
   // The reported step must never fall short of the highest index of the window blocks, up to
   // the queried sample, less the lowest index of the early blocks, and must be 127 beyond the
-  // lag limit.
+  // lag limit. It must equal that bound for at least exact_percent of the queries.
   task automatic run_gain_history(input string name, input int log2, input int count,
-                                  input int spacing_blocks);
+                                  input int spacing_blocks, input int exact_percent);
     int block_samples;
     int settle;
     int failed_before;
@@ -808,6 +808,9 @@ module tb_det;
           "%s: %0d steps short of the sample ranges", name, short_steps));
     check(far_wrong == 0, $sformatf("%s: %0d queries beyond the lag limit not at 127", name,
                                     far_wrong));
+    check(exact * 100 >= reached * exact_percent, $sformatf(
+          "%s: %0d of %0d queries at the bound, at least %0d %%", name, exact, reached,
+          exact_percent));
     $display("check: %s: %s", name, (failed == failed_before) ? "PASS" : "FAIL");
   endtask
 
@@ -916,9 +919,9 @@ module tb_det;
     rst_n <= 1'b1;
 
     run_cordic();
-    run_gain_history("gain_history_16", 4, 30000, 6);
-    run_gain_history("gain_history_64", 6, 60000, 6);
-    run_gain_history("gain_history_sparse", 4, 60000, 60);
+    run_gain_history("gain_history_16", 4, 30000, 6, 0);
+    run_gain_history("gain_history_64", 6, 60000, 6, 0);
+    run_gain_history("gain_history_sparse", 4, 60000, 60, 90);
 
     list = $fopen({build, "/det_cases.txt"}, "r");
     if (list == 0) begin
