@@ -145,8 +145,8 @@ module kd_det_peak
       .quarter_db(early_qdb)
   );
 
-  // Refer both powers to the antenna. The gain step is the highest index of the window less the
-  // lowest of the early blocks, so a step that no sample can have seen never counts as a rise.
+  // Refer both powers to the antenna. The gain step is the highest index that the window can hold
+  // less the lowest that the early blocks can hold, so a gain change never reads as a rise.
   assign rise_needed = RISE_W'(early_qdb) + RISE_W'({rise_db, 2'b00})
       + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB) + (RISE_W'(gain_step) <<< 2);
   assign correlated = sum_complete && (scaled_magnitude >= threshold_power);
