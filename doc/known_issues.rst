@@ -15,12 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/tone_w2``
-     - A constant tone of 12 dB on pilot tone +7 over noise of 12 dB is still detected once,
-       about 300 us after the ``rx_end`` of the fourth PPDU (MCS 3, 40 bytes, 47 dB), and the
-       detection ends unsupported. The tone must never be reported.
-   * - ``top/sta_tone_w2``
-     - The same detection in the station build.
    * - ``top/tone_w8``
      - With a tone of 15 dB on pilot tone +75 at 8 MHz, the second PPDU (MCS 1, 50 bytes, 49 dB)
        ends good with its SIG right, but its MPDU is 50 zero bytes with a bad FCS, as if every
