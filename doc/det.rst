@@ -454,11 +454,18 @@ Known limits
   and would be missed with a margin of 6 dB.
 * A reset of the detector alone, or the receiver switched off, leaves the ring's history untrusted
   until 13 blocks have passed.
+* A tone that passes the correlation test on its own keeps a peak search in its wait state for
+  as long as it lasts. With a rise margin of 1 or 2 dB the detector then reports the tone's noise
+  when the tone lies near the noise, and reports the kept peak when a burst or a slowly rising
+  signal starts, with no gain step involved. A ``tb_det`` trial case at 2 MHz, not kept, played
+  a PPDU 24 dB over a tone at a margin of 1 dB, and its onset reported a peak kept about 100
+  samples before the STF, with ``stf_end`` 257 samples early. Whether the reset margin of 3 dB
+  does either was not checked, and no test of the repository covers this.
 * The gain step is the largest over the chains, so a step of a weak chain costs the whole rise,
   although that chain adds little to P and E. A third run of steps within 31 blocks of the
   older one, and early blocks that reach into both runs, fail the rise check for the samples
-  that reach them. None of these is met by a test, and how often they cost an STF in listen
-  has not been measured.
+  that reach them. No test measures what these rules cost in detections, and how often they
+  cost an STF in listen has not been measured.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------
