@@ -22,11 +22,17 @@ ROUNDING_BIAS_LSB = 0.25
 # fixed-point error of the equalized pilots and of the CORDIC, far below this
 SIG_PHASE_LIMIT_DEG = 1.0
 SCALE_ONE = 256.0
+# Noise scale of the status log, read inside the equalizer
+NOISE_SCALE_ONE = 256.0
 CSI_ONE = 64.0
+# The fitted slopes follow the model's rule to within the fixed-point error of the pilot angles
+SFO_RULE_PPM = 2.0
+# rxv_sfo saturates at the limits of Q8.8
+SFO_LIMIT_PPM = 32767 / 256.0
 
 
 def read_status(out_dir, name):
-    status = {"offset": [], "format": [], "quality": []}
+    status = {"offset": [], "format": [], "quality": [], "scale": []}
     path = os.path.join(out_dir, f"{name}.status")
     if not os.path.exists(path):
         return None
@@ -123,7 +129,9 @@ def check(out_dir, name):
         if abs(difference) > SIG_PHASE_LIMIT_DEG:
             failures += fail(name, f"SIG symbol {symbol} common phase")
 
-    # SIG copies combine to the saturated sum of their CSI
+    # SIG copies combine to the saturated sum of their CSI. A tone raises the LTF noise, so a case
+    # with a tone checks only that no SIG beat has a CSI of 0.
+    tone = limits["tone"]
     sig_tolerance = limits["csi_tolerance_db"]
     if sig_csi_zero:
         failures += fail(name, f"{sig_csi_zero} SIG beats with CSI 0")
@@ -131,7 +139,7 @@ def check(out_dir, name):
         sig_ratio = float(np.median(sig_csi_ratio))
         print(f"check: {name}: SIG CSI against the combined copies {sig_ratio:+.2f} dB "
               f"(limit +/-{sig_tolerance:.2f} dB)")
-        if abs(sig_ratio) > sig_tolerance:
+        if abs(sig_ratio) > sig_tolerance and not tone:
             failures += fail(name, "SIG CSI does not match the combined copies")
     if evm > evm_limit:
         failures += fail(name, f"EVM above the model's with the fixed-point floor")
@@ -161,22 +169,40 @@ def check(out_dir, name):
     # The quantization floor adds to the noise that the pilots measure
     floor_share = 10 * np.log10(1 + 10 ** ((limits["snr_db"] + FIXED_POINT_FLOOR_DB) / 10))
 
+    # A tone on a pilot raises the noise that the pilots measure above the added noise, so those
+    # cases are held to the floating-point rule alone
+    if tone:
+        print(f"check: {name}: SIG CSI, csi * scale, SNR and SFO not compared with the added noise "
+              f"and the channel, because the tone adds to the noise that the LTF and the pilots "
+              f"measure")
+
     # Scale on the last data symbol: csi * scale must match the saturated CSI scaled to the tone noise
     tolerance = limits["noise_tolerance_db"]
     if not noise_ratio:
         failures += fail(name, "no data beat with csi and scale on the last symbol")
-    else:
+    elif not tone:
         ratio = float(np.median(noise_ratio))
         print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the saturated CSI "
               f"scaled to the added noise {ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
         if abs(ratio) > tolerance:
             failures += fail(name, "scale does not match the added noise")
-        scale_error = 10 * np.log10(last_scale / limits["reference_scale"])
+
+    # Noise scale of the last data symbol against the rule
+    scales = [value[1] for value in status["scale"] if value[0] == last_symbol]
+    if len(scales) != 1:
+        failures += fail(name, f"{len(scales)} noise scales logged for the last data symbol, "
+                         f"expected 1")
+    else:
+        noise_scale = scales[0] / NOISE_SCALE_ONE
         scale_limit = SCALE_ROUNDING_DB + floor_share
-        print(f"check: {name}: scale against the floating-point rule {scale_error:+.2f} dB "
-              f"(limit +/-{scale_limit:.2f} dB)")
-        if abs(scale_error) > scale_limit:
-            failures += fail(name, "scale does not follow the rule")
+        if noise_scale <= 0:
+            failures += fail(name, f"noise scale {noise_scale} on the last data symbol")
+        else:
+            scale_error = 10 * np.log10(noise_scale / limits["reference_scale"])
+            print(f"check: {name}: noise scale {noise_scale:.6f} against the floating-point rule "
+                  f"{scale_error:+.2f} dB (limit +/-{scale_limit:.2f} dB)")
+            if abs(scale_error) > scale_limit:
+                failures += fail(name, "scale does not follow the rule")
 
     # SNR and SFO at the end of the data
     if len(status["quality"]) != 1:
@@ -187,15 +213,20 @@ def check(out_dir, name):
         print(f"check: {name}: SNR {snr:.2f} dB, expected {limits['snr_db']:.2f} "
               f"(limit +/-{tolerance:.2f} dB), floating-point rule {limits['reference_snr_db']:.2f} dB "
               f"(limit +/-{SNR_ROUNDING_DB + floor_share:.2f} dB)")
-        if abs(snr - limits["snr_db"]) > tolerance:
+        if abs(snr - limits["snr_db"]) > tolerance and not tone:
             failures += fail(name, "SNR")
         if abs(snr - limits["reference_snr_db"]) > SNR_ROUNDING_DB + floor_share:
             failures += fail(name, "SNR does not follow the rule")
         sfo_tolerance = limits["sfo_tolerance_ppm"]
         print(f"check: {name}: SFO {sfo:.2f} ppm, expected {limits['sfo_ppm']:.2f} "
               f"(limit +/-{sfo_tolerance:.2f} ppm)")
-        if abs(sfo - limits["sfo_ppm"]) > sfo_tolerance:
+        if abs(sfo - limits["sfo_ppm"]) > sfo_tolerance and not tone:
             failures += fail(name, "SFO")
+        sfo_rule = float(np.clip(limits["reference_sfo_ppm"], -SFO_LIMIT_PPM, SFO_LIMIT_PPM))
+        print(f"check: {name}: SFO against the floating-point rule {sfo - sfo_rule:+.2f} ppm "
+              f"(limit +/-{SFO_RULE_PPM:.1f} ppm)")
+        if abs(sfo - sfo_rule) > SFO_RULE_PPM:
+            failures += fail(name, "SFO does not follow the rule")
     return failures
 
 

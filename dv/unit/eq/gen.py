@@ -21,8 +21,9 @@ FORMAT = {"short": 0, "long": 1, "1m": 2}
 # offset in ppm (a fast receiver clock is positive), channel taps (delay in samples, gain),
 # traveling pilots, smoothing (both the register and the SIG bit set), the SIG smoothing bit
 # (the same as smoothing unless given), a faded SIG pilot (tone, channel gain on that tone,
-# phase error of its value in the SIG symbols) and the order of the pilots within each
-# traveling-pilot pattern (ascending unless given). The bench instantiates one harness per case
+# phase error of its value in the SIG symbols), the order of the pilots within each
+# traveling-pilot pattern (ascending unless given) and a tone on one subcarrier (subcarrier,
+# amplitude against a unit tone, frequency error in subcarrier spacings). The bench instantiates one harness per case
 # in this order.
 THREE_TAPS = ((0, 1.0), (2, 0.4 * np.exp(1j * 0.7)), (5, 0.2 * np.exp(-1j * 1.9)))
 CASES = (
@@ -78,6 +79,12 @@ CASES = (
      "n_data": 3, "noise": 1e-3, "seed": 25, "traveling": True, "pilot_order": "wrapped"},
     {"name": "w1_traveling_descending", "width": 1, "chains": 1, "fmt": "1m", "error": 0.3,
      "n_data": 3, "noise": 1e-3, "seed": 26, "traveling": True, "pilot_order": "descending"},
+    {"name": "w8_pilot_tone", "width": 8, "chains": 1, "fmt": "short", "error": 0.6, "n_data": 4,
+     "noise": 5e-6, "seed": 27, "tone": (75, 0.4, 0.05)},
+    {"name": "w2_traveling_pilot_tone", "width": 2, "chains": 1, "fmt": "short", "error": -1.2,
+     "n_data": 8, "noise": 1e-5, "seed": 28, "traveling": True, "tone": (-28, 0.4, 0.0)},
+    {"name": "w1_pilot_tone", "width": 1, "chains": 1, "fmt": "1m", "error": 0.5, "n_data": 6,
+     "noise": 3e-6, "seed": 29, "tone": (7, 0.25, 0.0)},
 )
 SFO_PPM = -50.0
 PHASE_DRIFT = 0.05
@@ -221,6 +228,7 @@ def reference(case, plan, training, shift, symbols, patterns):
     excess_per_dof = (amplitude ** 2 - 1) * share * (6.0 / 16.0 if smoothing else 1.0)
     width_code = phy.TABLE_INDEX[plan.width]
     q = np.zeros(2)
+    slopes = []
     errors = []
     csi = []
     # At 1 MHz the LTF noise enters as four symbols of 11/8 degrees of freedom each
@@ -233,6 +241,8 @@ def reference(case, plan, training, shift, symbols, patterns):
         phases = np.angle(observed / reference_values * np.exp(-1j * (q[0] + q[1] * pilots)))
         design = np.stack((np.ones(len(pilots)), pilots), axis=1) * np.sqrt(weights)[:, None]
         fit = np.linalg.lstsq(design, phases * np.sqrt(weights), rcond=None)[0]
+        # The sampling offset takes the unfiltered slope at 1 MHz
+        slopes.append(q[1] + fit[1])
         if narrow:
             common = np.sum(phases * weights) / np.sum(weights)
             centroid = np.sum(pilots * weights) / np.sum(weights)
@@ -254,7 +264,10 @@ def reference(case, plan, training, shift, symbols, patterns):
         dof += DOF_STEP_1MHZ if narrow else len(pilots) - 1
     net = max(energy - excess_per_dof * (dof - (DOF_PRIOR_1MHZ if narrow else 0)), energy / 8)
     scale = dof / net
+    ppm_per_radian = 1e6 * plan.n_fft / (2 * np.pi * (plan.n_fft + plan.n_fft // 4))
+    drift = (slopes[0] - slopes[-1]) / (len(slopes) - 1) if len(slopes) > 1 else 0.0
     return {
+        "reference_sfo_ppm": drift * ppm_per_radian,
         "model_evm_db": 10 * np.log10(np.mean(np.concatenate(errors))),
         "reference_scale": scale,
         "reference_snr_db": 10 * np.log10(np.mean(np.concatenate(csi)) * scale),
@@ -318,10 +331,12 @@ def limits(case, plan, responses, pilot_sets, slope_step, noise, equalized_noise
         "csi_tolerance_db": 4 * csi_sigma + 0.5,
         "format": FORMAT[case["fmt"]],
         "sig_symbols": 6 if plan.width == 1 else 2,
+        "tone": case.get("tone") is not None,
     }
 
 
-def emit(lines, plan, chains, responses, tones, sym, index, delay, phase, slope, rng, noise, scale):
+def emit(lines, plan, chains, responses, tones, sym, index, delay, phase, slope, rng, noise, scale,
+         interferer=None):
     n_fft = plan.n_fft
     log2 = n_fft.bit_length() - 1
     spectrum = np.zeros((n_fft, chains), dtype=complex)
@@ -335,6 +350,8 @@ def emit(lines, plan, chains, responses, tones, sym, index, delay, phase, slope,
                 value = (responses[chain][k] * tones[k] * plan.rotation(k)
                          * np.exp(2j * np.pi * k * delay / n_fft)
                          * np.exp(1j * (phase + slope * k)))
+            if interferer is not None and k == interferer[0]:
+                value += interferer[1]
             value += np.sqrt(noise / 2) * (rng.standard_normal() + 1j * rng.standard_normal())
             value *= scale
             fields += [int(np.clip(np.round(value.real), -32768, 32767)),
@@ -365,6 +382,18 @@ def build(case, out_dir):
     symbols = []
     lines = []
 
+    # Add the tone to every symbol with its phase at the symbol's first sample. The two LTF1
+    # windows follow each other without a guard interval, every later symbol has one of N/4.
+    tone = case.get("tone")
+
+    def send(*arguments):
+        interferer = None
+        if tone:
+            count = len(lines) // n_fft
+            start = count * n_fft + max(count - 1, 0) * (n_fft // 4)
+            interferer = (tone[0], tone[1] * np.exp(2j * np.pi * (tone[0] + tone[2]) * start / n_fft))
+        return emit(*arguments, interferer=interferer)
+
     # An equalized tone also carries the noise of the estimate: two LTF symbols averaged (four at
     # 1 MHz), and the (1, 2, 1) / 4 filter keeps 6/16 of that when smoothing is on
     narrow = case["width"] == 1
@@ -373,7 +402,7 @@ def build(case, out_dir):
     equalized_noise = data_noise + estimate_share * noise
     expected = []
     ltf = dict(plan.ltf)
-    training = [emit(lines, plan, chains, responses, ltf, SYM[sym], 0, ltf_delay, 0, 0, rng, noise,
+    training = [send(lines, plan, chains, responses, ltf, SYM[sym], 0, ltf_delay, 0, 0, rng, noise,
                      AMPLITUDE) for sym in ("LTF1A", "LTF1B")]
 
     # Shift that the estimator finds from the adjacent-tone correlation of the noisy LTF, which
@@ -390,7 +419,7 @@ def build(case, out_dir):
     later_delay = -n_fft / 16 + error + offset
     shift = later_delay - ltf_delay
     if narrow:
-        training += [emit(lines, plan, chains, responses, ltf, SYM[sym], 0, later_delay, 0, 0, rng,
+        training += [send(lines, plan, chains, responses, ltf, SYM[sym], 0, later_delay, 0, 0, rng,
                           noise, AMPLITUDE) for sym in ("LTF1C", "LTF1D")]
     rotations = (1j, 1j) if case["fmt"] == "short" else (1j, 1.0)
     phase = 0.0
@@ -418,12 +447,12 @@ def build(case, out_dir):
             tones, bits = sig_tones(plan, rng, rotation, faded)
             sym = SYM["SIG1"] + index
         phase += 0.03
-        sig_spectra.append((emit(lines, plan, chains, responses, tones, sym, 0, later_delay, phase,
+        sig_spectra.append((send(lines, plan, chains, responses, tones, sym, 0, later_delay, phase,
                                  0.0, rng, noise, AMPLITUDE), rotation == 1j))
         expected.append(("sig", list(zip([2.0 * b - 1.0 for b in bits], sig_csi))))
     sig_values = iter(sig_reference(case, plan, training, shift, sig_spectra))
     if case["fmt"] == "long":
-        training = [emit(lines, plan, chains, responses, ltf, SYM[sym], 0, later_delay, phase, 0,
+        training = [send(lines, plan, chains, responses, ltf, SYM[sym], 0, later_delay, phase, 0,
                          rng, noise, AMPLITUDE) for sym in ("DLTF", "SIGB")]
         shift = 0.0
         phase = 0.0
@@ -432,7 +461,7 @@ def build(case, out_dir):
         pilot_sets.append(list(pilots))
         phase += case.get("drift", PHASE_DRIFT)
         slope += slope_step
-        symbols.append((emit(lines, plan, chains, responses, tones, SYM["DATA"], n, later_delay, phase,
+        symbols.append((send(lines, plan, chains, responses, tones, SYM["DATA"], n, later_delay, phase,
                              slope, rng, data_noise, AMPLITUDE), values))
         power = [sum(abs(r[k]) ** 2 for r in responses) for k in data]
         snr = [p / equalized_noise for p in power]

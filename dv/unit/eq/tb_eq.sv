@@ -439,6 +439,11 @@ module tb_eq_harness
                eq_status.sfo);
       if (checked_pass) $fdisplay(status_file, "quality %0d %0d", eq_status.snr, eq_status.sfo);
     end
+
+    // Log the noise scale of each data symbol as the noise step delivers it
+    if (local_rst_n && eq_unit.enable && u_eq.pilot_scaled && !u_eq.fit_sig && checked_pass) begin
+      $fdisplay(status_file, "scale %0d %0d", u_eq.fit_tag.data_index, u_eq.fit_scale);
+    end
   end
 
 endmodule
@@ -449,7 +454,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 26;
+  localparam int unsigned CASES = 29;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -872,6 +877,54 @@ module tb_eq;
       .go(go),
       .finished(finished[25]),
       .errors(errors[25])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w8_pilot_tone"),
+      .SEED(27),
+      .MODE(0)
+  ) u_case_26 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[26]),
+      .errors(errors[26])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w2_traveling_pilot_tone"),
+      .SEED(28),
+      .MODE(0)
+  ) u_case_27 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[27]),
+      .errors(errors[27])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w1_pilot_tone"),
+      .SEED(29),
+      .MODE(0)
+  ) u_case_28 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[28]),
+      .errors(errors[28])
   );
 
   // Cycle watchdog
