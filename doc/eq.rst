@@ -12,8 +12,8 @@ Pass 1
 For every tone, the weights of its bin are read from ``kd_chest``, the chains are combined, the
 result is scaled to Q3.12 and written with its CSI into one bank of a ping-pong tone buffer. The
 buffer keeps the estimator's CSI format (12-bit mantissa and 4-bit exponent, see
-``doc/chest.rst``), so the pilot fit and the SNR see CSI above 30 dB. Pass 2 reads it saturated to
-Q10.6. A tone whose tag differs from ``estimate_tag`` gets a CSI of zero. The next symbol must not start
+``doc/chest.rst``), so the pilot fit, the noise update, the SNR and pass 2 see CSI above 30 dB. A
+tone whose tag differs from ``estimate_tag`` gets a CSI of zero. The next symbol must not start
 until the last tone of the previous one has left the four-stage input pipeline, which the FFT
 guarantees by its gap between windows.
 
@@ -67,6 +67,12 @@ symbol. The scale is the ratio of the expected to the measured energy, so a symb
 uses every data symbol up to and including it. The sums restart at SIG1 and at the first data
 symbol.
 
+The scale is unsigned with 8 integer and 24 fraction bits, and it saturates at 256. A pilot that
+carries an interferer can measure a noise far above the LTF noise, more than 24 dB above it when
+the LTF SNR is high. The 24 fraction bits keep such a scale from rounding to zero, and even a
+saturated energy sum leaves a scale of more than 30 LSB, so a corrupted pilot costs SNR but never
+clears the weights of a symbol.
+
 The error of the channel estimate scales with the tone's amplitude, so a traveling pilot at 1.5
 carries 2.25 times the estimate error of a unit data tone. With traveling pilots the excess,
 (1.5^2 - 1) times the estimate's share of the LTF noise per degree of freedom, is taken off the
@@ -81,24 +87,25 @@ Pass 2
 
 Pass 2 starts as soon as the phase polynomial of the symbol is fitted and the previous pass 2 has
 finished, so it does not wait for the noise update or the drift. The noise update delivers the
-symbol's ``scale`` while the first tones are still in the rotation and normalization stages, and
-the checker asserts that no beat is queued before it. Pass 2 reads data tone
-rho * c + b for b = 0 to rho - 1 and c = 0 to N_COL - 1 (rho = 4, 6, 9 at 2, 4, 8 MHz, and rho = 3
-with 16 columns for the SIG). Data tones are mapped to bins by skipping the pilots. When pass 2
-starts, each pilot gets a threshold, its used-tone index less the number of the symbol's pilots
-below it, and a data tone moves up by one for every threshold at or below its index.
-Each tone is rotated by -q_(n+1)(k). SIG1 and the SIG2 of S1G_SHORT are also turned by -90
-degrees, so that the demapper sees BPSK. At 4 and 8 MHz the SIG copies of each subchannel are
-combined with CSI weights. The beat carries sum(CSI_i * z_i) / sum(CSI_i), within one LSB, and
-a CSI of sum(CSI_i) saturated to 65535. A SIG tone whose copies are all above 30 dB therefore
-carries a CSI of 65535, as at 2 MHz. The division uses a pipelined reciprocal with a 16-bit
-mantissa. A single copy (2 MHz and every data tone) passes unscaled and does not wait for the
-reciprocal.
+symbol's ``scale`` before pass 2 reads the first tone, and the checker asserts that no beat is
+queued before it. Pass 2 reads data tone rho * c + b for b = 0 to rho - 1 and c = 0 to N_COL - 1
+(rho = 4, 6, 9 at 2, 4, 8 MHz, and rho = 3 with 16 columns for the SIG). Data tones are mapped to
+bins by skipping the pilots. When pass 2 starts, each pilot gets a threshold, its used-tone index
+less the number of the symbol's pilots below it, and a data tone moves up by one for every threshold
+at or below its index. Each tone is rotated by -q_(n+1)(k). SIG1 and the SIG2 of S1G_SHORT are also
+turned by -90 degrees, so that the demapper sees BPSK. As a tone is read, its full-range CSI is
+multiplied by the scale of its symbol, rounded to Q10.6 and saturated at 65535, which makes it the
+tone's inverse noise variance. A SIG symbol has a scale of 1.0, so its tones keep the estimator's
+CSI, saturated. At 4 and 8 MHz the SIG copies of each subchannel are combined with CSI weights. The
+beat carries sum(CSI_i * z_i) / sum(CSI_i), within one LSB, and a CSI of sum(CSI_i) saturated to
+65535. A SIG tone whose copies are all above 30 dB therefore carries a CSI of 65535, as at 2 MHz.
+The division uses a pipelined reciprocal with a 16-bit mantissa. A single copy (2 MHz and every data
+tone) is not divided and does not wait for the reciprocal.
 
-The hand-over to the demapper is on the receiver's latency path. Every beat carries the scale,
-so pass 2 of a data symbol issues its first read in the cycle that the noise step delivers the
-scale. The rotation CORDIC runs eight iterations per cycle, so the tone reaches the output queue
-five cycles after its read.
+The hand-over to the demapper is on the receiver's latency path. Every data beat carries the scale
+in its CSI, so pass 2 of a data symbol issues its first read in the cycle that the noise step
+delivers the scale. The rotation CORDIC runs eight iterations per cycle, so the tone reaches the
+output queue five cycles after its read.
 
 A ``flush`` clears every valid of pass 1, the fit and pass 2, the output queue included, and the
 flush input of each CORDIC and reciprocal empties its pipeline. After a flush no beat leaves
@@ -115,18 +122,19 @@ Output
    * - ``re``, ``im``
      - Q3.12, saturated to +/-32767
    * - ``csi``
-     - Q10.6 from the estimator, saturated at 65535, 0 for a tone without its own estimate
+     - Q10.6, the estimator's CSI times the scale of the symbol, saturated at 65535, 0 for a tone
+       without its own estimate
    * - ``scale``
-     - Q8.8 pilot-residual correction, 256 (1.0) on SIG beats, saturated at 65535
+     - Q8.8, 256 (1.0) on every beat, because ``csi`` already carries the scale
    * - ``modulation``
      - BPSK for the SIG, ``sig_result.ctx.modulation`` for data
    * - ``sig_mode``, ``symbol_last``, ``tag``
      - as received
 
-The product csi * scale / 2^14 is the inverse noise variance of the tone in constellation
-units. The scale is measured with the full-range CSI, so on a tone above 30.1 dB the product is
-capped at the saturated CSI times the scale. A 32-beat output queue absorbs backpressure, and
-pass 2 issues reads only while the queue has room.
+The product csi * scale / 2^14 is the inverse noise variance of the tone in constellation units. It
+is formed from the full-range CSI before the saturation, so it is capped at 30.1 dB whatever the
+scale. A 32-beat output queue absorbs backpressure, and pass 2 issues reads only while the queue has
+room.
 
 Status
 ------
@@ -149,10 +157,11 @@ Status
        it is zero.
 
 The SNR is defined, with its tolerance, in ``doc/interface.rst`` (``rxv_snr``). Against the same
-rule computed in floating point on the same tones, ``scale`` is within 0.2 dB (its Q8.8 rounding)
-and ``snr`` within 0.3 dB (three logarithms within 0.05 dB each and the Q6.2 rounding), each plus
-10 log10(1 + 10^((SNR - 60) / 10)), because the quantization noise of the formats (below -60 dB of
-a unit tone, see the testbench below) adds to the noise that the pilots measure. At 50 dB this
+rule computed in floating point on the same tones, the scale is within 0.2 dB (the fixed-point error
+of the noise update), the ``csi`` of a data beat within 0.2 dB of the estimator's CSI times that
+scale, and ``snr`` within 0.3 dB (three logarithms within 0.05 dB each and the Q6.2 rounding), each
+plus 10 log10(1 + 10^((SNR - 60) / 10)), because the quantization noise of the formats (below -60 dB
+of a unit tone, see the testbench below) adds to the noise that the pilots measure. At 50 dB this
 term is 0.41 dB. The slope difference uses two symbols only, so ``sfo`` is noisy on short PPDUs.
 
 Structure
@@ -303,6 +312,18 @@ SIG6 at 1 MHz).
      - 4 or 8 MHz, one chain, 3 data symbols with traveling pilots, each half of pattern m
        turned by 1 + m mod (P/2 - 1) places for P pilots, as where a pilot of the standard's
        tables wraps within its segment, noise 30 dB below a unit tone
+   * - ``w8_pilot_tone``
+     - 8 MHz, one chain, 4 data symbols, noise 53 dB below a unit tone, and a tone of amplitude
+       0.4 on pilot +75, 0.05 subcarrier spacings off its bin
+   * - ``w2_traveling_pilot_tone``
+     - 2 MHz, one chain, 8 data symbols with traveling pilots, noise 50 dB below a unit tone, and
+       a tone of amplitude 0.4 on tone -28, a pilot of the first pattern
+   * - ``w1_pilot_tone``
+     - 1 MHz, one chain, 6 data symbols, noise 55 dB below a unit tone, and a tone of amplitude
+       0.25 on pilot 7
+
+A tone is added to its bin in every symbol with the phase that it has at the symbol's first
+sample, the two LTF1 windows following each other without a guard interval.
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on
@@ -319,17 +340,26 @@ pass, or the second) and checks:
 * no SIG beat with a CSI of 0, and the median ratio of the SIG CSI to the saturated sum of the
   copies' channel power over the LTF noise, within four standard deviations of the LTF noise
   estimate plus 0.5 dB,
-* on tones below 4.0 (256 LSB), the mean difference of the CSI to the model's within a quarter
-  LSB, because the Q10.6 rounding has no bias and the other fixed-point errors are far smaller
-  there (in cases with at least 100 such tones),
+* on tones whose CSI is below 4.0 (256 LSB), the mean difference of the data beat's ``csi`` to the
+  model's CSI times the logged noise scale within a quarter LSB, because the Q10.6 rounding has no
+  bias and the other fixed-point errors are far smaller there (in cases with at least 100 such
+  tones),
 * exactly one timing offset, equal to the one ``gen.py`` derives from the channel,
 * exactly one format report, with the sent format,
-* csi * scale on the last data symbol against the saturated CSI scaled from the LTF noise to the
-  tone's noise (median of the ratio in dB), and ``scale`` against the floating-point rule within
-  the limit given under Status,
+* csi * scale on the last data symbol against the tone's inverse noise, saturated (median of the
+  ratio in dB),
+* the ``csi`` of the data beats of the last symbol against the model's CSI times the logged noise
+  scale of the symbol (median of the ratio in dB), and the logged noise scale against the
+  floating-point rule, both within the limit given under Status. The bench logs the scale of
+  every data symbol from inside ``kd_eq``, because the beats carry it only within ``csi``.
 * ``snr`` within the ``rxv_snr`` tolerance of ``doc/interface.rst`` of the mean per-tone SNR that
   the bench added, and against the floating-point rule within the limit given under Status,
-* ``sfo`` against the sampling offset of the case.
+* ``sfo`` against the sampling offset of the case, and against the model's fitted slopes within
+  2 ppm.
+
+A tone on a pilot adds to the noise that the LTF and the pilots measure, beyond the noise that
+the bench added. For the cases with a tone, the SIG CSI is therefore checked only for zeros, and
+csi * scale, ``snr`` and ``sfo`` are held to the floating-point rule and the model's slopes only.
 
 The per-tone SNR that the bench expects counts the noise of the estimate as well as the noise
 of the data symbol, because both reach an equalized tone (half the LTF noise from the two averaged

@@ -19,80 +19,83 @@ module kd_eq
 );
 
   localparam int unsigned PHASE_ACC_W = 24;
+  localparam int unsigned NOISE_SCALE_W = 32;
   localparam int unsigned TONE_WORD_W = 2 * EQ_W + CSI_W;
   localparam int unsigned DATA_PILOTS = n_pilot_tones(MAX_BW);
 
   // Pass 1
-  kd_sym_tag_t                    symbol_tag;
-  logic        [             3:0] symbol_size_log2;
-  logic                           symbol_sig;
-  logic                           write_bank;
-  logic                           symbol_smoothed;
-  logic                           input_valid;
-  logic                           pipeline_busy;
-  logic                           scaled_valid;
-  logic                           scaled_last;
-  logic        [FFT_LOG2_MAX-1:0] scaled_bin;
-  logic signed [        EQ_W-1:0] scaled_re;
-  logic signed [        EQ_W-1:0] scaled_im;
-  logic        [       CSI_W-1:0] scaled_csi;
-  logic                           scaled_sig_data;
-  logic                           scaled_data_used;
+  kd_sym_tag_t                     symbol_tag;
+  logic        [              3:0] symbol_size_log2;
+  logic                            symbol_sig;
+  logic                            write_bank;
+  logic                            symbol_smoothed;
+  logic                            input_valid;
+  logic                            pipeline_busy;
+  logic                            scaled_valid;
+  logic                            scaled_last;
+  logic        [ FFT_LOG2_MAX-1:0] scaled_bin;
+  logic signed [         EQ_W-1:0] scaled_re;
+  logic signed [         EQ_W-1:0] scaled_im;
+  logic        [        CSI_W-1:0] scaled_csi;
+  logic                            scaled_sig_data;
+  logic                            scaled_data_used;
 
   // Rotation test
-  logic                           sig_waiting;
-  logic                           queue_fit;
-  logic                           long_format;
-  logic                           quarter_turn;
+  logic                            sig_waiting;
+  logic                            queue_fit;
+  logic                            long_format;
+  logic                            quarter_turn;
 
   // Pilot fit
-  logic                           pilot_start;
-  kd_sym_tag_t                    fit_tag;
-  logic                           fit_sig;
-  logic                           fit_bank;
-  logic                           fit_restart;
-  logic                           fit_first_data;
-  logic                           fit_last_data;
-  logic                           fit_traveling;
-  logic                           fit_smoothed;
-  logic        [             3:0] fit_size_log2;
-  logic                           fit_narrow;
-  logic        [             3:0] pilot_count;
-  logic signed [SUBCARRIER_W-1:0] data_pilot          [DATA_PILOTS];
-  logic        [ DATA_PILOTS-1:0] data_negative;
-  logic                           applying;
-  logic                           pilot_busy;
-  logic                           pilot_fitted;
-  logic                           pilot_scaled;
-  logic                           pilot_done;
-  logic                           pilot_read;
-  logic        [FFT_LOG2_MAX-1:0] pilot_address;
-  logic        [ TONE_WORD_W-1:0] pilot_data;
-  logic signed [ PHASE_ACC_W-1:0] fit_phase;
-  logic signed [ PHASE_ACC_W-1:0] fit_slope;
-  logic        [     SCALE_W-1:0] fit_scale;
-  logic signed [       SFO_W-1:0] fit_sfo;
+  logic                            pilot_start;
+  kd_sym_tag_t                     fit_tag;
+  logic                            fit_sig;
+  logic                            fit_bank;
+  logic                            fit_restart;
+  logic                            fit_first_data;
+  logic                            fit_last_data;
+  logic                            fit_traveling;
+  logic                            fit_smoothed;
+  logic        [              3:0] fit_size_log2;
+  logic                            fit_narrow;
+  logic        [              3:0] pilot_count;
+  logic signed [ SUBCARRIER_W-1:0] data_pilot          [DATA_PILOTS];
+  logic        [  DATA_PILOTS-1:0] data_negative;
+  logic                            applying;
+  logic                            pilot_busy;
+  logic                            pilot_fitted;
+  logic                            pilot_scaled;
+  logic                            pilot_done;
+  logic                            pilot_read;
+  logic        [ FFT_LOG2_MAX-1:0] pilot_address;
+  logic        [  TONE_WORD_W-1:0] pilot_data;
+  logic signed [  PHASE_ACC_W-1:0] fit_phase;
+  logic signed [  PHASE_ACC_W-1:0] fit_slope;
+  logic signed [        SFO_W-1:0] fit_sfo;
 
   // Pass 2
-  logic                           reorder_start;
-  logic                           reorder_busy;
-  logic                           reorder_bank;
-  logic                           pending_bank;
-  logic                           pending_sig;
-  logic        [             3:0] pending_size_log2;
-  logic signed [ PHASE_ACC_W-1:0] pending_phase;
-  logic signed [ PHASE_ACC_W-1:0] pending_slope;
-  logic        [             8:0] pending_pilot_used  [DATA_PILOTS];
-  logic        [             3:0] pending_pilot_count;
-  kd_mod_e                        pending_modulation;
-  logic                           pending_ldpc;
-  logic        [     SCALE_W-1:0] pending_scale;
-  logic                           pending_scale_known;
-  kd_sym_tag_t                    pending_tag;
-  logic                           scale_load;
-  logic                           buffer_read;
-  logic        [FFT_LOG2_MAX-1:0] buffer_address;
-  logic        [ TONE_WORD_W-1:0] buffer_data;
+  logic                            reorder_start;
+  logic                            reorder_busy;
+  logic                            reorder_bank;
+  logic                            pending_bank;
+  logic                            pending_sig;
+  logic        [              3:0] pending_size_log2;
+  logic signed [  PHASE_ACC_W-1:0] pending_phase;
+  logic signed [  PHASE_ACC_W-1:0] pending_slope;
+  logic        [              8:0] pending_pilot_used  [DATA_PILOTS];
+  logic        [              3:0] pending_pilot_count;
+  kd_mod_e                         pending_modulation;
+  logic                            pending_ldpc;
+  logic                            pending_scale_known;
+  kd_sym_tag_t                     pending_tag;
+  logic                            scale_load;
+  logic                            buffer_read;
+  logic        [ FFT_LOG2_MAX-1:0] buffer_address;
+  logic        [  TONE_WORD_W-1:0] buffer_data;
+
+  // Noise scale of a data symbol
+  logic        [NOISE_SCALE_W-1:0] fit_scale;
+  logic        [NOISE_SCALE_W-1:0] pending_scale;
 
   kd_eq_combine #(
       .CHAINS(CHAINS),
@@ -168,7 +171,8 @@ module kd_eq
 
   kd_eq_schedule #(
       .MAX_BW(MAX_BW),
-      .PHASE_ACC_W(PHASE_ACC_W)
+      .PHASE_ACC_W(PHASE_ACC_W),
+      .NOISE_SCALE_W(NOISE_SCALE_W)
   ) u_schedule (
       .clk(clk),
       .rst_n(rst_n),
@@ -239,9 +243,10 @@ module kd_eq
   );
 
   kd_eq_pilot #(
-      .FFT_LOG2_MAX(FFT_LOG2_MAX),
-      .DATA_PILOTS (DATA_PILOTS),
-      .PHASE_ACC_W (PHASE_ACC_W)
+      .FFT_LOG2_MAX (FFT_LOG2_MAX),
+      .DATA_PILOTS  (DATA_PILOTS),
+      .PHASE_ACC_W  (PHASE_ACC_W),
+      .NOISE_SCALE_W(NOISE_SCALE_W)
   ) u_pilot (
       .clk(clk),
       .rst_n(rst_n),
@@ -274,9 +279,10 @@ module kd_eq
   );
 
   kd_eq_reorder #(
-      .FFT_LOG2_MAX(FFT_LOG2_MAX),
-      .DATA_PILOTS (DATA_PILOTS),
-      .PHASE_ACC_W (PHASE_ACC_W)
+      .FFT_LOG2_MAX (FFT_LOG2_MAX),
+      .DATA_PILOTS  (DATA_PILOTS),
+      .PHASE_ACC_W  (PHASE_ACC_W),
+      .NOISE_SCALE_W(NOISE_SCALE_W)
   ) u_reorder (
       .clk(clk),
       .rst_n(rst_n),
@@ -306,7 +312,9 @@ module kd_eq
       .out(out)
   );
 
-  kd_eq_quality u_quality (
+  kd_eq_quality #(
+      .NOISE_SCALE_W(NOISE_SCALE_W)
+  ) u_quality (
       .clk(clk),
       .rst_n(rst_n),
       .enable(unit.enable),

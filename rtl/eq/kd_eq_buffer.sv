@@ -23,7 +23,7 @@ module kd_eq_buffer
     input  logic [FFT_LOG2_MAX-1:0] pilot_address,
     output logic [ TONE_WORD_W-1:0] pilot_data,
 
-    // Pass 2 read port, CSI saturated to Q10.6
+    // Pass 2 read port, full-range CSI
     input  logic                    pass_read,
     input  logic                    pass_bank,
     input  logic [FFT_LOG2_MAX-1:0] pass_address,
@@ -31,20 +31,10 @@ module kd_eq_buffer
 );
 
   localparam int unsigned WORDS = 1 << FFT_LOG2_MAX;
-  localparam int unsigned CSI_MANTISSA_W = 12;
-  localparam int unsigned CSI_EXPONENT_W = CSI_W - CSI_MANTISSA_W;
-  localparam int unsigned CSI_LINEAR_W = CSI_MANTISSA_W + (1 << CSI_EXPONENT_W) - 1;
 
   logic [TONE_WORD_W-1:0] bank_data    [2];
   logic                   pass_bank_q;
   logic                   pilot_bank_q;
-
-  // CSI of the estimator, a 12-bit mantissa with a 4-bit exponent, in Q10.6 units
-  function automatic logic [CSI_W-1:0] csi_saturated(logic [CSI_W-1:0] code);
-    logic [CSI_LINEAR_W-1:0] value;
-    value = CSI_LINEAR_W'(code[CSI_MANTISSA_W-1:0]) << code[CSI_W-1-:CSI_EXPONENT_W];
-    return (value > CSI_LINEAR_W'({CSI_W{1'b1}})) ? '1 : CSI_W'(value);
-  endfunction
 
   // Give the pilot fit the bank just written
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -71,10 +61,7 @@ module kd_eq_buffer
     end
   end
 
-  // Saturate the CSI for pass 2
-  assign pass_data = {
-    bank_data[pass_bank_q][TONE_WORD_W-1:CSI_W], csi_saturated(bank_data[pass_bank_q][CSI_W-1:0])
-  };
+  assign pass_data  = bank_data[pass_bank_q];
   assign pilot_data = bank_data[pilot_bank_q];
 
 endmodule

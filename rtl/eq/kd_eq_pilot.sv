@@ -3,10 +3,11 @@
 module kd_eq_pilot
   import kd_pkg::*;
 #(
-    parameter  int unsigned FFT_LOG2_MAX = 8,
-    parameter  int unsigned DATA_PILOTS  = 8,
-    parameter  int unsigned PHASE_ACC_W  = 24,
-    localparam int unsigned TONE_WORD_W  = 2 * EQ_W + CSI_W
+    parameter  int unsigned FFT_LOG2_MAX  = 8,
+    parameter  int unsigned DATA_PILOTS   = 8,
+    parameter  int unsigned PHASE_ACC_W   = 24,
+    parameter  int unsigned NOISE_SCALE_W = 32,
+    localparam int unsigned TONE_WORD_W   = 2 * EQ_W + CSI_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,10 +39,10 @@ module kd_eq_pilot
     input  logic [ TONE_WORD_W-1:0] read_data,
 
     // Results
-    output logic signed [PHASE_ACC_W-1:0] phase,
-    output logic signed [PHASE_ACC_W-1:0] slope,
-    output logic        [    SCALE_W-1:0] scale,
-    output logic signed [      SFO_W-1:0] sfo
+    output logic signed [  PHASE_ACC_W-1:0] phase,
+    output logic signed [  PHASE_ACC_W-1:0] slope,
+    output logic        [NOISE_SCALE_W-1:0] scale,
+    output logic signed [        SFO_W-1:0] sfo
 );
 
   localparam int unsigned ANGLE_W = 16;
@@ -72,6 +73,8 @@ module kd_eq_pilot
   localparam int unsigned SQUARE_W = 2 * ERROR_W;
   localparam int unsigned TERM_W = SQUARE_W + 1 + CSI_MANTISSA_W + (1 << CSI_EXPONENT_W) - 1;
   localparam int unsigned SCALE_PRODUCT_W = DOF_W + 16 + 16;
+  localparam int unsigned NOISE_FRACTION_W = NOISE_SCALE_W - 8;
+  localparam logic [NOISE_SCALE_W-1:0] SCALE_ONE = NOISE_SCALE_W'(1) << NOISE_FRACTION_W;
   localparam int unsigned SFO_PRODUCT_W = PHASE_ACC_W + 1 + 12 + 17;
 
   // CORDIC magnitude of a unit pilot and of a traveling pilot (gain 1.6468 included)
@@ -738,27 +741,28 @@ module kd_eq_pilot
   assign energy_net = (energy - excess > (energy >> 3) && energy > excess) ? energy - excess :
       (energy >> 3);
 
-  // Scale, Q8.8, is the expected pilot energy over the measured one, with the degrees of freedom
-  // in eighths at 1 MHz
+  // Scale is the expected pilot energy over the measured one, with the degrees of freedom in
+  // eighths at 1 MHz. Its 24 fraction bits keep a pilot noise far above the LTF noise from
+  // rounding the scale to zero.
   always_ff @(posedge clk) begin
     logic [SCALE_PRODUCT_W-1:0] product;
     logic [SCALE_PRODUCT_W-1:0] shifted;
     logic [RECIP_EXP_W-1:0] scale_shift;
     if (!rst_n || flush) begin
-      scale <= SCALE_W'(256);
+      scale <= SCALE_ONE;
     end else if (enable) begin
       if (start && state == ST_IDLE && start_sig) begin
-        scale <= SCALE_W'(256);
+        scale <= SCALE_ONE;
       end else if (state == ST_SCALE_RECIP && recip_valid) begin
         product = SCALE_PRODUCT_W'(dof) * SCALE_PRODUCT_W'(NOISE_UNIT) *
             SCALE_PRODUCT_W'(recip_mantissa);
-        scale_shift = narrow ? RECIP_EXP_W'(2) : RECIP_EXP_W'(5);
+        scale_shift = RECIP_EXP_W'(narrow ? 2 : 5) + RECIP_EXP_W'(NOISE_FRACTION_W - 8);
         if (recip_exponent < scale_shift) begin
           shifted = (product == '0) ? '0 : '1;
         end else begin
           shifted = product >> (recip_exponent - scale_shift);
         end
-        scale <= (shifted > SCALE_PRODUCT_W'({SCALE_W{1'b1}})) ? '1 : SCALE_W'(shifted);
+        scale <= (shifted > SCALE_PRODUCT_W'({NOISE_SCALE_W{1'b1}})) ? '1 : NOISE_SCALE_W'(shifted);
       end
     end
   end

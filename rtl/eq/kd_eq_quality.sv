@@ -2,7 +2,9 @@
 
 module kd_eq_quality
   import kd_pkg::*;
-(
+#(
+    parameter int unsigned NOISE_SCALE_W = 32
+) (
     input logic clk,
     input logic rst_n,
     input logic enable,
@@ -19,14 +21,14 @@ module kd_eq_quality
     input logic [CSI_W-1:0] scaled_csi,
 
     // Fitted symbol
-    input logic                      applying,
-    input logic                      fit_sig,
-    input logic                      fit_narrow,
-    input kd_sym_tag_t               fit_tag,
-    input logic        [ NSYM_W-1:0] n_sym,
-    input logic                      long_format,
-    input logic        [SCALE_W-1:0] fit_scale,
-    input logic signed [  SFO_W-1:0] fit_sfo,
+    input logic                            applying,
+    input logic                            fit_sig,
+    input logic                            fit_narrow,
+    input kd_sym_tag_t                     fit_tag,
+    input logic        [       NSYM_W-1:0] n_sym,
+    input logic                            long_format,
+    input logic        [NOISE_SCALE_W-1:0] fit_scale,
+    input logic signed [        SFO_W-1:0] fit_sfo,
 
     kd_eq_status_if.eq status
 );
@@ -38,6 +40,8 @@ module kd_eq_quality
   localparam int unsigned LOG_FRACTION_W = 8;
   localparam int unsigned LOG_W = 16;
   localparam int unsigned CSI_COUNT_W = 16;
+  // Fraction bits of the CSI (Q10.6) and of the noise scale together
+  localparam int unsigned PRODUCT_FRACTION_W = 6 + NOISE_SCALE_W - 8;
 
   logic                   ppdu_start;
   logic                   last_data;
@@ -79,13 +83,14 @@ module kd_eq_quality
   end
 
   // Mean CSI times the scale in dB, Q6.2, from base-2 logarithms with eight fraction bits
-  function automatic logic [SNR_W-1:0] snr_estimate(
-      logic [CSI_SUM_W-1:0] total, logic [CSI_COUNT_W-1:0] count, logic [SCALE_W-1:0] correction);
+  function automatic logic [SNR_W-1:0] snr_estimate(logic [CSI_SUM_W-1:0] total,
+                                                    logic [CSI_COUNT_W-1:0] count,
+                                                    logic [NOISE_SCALE_W-1:0] correction);
     logic signed [ LOG_W-1:0] log_ratio;
     logic signed [LOG_W+13:0] decibels;
     if (total == '0 || count == '0 || correction == '0) return '0;
     log_ratio = log2_q8(total) - log2_q8(CSI_SUM_W'(count)) + log2_q8(CSI_SUM_W'(correction)) -
-        LOG_W'(14 << LOG_FRACTION_W);
+        LOG_W'(PRODUCT_FRACTION_W << LOG_FRACTION_W);
     decibels = ((LOG_W + 14)'(log_ratio) * (LOG_W + 14)'(3083) + (LOG_W + 14)'(1 << 15)) >>> 16;
     if (decibels < 0) return '0;
     if (decibels > (LOG_W + 14)'(255)) return '1;

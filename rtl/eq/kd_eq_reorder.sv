@@ -3,10 +3,11 @@
 module kd_eq_reorder
   import kd_pkg::*;
 #(
-    parameter  int unsigned FFT_LOG2_MAX = 8,
-    parameter  int unsigned DATA_PILOTS  = 8,
-    parameter  int unsigned PHASE_ACC_W  = 24,
-    localparam int unsigned TONE_WORD_W  = 2 * EQ_W + CSI_W
+    parameter  int unsigned FFT_LOG2_MAX  = 8,
+    parameter  int unsigned DATA_PILOTS   = 8,
+    parameter  int unsigned PHASE_ACC_W   = 24,
+    parameter  int unsigned NOISE_SCALE_W = 32,
+    localparam int unsigned TONE_WORD_W   = 2 * EQ_W + CSI_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,24 +15,24 @@ module kd_eq_reorder
     input logic flush,
 
     // Symbol request
-    input  logic                          start,
-    input  logic                          start_bank,
-    input  logic                          start_sig,
-    input  logic                          start_quarter,
-    input  logic        [            3:0] start_size_log2,
-    input  logic signed [PHASE_ACC_W-1:0] start_phase,
-    input  logic signed [PHASE_ACC_W-1:0] start_slope,
-    input  logic        [            8:0] start_pilot_used [DATA_PILOTS],
-    input  logic        [            3:0] start_pilot_count,
-    input  kd_mod_e                       start_modulation,
-    input  logic                          start_ldpc,
-    input  logic        [    SCALE_W-1:0] start_scale,
-    input  logic                          start_scale_known,
-    input  kd_sym_tag_t                   start_tag,
-    input  logic                          scale_load,
-    input  logic        [    SCALE_W-1:0] scale_value,
-    output logic                          busy,
-    output logic                          reading_bank,
+    input  logic                            start,
+    input  logic                            start_bank,
+    input  logic                            start_sig,
+    input  logic                            start_quarter,
+    input  logic        [              3:0] start_size_log2,
+    input  logic signed [  PHASE_ACC_W-1:0] start_phase,
+    input  logic signed [  PHASE_ACC_W-1:0] start_slope,
+    input  logic        [              8:0] start_pilot_used [DATA_PILOTS],
+    input  logic        [              3:0] start_pilot_count,
+    input  kd_mod_e                         start_modulation,
+    input  logic                            start_ldpc,
+    input  logic        [NOISE_SCALE_W-1:0] start_scale,
+    input  logic                            start_scale_known,
+    input  kd_sym_tag_t                     start_tag,
+    input  logic                            scale_load,
+    input  logic        [NOISE_SCALE_W-1:0] scale_value,
+    output logic                            busy,
+    output logic                            reading_bank,
 
     // Tone buffer read side
     output logic                    buffer_read,
@@ -57,7 +58,12 @@ module kd_eq_reorder
   localparam int unsigned MANTISSA_FRACTION = MANTISSA_W - 1;
   localparam int unsigned TOTAL_EXP_W = $clog2(TOTAL_W);
   localparam int unsigned NORMALIZED_W = COMBINE_W + MANTISSA_W + 1;
-  localparam int unsigned BEAT_W = 2 * EQ_W + CSI_W + SCALE_W + 3 + 1 + 1 + $bits(kd_sym_tag_t);
+  localparam int unsigned BEAT_W = 2 * EQ_W + CSI_W + 3 + 1 + 1 + $bits(kd_sym_tag_t);
+  localparam int unsigned CSI_MANTISSA_W = 12;
+  localparam int unsigned CSI_EXPONENT_W = CSI_W - CSI_MANTISSA_W;
+  localparam int unsigned NOISE_FRACTION_W = NOISE_SCALE_W - 8;
+  localparam int unsigned WEIGHT_PRODUCT_W = CSI_MANTISSA_W + NOISE_SCALE_W + (1 << CSI_EXPONENT_W);
+  localparam logic [SCALE_W-1:0] SCALE_ONE = SCALE_W'(256);
   localparam int unsigned USED_W = 9;
   localparam int unsigned SKIP_W = $clog2(DATA_PILOTS + 1);
 
@@ -91,7 +97,7 @@ module kd_eq_reorder
   logic        [        USED_W-1:0] pilot_threshold [   DATA_PILOTS];
   logic        [   DATA_PILOTS-1:0] pilot_active;
   kd_mod_e                          modulation;
-  logic        [       SCALE_W-1:0] scale;
+  logic        [ NOISE_SCALE_W-1:0] scale;
   kd_sym_tag_t                      tag;
   logic        [               7:0] rows;
   logic        [               7:0] columns;
@@ -354,6 +360,17 @@ module kd_eq_reorder
       .y_out(rotate_im)
   );
 
+  // Scale the full-range CSI by the noise of the symbol, so that a small scale is not lost against
+  // the saturation of the CSI. The product is rounded to Q10.6 and saturated.
+  function automatic logic [CSI_W-1:0] tone_weight(logic [CSI_W-1:0] code,
+                                                   logic [NOISE_SCALE_W-1:0] noise_scale);
+    logic [WEIGHT_PRODUCT_W-1:0] product;
+    product = (WEIGHT_PRODUCT_W'(code[CSI_MANTISSA_W-1:0]) * WEIGHT_PRODUCT_W'(noise_scale)) <<
+        code[CSI_W-1-:CSI_EXPONENT_W];
+    product = (product + WEIGHT_PRODUCT_W'(1 << (NOISE_FRACTION_W - 1))) >> NOISE_FRACTION_W;
+    return (product > WEIGHT_PRODUCT_W'({CSI_W{1'b1}})) ? '1 : CSI_W'(product);
+  endfunction
+
   // Beats past the read, in the rotation or the normalization
   assign track_valid = (in_flight != FIFO_COUNT_W'(read_q));
 
@@ -361,7 +378,7 @@ module kd_eq_reorder
     if (enable) begin
       track_last_copy <= {track_last_copy[ROTATE_LATENCY-2:0], last_copy_q};
       track_last <= {track_last[ROTATE_LATENCY-2:0], last_q};
-      track_csi[0] <= buffer_data[CSI_W-1:0];
+      track_csi[0] <= tone_weight(buffer_data[CSI_W-1:0], scale);
       for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
         track_csi[stage] <= track_csi[stage-1];
       end
@@ -492,7 +509,7 @@ module kd_eq_reorder
 
   // Output queue
   assign fifo_push = enable && beat_valid;
-  assign fifo_push_data = {beat_re, beat_im, beat_csi, scale, modulation, sig, beat_last, tag};
+  assign fifo_push_data = {beat_re, beat_im, beat_csi, modulation, sig, beat_last, tag};
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -519,7 +536,8 @@ module kd_eq_reorder
   );
 
   assign out.valid = !fifo_empty;
-  assign {out.re, out.im, out.csi, out.scale, out.modulation, out.sig_mode, out.symbol_last,
-          out.tag} = fifo_pop_data;
+  assign {out.re, out.im, out.csi, out.modulation, out.sig_mode, out.symbol_last, out.tag} =
+      fifo_pop_data;
+  assign out.scale = SCALE_ONE;
 
 endmodule

@@ -5,6 +5,7 @@ module kd_eq_schedule
 #(
     parameter kd_bw_e MAX_BW = BW_8MHZ,
     parameter int unsigned PHASE_ACC_W = 24,
+    parameter int unsigned NOISE_SCALE_W = 32,
     localparam int unsigned DATA_PILOTS = n_pilot_tones(MAX_BW)
 ) (
     input logic clk,
@@ -61,37 +62,37 @@ module kd_eq_schedule
     output logic                           applying,
 
     // Pilot fit results
-    input logic                          pilot_busy,
-    input logic                          pilot_fitted,
-    input logic                          pilot_scaled,
-    input logic                          pilot_done,
-    input logic signed [PHASE_ACC_W-1:0] fit_phase,
-    input logic signed [PHASE_ACC_W-1:0] fit_slope,
-    input logic        [    SCALE_W-1:0] fit_scale,
+    input logic                            pilot_busy,
+    input logic                            pilot_fitted,
+    input logic                            pilot_scaled,
+    input logic                            pilot_done,
+    input logic signed [  PHASE_ACC_W-1:0] fit_phase,
+    input logic signed [  PHASE_ACC_W-1:0] fit_slope,
+    input logic        [NOISE_SCALE_W-1:0] fit_scale,
 
     // Pass 2 request
-    output logic                          reorder_start,
-    output logic                          pending_bank,
-    output logic                          pending_sig,
-    output logic        [            3:0] pending_size_log2,
-    output logic signed [PHASE_ACC_W-1:0] pending_phase,
-    output logic signed [PHASE_ACC_W-1:0] pending_slope,
-    output logic        [            8:0] pending_pilot_used [DATA_PILOTS],
-    output logic        [            3:0] pending_pilot_count,
-    output kd_mod_e                       pending_modulation,
-    output logic                          pending_ldpc,
-    output logic        [    SCALE_W-1:0] pending_scale,
-    output logic                          pending_scale_known,
-    output kd_sym_tag_t                   pending_tag,
-    output logic                          scale_load,
-    input  logic                          reorder_busy,
+    output logic                            reorder_start,
+    output logic                            pending_bank,
+    output logic                            pending_sig,
+    output logic        [              3:0] pending_size_log2,
+    output logic signed [  PHASE_ACC_W-1:0] pending_phase,
+    output logic signed [  PHASE_ACC_W-1:0] pending_slope,
+    output logic        [              8:0] pending_pilot_used [DATA_PILOTS],
+    output logic        [              3:0] pending_pilot_count,
+    output kd_mod_e                         pending_modulation,
+    output logic                            pending_ldpc,
+    output logic        [NOISE_SCALE_W-1:0] pending_scale,
+    output logic                            pending_scale_known,
+    output kd_sym_tag_t                     pending_tag,
+    output logic                            scale_load,
+    input  logic                            reorder_busy,
 
     // Unit state
     input  logic out_valid,
     output logic idle
 );
 
-  localparam logic [SCALE_W-1:0] SCALE_ONE = SCALE_W'(256);
+  localparam logic [NOISE_SCALE_W-1:0] SCALE_ONE = NOISE_SCALE_W'(1) << (NOISE_SCALE_W - 8);
 
   // Pilot polarity p_n, bit n set where p_n = -1, padded to 128 entries
   localparam logic [127:0] POLARITY = {

@@ -9,8 +9,8 @@ import numpy as np
 
 # Quantization noise that the fixed-point formats may add to a unit tone, the FFT's own SQNR
 FIXED_POINT_FLOOR_DB = -60.0
-# Fixed-point error allowed against the floating-point rule: the Q8.8 scale, and for the SNR the
-# base-2 logarithms and the Q6.2 rounding
+# Fixed-point error allowed against the floating-point rule: the noise scale and the data CSI
+# that carries it, and for the SNR the base-2 logarithms and the Q6.2 rounding
 SCALE_ROUNDING_DB = 0.2
 SNR_ROUNDING_DB = 0.3
 # Rounding of the CSI to Q10.6 has no bias, so on weak tones, where the other fixed-point errors
@@ -22,9 +22,10 @@ ROUNDING_BIAS_LSB = 0.25
 # fixed-point error of the equalized pilots and of the CORDIC, far below this
 SIG_PHASE_LIMIT_DEG = 1.0
 SCALE_ONE = 256.0
-# Noise scale of the status log, read inside the equalizer
-NOISE_SCALE_ONE = 256.0
+# Noise scale of the status log, read inside the equalizer, with 24 fraction bits
+NOISE_SCALE_ONE = float(1 << 24)
 CSI_ONE = 64.0
+CSI_MAX = 65535
 # The fitted slopes follow the model's rule to within the fixed-point error of the pilot angles
 SFO_RULE_PPM = 2.0
 # rxv_sfo saturates at the limits of Q8.8
@@ -65,6 +66,11 @@ def check(out_dir, name):
     if len(got) != len(expected):
         return fail(name, f"{len(got)} beats, expected {len(expected)}")
 
+    # Noise scale of each data symbol as logged
+    noise_scales = {}
+    for index, value in status["scale"]:
+        noise_scales.setdefault(index, []).append(value / NOISE_SCALE_ONE)
+
     # Walk the beats: SIG decisions, data EVM, and the noise that csi times scale implies
     sig_errors = 0
     error_power = []
@@ -76,6 +82,7 @@ def check(out_dir, name):
     sig_phase = {}
     last_scale = None
     csi_difference = []
+    csi_rule = []
     for want, have in zip(expected, got):
         re = int(have[0]) / 4096.0
         im = int(have[1]) / 4096.0
@@ -100,13 +107,18 @@ def check(out_dir, name):
             failures += fail(name, "data beat with sig_mode")
         target = complex(float(want[1]), float(want[2]))
         error_power.append(abs(complex(re, im) - target) ** 2)
+        symbol_scales = noise_scales.get(int(have[6]), [])
+        symbol_scale = symbol_scales[-1] if symbol_scales else 0.0
         if 0 < float(want[5]) < ROUNDING_TONE_LSB:
-            csi_difference.append(int(have[2]) - float(want[5]))
+            csi_difference.append(int(have[2]) - float(want[5]) * symbol_scale)
         noise_alone.append(1.0 / float(want[3]))
         if int(have[6]) == last_symbol:
             last_scale = scale
             if csi > 0 and scale > 0:
                 noise_ratio.append(10 * np.log10(csi * scale / float(want[4])))
+            expected_csi = min(float(want[5]) * symbol_scale, CSI_MAX)
+            if csi > 0 and expected_csi > 0:
+                csi_rule.append(10 * np.log10(int(have[2]) / expected_csi))
     evm = 10 * np.log10(np.mean(error_power)) if error_power else 0.0
     floor = 10 * np.log10(np.mean(noise_alone)) if noise_alone else 0.0
     model = limits["model_evm_db"]
@@ -144,6 +156,20 @@ def check(out_dir, name):
     if evm > evm_limit:
         failures += fail(name, f"EVM above the model's with the fixed-point floor")
 
+    # The quantization floor adds to the noise that the pilots measure
+    floor_share = 10 * np.log10(1 + 10 ** ((limits["snr_db"] + FIXED_POINT_FLOOR_DB) / 10))
+
+    # The CSI of a data beat is the estimator's CSI times the noise scale of its symbol
+    if not csi_rule:
+        failures += fail(name, "no data beat with a CSI on the last symbol")
+    else:
+        rule_ratio = float(np.median(csi_rule))
+        rule_limit = SCALE_ROUNDING_DB + floor_share
+        print(f"check: {name}: data CSI against the model's CSI times the noise scale "
+              f"{rule_ratio:+.2f} dB (limit +/-{rule_limit:.2f} dB)")
+        if abs(rule_ratio) > rule_limit:
+            failures += fail(name, "data CSI is not the CSI times the noise scale")
+
     # Rounding of the CSI on weak tones
     if len(csi_difference) >= ROUNDING_TONES:
         bias = float(np.mean(csi_difference))
@@ -165,9 +191,6 @@ def check(out_dir, name):
     print(f"check: {name}: format {formats}, expected {limits['format']}")
     if formats != [limits["format"]]:
         failures += fail(name, "format")
-
-    # The quantization floor adds to the noise that the pilots measure
-    floor_share = 10 * np.log10(1 + 10 ** ((limits["snr_db"] + FIXED_POINT_FLOOR_DB) / 10))
 
     # A tone on a pilot raises the noise that the pilots measure above the added noise, so those
     # cases are held to the floating-point rule alone

@@ -17,14 +17,13 @@ SIG_SYM_1MHZ = (2, 3, 10, 11, 12, 13)
 FORMAT = {"short": 0, "long": 1, "1m": 2}
 
 # Bench cases: width, chains, format, timing error in samples, data symbols, noise power of the
-# training and SIG symbols, noise power of the data symbols (the same unless given), sampling
-# offset in ppm (a fast receiver clock is positive), channel taps (delay in samples, gain),
-# traveling pilots, smoothing (both the register and the SIG bit set), the SIG smoothing bit
-# (the same as smoothing unless given), a faded SIG pilot (tone, channel gain on that tone,
-# phase error of its value in the SIG symbols), the order of the pilots within each
-# traveling-pilot pattern (ascending unless given) and a tone on one subcarrier (subcarrier,
-# amplitude against a unit tone, frequency error in subcarrier spacings). The bench instantiates one harness per case
-# in this order.
+# training and SIG symbols, noise power of the data symbols (the same unless given), sampling offset
+# in ppm (a fast receiver clock is positive), channel taps (delay in samples, gain), traveling
+# pilots, smoothing (both the register and the SIG bit set), the SIG smoothing bit (the same as
+# smoothing unless given), a faded SIG pilot (tone, channel gain on that tone, phase error of its
+# value in the SIG symbols), the order of the pilots within each traveling-pilot pattern (ascending
+# unless given) and a tone on one subcarrier (subcarrier, amplitude against a unit tone, frequency
+# error in subcarrier spacings). The bench instantiates one harness per case in this order.
 THREE_TAPS = ((0, 1.0), (2, 0.4 * np.exp(1j * 0.7)), (5, 0.2 * np.exp(-1j * 1.9)))
 CASES = (
     {"name": "w2_short", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
@@ -391,7 +390,8 @@ def build(case, out_dir):
         if tone:
             count = len(lines) // n_fft
             start = count * n_fft + max(count - 1, 0) * (n_fft // 4)
-            interferer = (tone[0], tone[1] * np.exp(2j * np.pi * (tone[0] + tone[2]) * start / n_fft))
+            turn = (tone[0] + tone[2]) * start / n_fft
+            interferer = (tone[0], tone[1] * np.exp(2j * np.pi * turn))
         return emit(*arguments, interferer=interferer)
 
     # An equalized tone also carries the noise of the estimate: two LTF symbols averaged (four at
@@ -465,8 +465,8 @@ def build(case, out_dir):
                              slope, rng, data_noise, AMPLITUDE), values))
         power = [sum(abs(r[k]) ** 2 for r in responses) for k in data]
         snr = [p / equalized_noise for p in power]
-        # The beat's csi * scale: the saturated CSI, scaled from the LTF noise to the tone's noise
-        weight = [min(p / noise, CSI_MAX) * noise / equalized_noise for p in power]
+        # The beat's csi * scale: the tone's inverse noise, saturated
+        weight = [min(p / equalized_noise, CSI_MAX) for p in power]
         expected.append(("data", list(zip(values, snr, weight))))
     with open(os.path.join(out_dir, f"{case['name']}.tones"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
