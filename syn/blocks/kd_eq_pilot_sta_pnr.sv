@@ -7,6 +7,7 @@ module kd_eq_pilot_sta_pnr
     localparam kd_bw_e MAX_BW = BW_4MHZ,
     localparam int unsigned FFT_LOG2_MAX = 7,
     localparam int unsigned PHASE_ACC_W = 24,
+    localparam int unsigned NOISE_SCALE_W = 32,
     localparam int unsigned DATA_PILOTS = n_pilot_tones(MAX_BW)
 ) (
     input  logic                           clk,
@@ -35,14 +36,15 @@ module kd_eq_pilot_sta_pnr
     input  logic [(2 * EQ_W + CSI_W)-1:0]  read_data,
     output logic signed [PHASE_ACC_W-1:0]  phase,
     output logic signed [PHASE_ACC_W-1:0]  slope,
-    output logic [SCALE_W-1:0]             scale,
+    output logic [NOISE_SCALE_W-1:0]       scale,
     output logic signed [SFO_W-1:0]        sfo
 );
 
   kd_eq_pilot #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
       .DATA_PILOTS(DATA_PILOTS),
-      .PHASE_ACC_W(PHASE_ACC_W)
+      .PHASE_ACC_W(PHASE_ACC_W),
+      .NOISE_SCALE_W(NOISE_SCALE_W)
   ) u_pilot (
       .clk(clk),
       .rst_n(rst_n),

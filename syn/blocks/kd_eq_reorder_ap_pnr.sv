@@ -7,6 +7,7 @@ module kd_eq_reorder_ap_pnr
     localparam kd_bw_e MAX_BW = BW_8MHZ,
     localparam int unsigned FFT_LOG2_MAX = 8,
     localparam int unsigned PHASE_ACC_W = 24,
+    localparam int unsigned NOISE_SCALE_W = 32,
     localparam int unsigned DATA_PILOTS = n_pilot_tones(MAX_BW)
 ) (
     input  logic                          clk,
@@ -24,11 +25,11 @@ module kd_eq_reorder_ap_pnr
     input  logic [3:0]                    start_pilot_count,
     input  kd_mod_e                       start_modulation,
     input  logic                          start_ldpc,
-    input  logic [SCALE_W-1:0]            start_scale,
+    input  logic [NOISE_SCALE_W-1:0]      start_scale,
     input  logic                          start_scale_known,
     input  kd_sym_tag_t                   start_tag,
     input  logic                          scale_load,
-    input  logic [SCALE_W-1:0]            scale_value,
+    input  logic [NOISE_SCALE_W-1:0]      scale_value,
     output logic                          busy,
     output logic                          reading_bank,
     output logic                          buffer_read,
@@ -63,7 +64,8 @@ module kd_eq_reorder_ap_pnr
   kd_eq_reorder #(
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
       .DATA_PILOTS(DATA_PILOTS),
-      .PHASE_ACC_W(PHASE_ACC_W)
+      .PHASE_ACC_W(PHASE_ACC_W),
+      .NOISE_SCALE_W(NOISE_SCALE_W)
   ) u_reorder (
       .clk(clk),
       .rst_n(rst_n),

@@ -5,7 +5,8 @@ module kd_eq_schedule_ap_pnr
   import kd_pkg::*;
 #(
     localparam kd_bw_e MAX_BW = BW_8MHZ,
-    localparam int unsigned PHASE_ACC_W = 24
+    localparam int unsigned PHASE_ACC_W = 24,
+    localparam int unsigned NOISE_SCALE_W = 32
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -59,7 +60,7 @@ module kd_eq_schedule_ap_pnr
     input  logic                               pilot_done,
     input  logic signed [PHASE_ACC_W-1:0]      fit_phase,
     input  logic signed [PHASE_ACC_W-1:0]      fit_slope,
-    input  logic [SCALE_W-1:0]                 fit_scale,
+    input  logic [NOISE_SCALE_W-1:0]           fit_scale,
     output logic                               reorder_start,
     output logic                               pending_bank,
     output logic                               pending_sig,
@@ -70,7 +71,7 @@ module kd_eq_schedule_ap_pnr
     output logic [3:0]                         pending_pilot_count,
     output kd_mod_e                            pending_modulation,
     output logic                               pending_ldpc,
-    output logic [SCALE_W-1:0]                 pending_scale,
+    output logic [NOISE_SCALE_W-1:0]           pending_scale,
     output logic                               pending_scale_known,
     output kd_sym_tag_t                        pending_tag,
     output logic                               scale_load,
@@ -90,7 +91,8 @@ module kd_eq_schedule_ap_pnr
 
   kd_eq_schedule #(
       .MAX_BW(MAX_BW),
-      .PHASE_ACC_W(PHASE_ACC_W)
+      .PHASE_ACC_W(PHASE_ACC_W),
+      .NOISE_SCALE_W(NOISE_SCALE_W)
   ) u_schedule (
       .clk(clk),
       .rst_n(rst_n),
