@@ -21,10 +21,6 @@ Failing tests
        detection ends unsupported. The tone must never be reported.
    * - ``top/sta_tone_w2``
      - The same detection in the station build.
-   * - ``top/tone_w8``
-     - With a tone of 15 dB on pilot tone +75 at 8 MHz, the second PPDU (MCS 1, 50 bytes, 49 dB)
-       ends good with its SIG right, but its MPDU is 50 zero bytes with a bad FCS, as if every
-       data LLR were 0. The model's receiver decodes it.
 
 Missed targets and checks not run
 ---------------------------------
@@ -204,6 +200,22 @@ Weaknesses found by reasoning or by probes
        (``w1_traveling``, ``w1_long``), inside the bench's limit, so traveling pilots at 1 MHz
        understate the SNR. The smoothed estimate's share (6/64) is assumed from the 2 MHz
        filter and was not run.
+   * - Interferer on a pilot
+     - A narrowband interferer on a pilot enters the pilot fit and the noise update with the
+       pilot's full CSI weight, as in the model, because neither rule rejects an outlier. The
+       noise scale then follows the interferer, so ``rxv_snr`` reports the pilot's interference
+       and not the noise of the data tones, and every data tone of the symbol is weighted by it
+       (in ``top/tone_w8`` the PPDUs at 45 to 53 dB report 13.75 to 25 dB). The slope of each
+       symbol carries the interferer's phase error, so ``rxv_sfo`` is off by up to about 100 ppm
+       on short PPDUs (-104 ppm on the 2-symbol PPDU 1 of ``top/tone_w8``, sent without a
+       sampling offset). Neither report has a specified accuracy with an interferer.
+   * - Interferer on a 1 MHz pilot
+     - With two pilots the 1 MHz fit has no spare degree of freedom, so a tone on one pilot
+       turns the phase of every data tone. In a ``unit/eq`` run with a tone of amplitude 0.6 on
+       pilot 7 (55 dB SNR), made before the noise scale got its 24 fraction bits (which leave the
+       fit as it was), the model's equalizer and the RTL both reached a data EVM of only -6.4 dB,
+       and ``rxv_sfo`` saturated at -128 ppm against -585 ppm from the model's slopes.
+       ``w1_pilot_tone`` now uses an amplitude of 0.25 (-15.4 dB EVM).
    * - Pilot fit weights
      - ``kd_eq`` weights each pilot of a data symbol by its CSI mantissa shifted by its exponent
        below the largest exponent of the symbol (``doc/eq.rst``). The largest exponent is
