@@ -199,14 +199,14 @@ def check(out_dir, name):
               f"and the channel, because the tone adds to the noise that the LTF and the pilots "
               f"measure")
 
-    # Scale on the last data symbol: csi * scale must match the saturated CSI scaled to the tone noise
+    # Weight on the last data symbol: csi * scale must match the tone's inverse noise, saturated
     tolerance = limits["noise_tolerance_db"]
     if not noise_ratio:
         failures += fail(name, "no data beat with csi and scale on the last symbol")
     elif not tone:
         ratio = float(np.median(noise_ratio))
-        print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the saturated CSI "
-              f"scaled to the added noise {ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
+        print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the tone's inverse "
+              f"noise, saturated, {ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
         if abs(ratio) > tolerance:
             failures += fail(name, "scale does not match the added noise")
 
