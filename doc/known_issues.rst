@@ -216,6 +216,12 @@ Weaknesses found by reasoning or by probes
        fit as it was), the model's equalizer and the RTL both reached a data EVM of only -6.4 dB,
        and ``rxv_sfo`` saturated at -128 ppm against -585 ppm from the model's slopes.
        ``w1_pilot_tone`` now uses an amplitude of 0.25 (-15.4 dB EVM).
+   * - Noise scale limits
+     - The equalizer's noise scale saturates at 256, so where an interferer raises the LTF noise
+       estimate more than 24 dB above the noise that the pilots measure, csi * scale and
+       ``rxv_snr`` read low by the excess. The 48-bit energy sum of the noise update saturates
+       for a pilot error of one unit at a CSI above about 62 dB, and the scale then reads high.
+       Both come from reasoning on the formats, and no case was run at those levels.
    * - Pilot fit weights
      - ``kd_eq`` weights each pilot of a data symbol by its CSI mantissa shifted by its exponent
        below the largest exponent of the symbol (``doc/eq.rst``). The largest exponent is
