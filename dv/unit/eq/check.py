@@ -9,8 +9,8 @@ import numpy as np
 
 # Quantization noise that the fixed-point formats may add to a unit tone, the FFT's own SQNR
 FIXED_POINT_FLOOR_DB = -60.0
-# Fixed-point error allowed against the floating-point rule: the Q8.8 scale, and for the SNR the
-# base-2 logarithms and the Q6.2 rounding
+# Fixed-point error allowed against the floating-point rule: the noise scale and the data CSI
+# that carries it, and for the SNR the base-2 logarithms and the Q6.2 rounding
 SCALE_ROUNDING_DB = 0.2
 SNR_ROUNDING_DB = 0.3
 # Rounding of the CSI to Q10.6 has no bias, so on weak tones, where the other fixed-point errors
@@ -22,11 +22,18 @@ ROUNDING_BIAS_LSB = 0.25
 # fixed-point error of the equalized pilots and of the CORDIC, far below this
 SIG_PHASE_LIMIT_DEG = 1.0
 SCALE_ONE = 256.0
+# Noise scale of the status log, read inside the equalizer, with 24 fraction bits
+NOISE_SCALE_ONE = float(1 << 24)
 CSI_ONE = 64.0
+CSI_MAX = 65535
+# The fitted slopes follow the model's rule to within the fixed-point error of the pilot angles
+SFO_RULE_PPM = 2.0
+# rxv_sfo saturates at the limits of Q8.8
+SFO_LIMIT_PPM = 32767 / 256.0
 
 
 def read_status(out_dir, name):
-    status = {"offset": [], "format": [], "quality": []}
+    status = {"offset": [], "format": [], "quality": [], "scale": []}
     path = os.path.join(out_dir, f"{name}.status")
     if not os.path.exists(path):
         return None
@@ -59,6 +66,11 @@ def check(out_dir, name):
     if len(got) != len(expected):
         return fail(name, f"{len(got)} beats, expected {len(expected)}")
 
+    # Noise scale of each data symbol as logged
+    noise_scales = {}
+    for index, value in status["scale"]:
+        noise_scales.setdefault(index, []).append(value / NOISE_SCALE_ONE)
+
     # Walk the beats: SIG decisions, data EVM, and the noise that csi times scale implies
     sig_errors = 0
     error_power = []
@@ -70,6 +82,7 @@ def check(out_dir, name):
     sig_phase = {}
     last_scale = None
     csi_difference = []
+    csi_rule = []
     for want, have in zip(expected, got):
         re = int(have[0]) / 4096.0
         im = int(have[1]) / 4096.0
@@ -94,13 +107,18 @@ def check(out_dir, name):
             failures += fail(name, "data beat with sig_mode")
         target = complex(float(want[1]), float(want[2]))
         error_power.append(abs(complex(re, im) - target) ** 2)
+        symbol_scales = noise_scales.get(int(have[6]), [])
+        symbol_scale = symbol_scales[-1] if symbol_scales else 0.0
         if 0 < float(want[5]) < ROUNDING_TONE_LSB:
-            csi_difference.append(int(have[2]) - float(want[5]))
+            csi_difference.append(int(have[2]) - float(want[5]) * symbol_scale)
         noise_alone.append(1.0 / float(want[3]))
         if int(have[6]) == last_symbol:
             last_scale = scale
             if csi > 0 and scale > 0:
                 noise_ratio.append(10 * np.log10(csi * scale / float(want[4])))
+            expected_csi = min(float(want[5]) * symbol_scale, CSI_MAX)
+            if csi > 0 and expected_csi > 0:
+                csi_rule.append(10 * np.log10(int(have[2]) / expected_csi))
     evm = 10 * np.log10(np.mean(error_power)) if error_power else 0.0
     floor = 10 * np.log10(np.mean(noise_alone)) if noise_alone else 0.0
     model = limits["model_evm_db"]
@@ -123,7 +141,9 @@ def check(out_dir, name):
         if abs(difference) > SIG_PHASE_LIMIT_DEG:
             failures += fail(name, f"SIG symbol {symbol} common phase")
 
-    # SIG copies combine to the saturated sum of their CSI
+    # SIG copies combine to the saturated sum of their CSI. A tone raises the LTF noise, so a case
+    # with a tone checks only that no SIG beat has a CSI of 0.
+    tone = limits["tone"]
     sig_tolerance = limits["csi_tolerance_db"]
     if sig_csi_zero:
         failures += fail(name, f"{sig_csi_zero} SIG beats with CSI 0")
@@ -131,10 +151,24 @@ def check(out_dir, name):
         sig_ratio = float(np.median(sig_csi_ratio))
         print(f"check: {name}: SIG CSI against the combined copies {sig_ratio:+.2f} dB "
               f"(limit +/-{sig_tolerance:.2f} dB)")
-        if abs(sig_ratio) > sig_tolerance:
+        if abs(sig_ratio) > sig_tolerance and not tone:
             failures += fail(name, "SIG CSI does not match the combined copies")
     if evm > evm_limit:
         failures += fail(name, f"EVM above the model's with the fixed-point floor")
+
+    # The quantization floor adds to the noise that the pilots measure
+    floor_share = 10 * np.log10(1 + 10 ** ((limits["snr_db"] + FIXED_POINT_FLOOR_DB) / 10))
+
+    # The CSI of a data beat is the estimator's CSI times the noise scale of its symbol
+    if not csi_rule:
+        failures += fail(name, "no data beat with a CSI on the last symbol")
+    else:
+        rule_ratio = float(np.median(csi_rule))
+        rule_limit = SCALE_ROUNDING_DB + floor_share
+        print(f"check: {name}: data CSI against the model's CSI times the noise scale "
+              f"{rule_ratio:+.2f} dB (limit +/-{rule_limit:.2f} dB)")
+        if abs(rule_ratio) > rule_limit:
+            failures += fail(name, "data CSI is not the CSI times the noise scale")
 
     # Rounding of the CSI on weak tones
     if len(csi_difference) >= ROUNDING_TONES:
@@ -158,25 +192,40 @@ def check(out_dir, name):
     if formats != [limits["format"]]:
         failures += fail(name, "format")
 
-    # The quantization floor adds to the noise that the pilots measure
-    floor_share = 10 * np.log10(1 + 10 ** ((limits["snr_db"] + FIXED_POINT_FLOOR_DB) / 10))
+    # A tone on a pilot raises the noise that the pilots measure above the added noise, so those
+    # cases are held to the floating-point rule alone
+    if tone:
+        print(f"check: {name}: SIG CSI, csi * scale, SNR and SFO not compared with the added noise "
+              f"and the channel, because the tone adds to the noise that the LTF and the pilots "
+              f"measure")
 
-    # Scale on the last data symbol: csi * scale must match the saturated CSI scaled to the tone noise
+    # Weight on the last data symbol: csi * scale must match the tone's inverse noise, saturated
     tolerance = limits["noise_tolerance_db"]
     if not noise_ratio:
         failures += fail(name, "no data beat with csi and scale on the last symbol")
-    else:
+    elif not tone:
         ratio = float(np.median(noise_ratio))
-        print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the saturated CSI "
-              f"scaled to the added noise {ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
+        print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the tone's inverse "
+              f"noise, saturated, {ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
         if abs(ratio) > tolerance:
             failures += fail(name, "scale does not match the added noise")
-        scale_error = 10 * np.log10(last_scale / limits["reference_scale"])
+
+    # Noise scale of the last data symbol against the rule
+    scales = [value[1] for value in status["scale"] if value[0] == last_symbol]
+    if len(scales) != 1:
+        failures += fail(name, f"{len(scales)} noise scales logged for the last data symbol, "
+                         f"expected 1")
+    else:
+        noise_scale = scales[0] / NOISE_SCALE_ONE
         scale_limit = SCALE_ROUNDING_DB + floor_share
-        print(f"check: {name}: scale against the floating-point rule {scale_error:+.2f} dB "
-              f"(limit +/-{scale_limit:.2f} dB)")
-        if abs(scale_error) > scale_limit:
-            failures += fail(name, "scale does not follow the rule")
+        if noise_scale <= 0:
+            failures += fail(name, f"noise scale {noise_scale} on the last data symbol")
+        else:
+            scale_error = 10 * np.log10(noise_scale / limits["reference_scale"])
+            print(f"check: {name}: noise scale {noise_scale:.6f} against the floating-point rule "
+                  f"{scale_error:+.2f} dB (limit +/-{scale_limit:.2f} dB)")
+            if abs(scale_error) > scale_limit:
+                failures += fail(name, "scale does not follow the rule")
 
     # SNR and SFO at the end of the data
     if len(status["quality"]) != 1:
@@ -187,15 +236,20 @@ def check(out_dir, name):
         print(f"check: {name}: SNR {snr:.2f} dB, expected {limits['snr_db']:.2f} "
               f"(limit +/-{tolerance:.2f} dB), floating-point rule {limits['reference_snr_db']:.2f} dB "
               f"(limit +/-{SNR_ROUNDING_DB + floor_share:.2f} dB)")
-        if abs(snr - limits["snr_db"]) > tolerance:
+        if abs(snr - limits["snr_db"]) > tolerance and not tone:
             failures += fail(name, "SNR")
         if abs(snr - limits["reference_snr_db"]) > SNR_ROUNDING_DB + floor_share:
             failures += fail(name, "SNR does not follow the rule")
         sfo_tolerance = limits["sfo_tolerance_ppm"]
         print(f"check: {name}: SFO {sfo:.2f} ppm, expected {limits['sfo_ppm']:.2f} "
               f"(limit +/-{sfo_tolerance:.2f} ppm)")
-        if abs(sfo - limits["sfo_ppm"]) > sfo_tolerance:
+        if abs(sfo - limits["sfo_ppm"]) > sfo_tolerance and not tone:
             failures += fail(name, "SFO")
+        sfo_rule = float(np.clip(limits["reference_sfo_ppm"], -SFO_LIMIT_PPM, SFO_LIMIT_PPM))
+        print(f"check: {name}: SFO against the floating-point rule {sfo - sfo_rule:+.2f} ppm "
+              f"(limit +/-{SFO_RULE_PPM:.1f} ppm)")
+        if abs(sfo - sfo_rule) > SFO_RULE_PPM:
+            failures += fail(name, "SFO does not follow the rule")
     return failures
 
 
