@@ -33,8 +33,12 @@ vectoring CORDIC. The residual against the previous polynomial q_n feeds the lea
 and the affine fit r_(n+1) is solved with one reciprocal of the sums' determinant, so that
 q_(n+1) = q_n + r_(n+1). Each pilot is weighted by its CSI, as in the model, because the phase
 noise of a pilot is inverse to its CSI. The weight is the CSI mantissa shifted by the pilot's
-exponent below the largest exponent of the symbol, at least 1, so weights keep 12 bits relative to
-the strongest pilot. The first data symbol of an S1G_SHORT PPDU starts from the phase of SIG2 and
+exponent below the largest exponent of all the symbol's pilots, at least 1, so weights keep 12 bits
+relative to the strongest pilot and do not depend on the order in which the pilots are listed.
+That exponent is known only once the last pilot has been read, so the sums take the pilots in
+order from then on, and the pilots whose angle has already left the CORDIC are taken from the
+registers that the noise step reads. This costs P - 4 cycles at 4 and 8 MHz (2 and 4) and none at
+1 and 2 MHz. The first data symbol of an S1G_SHORT PPDU starts from the phase of SIG2 and
 a slope of zero, and that of an S1G_LONG PPDU from zero, because the estimate was replaced.
 Traveling-pilot patterns are read from the table between symbols (pattern n mod the pattern
 count), and traveling pilots are expected at amplitude 1.5. The pilots of a pattern may be listed
@@ -303,6 +307,10 @@ SIG6 at 1 MHz).
      - 4 or 8 MHz, one chain, 3 data symbols with traveling pilots, each half of pattern m
        turned by 1 + m mod (P/2 - 1) places for P pilots, as where a pilot of the standard's
        tables wraps within its segment, noise 30 dB below a unit tone
+   * - ``w4_selective``, ``w8_selective``
+     - 4 or 8 MHz, one chain, 12 data symbols with fixed pilots, a four-tap channel (up to 14
+       samples at 4 MHz, 11 at 8 MHz) under which the pilots read last are 10 to 20 dB stronger
+       than those read first, noise 30 dB below a unit tone
 
 ``gen.py`` also runs the model's floating-point equalizer (``kdmodel.rx``: its chain weights,
 combining and CSI-weighted pilot fit, with the estimator's smoothing where the case smooths) on

@@ -204,15 +204,6 @@ Weaknesses found by reasoning or by probes
        (``w1_traveling``, ``w1_long``), inside the bench's limit, so traveling pilots at 1 MHz
        understate the SNR. The smoothed estimate's share (6/64) is assumed from the 2 MHz
        filter and was not run.
-   * - Pilot fit weights
-     - ``kd_eq`` weights each pilot of a data symbol by its CSI mantissa shifted by its exponent
-       below the largest exponent of the symbol (``doc/eq.rst``). The largest exponent is
-       gathered as the pilots are read, and the first pilot's angle leaves the CORDIC four reads
-       later, so at 4 and 8 MHz the first count - 4 pilots read are weighted against the largest
-       exponent of the pilots read so far. Where a later pilot has a larger exponent, the
-       earlier ones weigh too much in the fit by a power of two, and which pilots these are
-       depends on their order in the pattern. This was found by reading the RTL, and no case
-       was run to measure it.
    * - Weight reads against a walk
      - ``kd_eq`` reads the weights of each SIG and data tone as the tone arrives, and the tone
        port has no backpressure, so only the spacing of the symbols keeps those reads after the

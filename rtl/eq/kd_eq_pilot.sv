@@ -166,7 +166,6 @@ module kd_eq_pilot
 
   // Read and measure
   logic        [        SLOT_W-1:0] read_slot;
-  logic        [        SLOT_W-1:0] measured;
   logic                             read_q;
   logic signed [  SUBCARRIER_W-1:0] read_subcarrier;
   logic                             read_negative;
@@ -187,11 +186,17 @@ module kd_eq_pilot
   logic signed [   PHASE_ACC_W-1:0] predicted;
   logic signed [       ANGLE_W-1:0] residual;
 
-  // Pilots of a data symbol kept for the noise step
+  // Pilots of a data symbol kept for the sums and the noise step
   logic signed [       ANGLE_W-1:0] slot_residual     [   DATA_PILOTS];
   logic        [         MAG_W-1:0] slot_magnitude    [   DATA_PILOTS];
   logic signed [  SUBCARRIER_W-1:0] slot_subcarrier   [   DATA_PILOTS];
   logic        [         CSI_W-1:0] slot_csi          [   DATA_PILOTS];
+  logic        [        SLOT_W-1:0] kept;
+  logic        [        SLOT_W-1:0] walk_slot;
+  logic signed [       ANGLE_W-1:0] walk_residual;
+  logic        [         MAG_W-1:0] walk_magnitude;
+  logic signed [  SUBCARRIER_W-1:0] walk_subcarrier;
+  logic        [         CSI_W-1:0] walk_csi;
 
   // CSI-weighted pilot sum of a SIG symbol
   logic signed [          EQ_W-1:0] sig_sum_x;
@@ -199,6 +204,12 @@ module kd_eq_pilot
 
   // Least-squares sums weighted by the CSI
   logic        [CSI_EXPONENT_W-1:0] top_exponent;
+  logic                             top_known;
+  logic                             sum_direct;
+  logic                             sum_take;
+  logic signed [       ANGLE_W-1:0] sum_residual;
+  logic signed [  SUBCARRIER_W-1:0] sum_subcarrier;
+  logic        [         CSI_W-1:0] sum_csi;
   logic        [  FIT_WEIGHT_W-1:0] fit_weight;
   logic        [  WEIGHT_SUM_W-1:0] sum_weight;
   logic signed [     PHI_SUM_W-1:0] sum_phi;
@@ -272,7 +283,7 @@ module kd_eq_pilot
           read_slot <= read_slot + 1'b1;
           if (read_slot == count - 1'b1) state <= sig ? ST_SIG_SUM : ST_MEASURE;
         end
-        ST_MEASURE: if (measured == count) state <= ST_FIT_RECIP;
+        ST_MEASURE: if (sum_count == count) state <= ST_FIT_RECIP;
         ST_FIT_RECIP: if (recip_valid) state <= ST_SOLVE;
         ST_SOLVE: state <= (loop && !common_step) ? ST_FIT_RECIP : ST_UPDATE;
         ST_SIG_SUM: state <= ST_SIG_VECTOR;
@@ -435,8 +446,7 @@ module kd_eq_pilot
   assign predicted = phase + PHASE_ACC_W'(slope * PHASE_ACC_W'(track_subcarrier[VECTOR_LATENCY-1]));
   assign residual = vector_angle - ANGLE_W'(predicted >>> (PHASE_ACC_W - ANGLE_W));
 
-  // Weight each pilot by its CSI against the strongest pilot of the symbol, as the model does.
-  // Every CSI is read before the first angle leaves the CORDIC.
+  // Gather the largest CSI exponent of the symbol's pilots
   always_ff @(posedge clk) begin
     if (enable) begin
       if (start && state == ST_IDLE) begin
@@ -447,45 +457,14 @@ module kd_eq_pilot
     end
   end
 
-  always_comb begin
-    logic [CSI_W-1:0] code;
-    code = track_csi[VECTOR_LATENCY-1];
-    fit_weight = code[CSI_MANTISSA_W-1:0] >> (top_exponent - code[CSI_W-1-:CSI_EXPONENT_W]);
-    if (fit_weight == '0) fit_weight = FIT_WEIGHT_W'(1);
-  end
-
-  // Accumulate the sums of a data symbol
   always_ff @(posedge clk) begin
-    logic signed [SUBCARRIER_W-1:0] k;
-    logic signed [  FIT_WEIGHT_W:0] weight;
-    k = track_subcarrier[VECTOR_LATENCY-1];
-    weight = $signed({1'b0, fit_weight});
     if (!rst_n || flush) begin
-      sum_weight <= '0;
-      sum_phi <= '0;
-      sum_kphi <= '0;
-      sum_k <= '0;
-      sum_kk <= '0;
-      sum_count <= '0;
-      measured <= '0;
+      top_known <= 1'b0;
     end else if (enable) begin
       if (start && state == ST_IDLE) begin
-        sum_weight <= '0;
-        sum_phi <= '0;
-        sum_kphi <= '0;
-        sum_k <= '0;
-        sum_kk <= '0;
-        sum_count <= '0;
-        measured <= '0;
-      end else if (vector_valid && !sig) begin
-        sum_weight <= sum_weight + WEIGHT_SUM_W'(fit_weight);
-        sum_phi <= sum_phi + PHI_SUM_W'(PHI_SUM_W'(residual) * PHI_SUM_W'(weight));
-        sum_kphi <= sum_kphi + KPHI_SUM_W'(KPHI_SUM_W'(residual) * KPHI_SUM_W'(k) *
-                                           KPHI_SUM_W'(weight));
-        sum_k <= sum_k + K_SUM_W'(K_SUM_W'(k) * K_SUM_W'(weight));
-        sum_kk <= sum_kk + KK_SUM_W'(KK_SUM_W'(k) * KK_SUM_W'(k) * KK_SUM_W'(fit_weight));
-        sum_count <= sum_count + 1'b1;
-        measured <= measured + 1'b1;
+        top_known <= 1'b0;
+      end else if (read_q && read_slot_q == count - 1'b1) begin
+        top_known <= 1'b1;
       end
     end
   end
@@ -504,6 +483,85 @@ module kd_eq_pilot
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      kept <= '0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE) begin
+        kept <= '0;
+      end else if (vector_valid && !sig) begin
+        kept <= kept + 1'b1;
+      end
+    end
+  end
+
+  // Walk the kept pilots, for the sums and then for the noise step
+  assign walk_slot = (state == ST_NOISE) ? noise_slot : sum_count;
+
+  always_comb begin
+    walk_residual   = slot_residual[0];
+    walk_magnitude  = slot_magnitude[0];
+    walk_subcarrier = slot_subcarrier[0];
+    walk_csi        = slot_csi[0];
+    for (int slot = 1; slot < DATA_PILOTS; slot++) begin
+      if (walk_slot == SLOT_W'(slot)) begin
+        walk_residual   = slot_residual[slot];
+        walk_magnitude  = slot_magnitude[slot];
+        walk_subcarrier = slot_subcarrier[slot];
+        walk_csi        = slot_csi[slot];
+      end
+    end
+  end
+
+  // Sum the pilots in slot order only once the largest exponent is known, so that no weight
+  // depends on the order of the pilots. At 4 and 8 MHz the first pilots have left the CORDIC by
+  // then and are taken from the kept ones.
+  assign sum_direct = vector_valid && track_slot[VECTOR_LATENCY-1] == sum_count;
+  assign sum_take = enable && !sig && top_known && (state == ST_READ || state == ST_MEASURE) &&
+      (sum_direct || sum_count < kept);
+  assign sum_residual = sum_direct ? residual : walk_residual;
+  assign sum_subcarrier = sum_direct ? track_subcarrier[VECTOR_LATENCY-1] : walk_subcarrier;
+  assign sum_csi = sum_direct ? track_csi[VECTOR_LATENCY-1] : walk_csi;
+
+  // Weight each pilot by its CSI against the strongest pilot of the symbol, as the model does
+  always_comb begin
+    fit_weight = sum_csi[CSI_MANTISSA_W-1:0] >> (top_exponent - sum_csi[CSI_W-1-:CSI_EXPONENT_W]);
+    if (fit_weight == '0) fit_weight = FIT_WEIGHT_W'(1);
+  end
+
+  // Accumulate the sums of a data symbol
+  always_ff @(posedge clk) begin
+    logic signed [SUBCARRIER_W-1:0] k;
+    logic signed [  FIT_WEIGHT_W:0] weight;
+    k = sum_subcarrier;
+    weight = $signed({1'b0, fit_weight});
+    if (!rst_n || flush) begin
+      sum_weight <= '0;
+      sum_phi <= '0;
+      sum_kphi <= '0;
+      sum_k <= '0;
+      sum_kk <= '0;
+      sum_count <= '0;
+    end else if (enable) begin
+      if (start && state == ST_IDLE) begin
+        sum_weight <= '0;
+        sum_phi <= '0;
+        sum_kphi <= '0;
+        sum_k <= '0;
+        sum_kk <= '0;
+        sum_count <= '0;
+      end else if (sum_take) begin
+        sum_weight <= sum_weight + WEIGHT_SUM_W'(fit_weight);
+        sum_phi <= sum_phi + PHI_SUM_W'(PHI_SUM_W'(sum_residual) * PHI_SUM_W'(weight));
+        sum_kphi <= sum_kphi + KPHI_SUM_W'(KPHI_SUM_W'(sum_residual) * KPHI_SUM_W'(k) *
+                                           KPHI_SUM_W'(weight));
+        sum_k <= sum_k + K_SUM_W'(K_SUM_W'(k) * K_SUM_W'(weight));
+        sum_kk <= sum_kk + KK_SUM_W'(KK_SUM_W'(k) * KK_SUM_W'(k) * KK_SUM_W'(fit_weight));
+        sum_count <= sum_count + 1'b1;
+      end
+    end
+  end
+
   // Share one reciprocal between the fit, the noise and the drift
   assign delta = DELTA_W'(DELTA_W'(sum_weight) * DELTA_W'(sum_kk)) -
       DELTA_W'(DELTA_W'(sum_k) * DELTA_W'(sum_k));
@@ -511,7 +569,7 @@ module kd_eq_pilot
   always_comb begin
     recip_in_valid = 1'b0;
     recip_value = '0;
-    if (state == ST_MEASURE && measured == count) begin
+    if (state == ST_MEASURE && sum_count == count) begin
       recip_in_valid = 1'b1;
       recip_value = RECIP_W'(delta);
     end else if (state == ST_SOLVE && loop && !common_step) begin
@@ -624,15 +682,8 @@ module kd_eq_pilot
   assign noise_issue = enable && state == ST_NOISE;
   assign error_slope = loop ? loop_slope_step : slope_step;
 
-  always_comb begin
-    error_angle = '0;
-    for (int slot = 0; slot < DATA_PILOTS; slot++) begin
-      if (noise_slot == SLOT_W'(slot)) begin
-        error_angle = slot_residual[slot] - ANGLE_W'((phase_step + PHASE_ACC_W'(
-            error_slope * PHASE_ACC_W'(slot_subcarrier[slot]))) >>> (PHASE_ACC_W - ANGLE_W));
-      end
-    end
-  end
+  assign error_angle = walk_residual - ANGLE_W'((phase_step + PHASE_ACC_W'(
+      error_slope * PHASE_ACC_W'(walk_subcarrier))) >>> (PHASE_ACC_W - ANGLE_W));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -647,17 +698,13 @@ module kd_eq_pilot
     if (enable && noise_issue) begin
       error_angle_q <= (error_angle > ANGLE_MAX) ? ANGLE_MAX :
           (error_angle < -ANGLE_MAX) ? -ANGLE_MAX : error_angle;
-      for (int slot = 0; slot < DATA_PILOTS; slot++) begin
-        if (noise_slot == SLOT_W'(slot)) begin
-          error_magnitude_q <= slot_magnitude[slot];
-          error_csi_q <= slot_csi[slot];
-          error_radial_q <= ERROR_W'(($signed(
-              {1'b0, slot_magnitude[slot]}
-          ) - $signed(
-              {1'b0, reference}
-          )) >>> 2);
-        end
-      end
+      error_magnitude_q <= walk_magnitude;
+      error_csi_q <= walk_csi;
+      error_radial_q <= ERROR_W'(($signed(
+          {1'b0, walk_magnitude}
+      ) - $signed(
+          {1'b0, reference}
+      )) >>> 2);
     end
   end
 

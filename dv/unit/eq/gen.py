@@ -25,6 +25,12 @@ FORMAT = {"short": 0, "long": 1, "1m": 2}
 # traveling-pilot pattern (ascending unless given). The bench instantiates one harness per case
 # in this order.
 THREE_TAPS = ((0, 1.0), (2, 0.4 * np.exp(1j * 0.7)), (5, 0.2 * np.exp(-1j * 1.9)))
+# Four-tap channels under which the fixed pilots read last are 10 to 20 dB stronger than those read
+# first, so that the largest CSI exponent of a symbol comes with its last pilots
+SELECTIVE_TAPS_4MHZ = ((0, 1.0), (7, 0.402 * np.exp(-1j * 0.174)), (9, 0.721 * np.exp(-1j * 2.199)),
+                       (14, 0.881 * np.exp(-1j * 1.265)))
+SELECTIVE_TAPS_8MHZ = ((0, 1.0), (3, 0.9 * np.exp(1j * 2.225)), (8, 0.943 * np.exp(1j * 1.425)),
+                       (11, 0.548 * np.exp(-1j * 2.505)))
 CASES = (
     {"name": "w2_short", "width": 2, "chains": 1, "fmt": "short", "error": 2.4, "n_data": 6,
      "noise": 1e-4, "seed": 1},
@@ -78,6 +84,10 @@ CASES = (
      "n_data": 3, "noise": 1e-3, "seed": 25, "traveling": True, "pilot_order": "wrapped"},
     {"name": "w1_traveling_descending", "width": 1, "chains": 1, "fmt": "1m", "error": 0.3,
      "n_data": 3, "noise": 1e-3, "seed": 26, "traveling": True, "pilot_order": "descending"},
+    {"name": "w4_selective", "width": 4, "chains": 1, "fmt": "short", "error": -0.5, "n_data": 12,
+     "noise": 1e-3, "seed": 27, "taps": SELECTIVE_TAPS_4MHZ},
+    {"name": "w8_selective", "width": 8, "chains": 1, "fmt": "short", "error": 0.9, "n_data": 12,
+     "noise": 1e-3, "seed": 28, "taps": SELECTIVE_TAPS_8MHZ},
 )
 SFO_PPM = -50.0
 PHASE_DRIFT = 0.05

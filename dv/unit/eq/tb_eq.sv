@@ -449,7 +449,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 26;
+  localparam int unsigned CASES = 28;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -872,6 +872,38 @@ module tb_eq;
       .go(go),
       .finished(finished[25]),
       .errors(errors[25])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w4_selective"),
+      .SEED(27),
+      .MODE(0)
+  ) u_case_26 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[26]),
+      .errors(errors[26])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w8_selective"),
+      .SEED(28),
+      .MODE(0)
+  ) u_case_27 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[27]),
+      .errors(errors[27])
   );
 
   // Cycle watchdog
