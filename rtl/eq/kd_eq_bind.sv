@@ -33,6 +33,7 @@ bind kd_eq kd_eq_check #(
     .sig_fitted(pilot_fitted && fit_sig),
     .slope_zero(fit_slope == '0),
     .sig_sum_take(unit.enable && u_pilot.sig && u_pilot.vector_in_valid),
+    .fit_sum(u_pilot.sum_take),
     .pilot_reading(u_pilot.read || u_pilot.read_q),
     .out_valid(out.valid),
     .out_ready(out.ready),

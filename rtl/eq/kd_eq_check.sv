@@ -35,6 +35,7 @@ module kd_eq_check
     input logic             sig_fitted,
     input logic             slope_zero,
     input logic             sig_sum_take,
+    input logic             fit_sum,
     input logic             pilot_reading,
     input logic             out_valid,
     input logic             out_ready,
@@ -120,6 +121,11 @@ module kd_eq_check
   // The CORDIC takes the SIG pilot sum only once every pilot is in it
   a_sig_sum_whole :
   assert property (@(posedge clk) disable iff (!rst_n || flush) sig_sum_take |-> !pilot_reading);
+
+  // The fit sums a pilot only once every pilot's CSI is read, so that each weight is taken
+  // against the largest exponent of the whole symbol
+  a_fit_sum_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) fit_sum |-> !pilot_reading);
 
   // A SIG symbol leaves no slope
   a_sig_no_slope :

@@ -517,7 +517,7 @@ module kd_eq_pilot
   // depends on the order of the pilots. At 4 and 8 MHz the first pilots have left the CORDIC by
   // then and are taken from the kept ones.
   assign sum_direct = vector_valid && track_slot[VECTOR_LATENCY-1] == sum_count;
-  assign sum_take = enable && !sig && top_known && (state == ST_READ || state == ST_MEASURE) &&
+  assign sum_take = enable && !sig && top_known && state == ST_MEASURE &&
       (sum_direct || sum_count < kept);
   assign sum_residual = sum_direct ? residual : walk_residual;
   assign sum_subcarrier = sum_direct ? track_subcarrier[VECTOR_LATENCY-1] : walk_subcarrier;
