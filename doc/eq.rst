@@ -24,6 +24,70 @@ the symbol count and the modulation. The wait must end before the last tone of t
 is written, or that symbol would be lost. At every width this leaves one symbol period (about
 1,150 cycles) after the first data symbol for the SIG to be decoded.
 
+Reads after a walk
+------------------
+
+Pass 1 reads the weights of every SIG and data tone in the cycle that the tone arrives, and the
+tone port cannot be held, so the estimate must be ready by then (``a_weights_ready``). Three walks
+of ``kd_chest`` end shortly before such a tone: the LTF1D walk at 1 MHz before SIG1, the D-LTF
+walk of an S1G_LONG PPDU before data symbol 0, and the smoothing walk that a good SIG of an
+S1G_SHORT or S1G_1M PPDU starts before data symbol 0. Nothing holds the tones for them. Their
+margin follows from fixed cycle counts instead.
+
+``kd_sync`` places consecutive windows T_s apart, which is 1,280 cycles at every width, and each
+burst ends with the last sample of its window. The first tone of a symbol therefore comes
+1,281 - N cycles after the last tone of the symbol before it. Data symbol 0 has the normal guard
+interval in a short-GI PPDU too, and the timing offset moves every window from SIG1 on (from
+LTF1C on at 1 MHz) alike, so neither the guard interval nor the window placement changes this
+spacing. A window comes early against the previous one only if that one started late, and the
+bursts before these symbols wait for nothing that comes late: the timing offset reaches
+``kd_sync`` long before the LTF1C window is due (see ``doc/sync.rst``), and the ``format_valid``
+that the D-LTF burst waits for comes from the SIG2 fit, two symbols before the D-LTF window ends.
+
+The LTF1D and D-LTF walks start 5 cycles after the last tone of LTF1D or SIG-B and take N + 40
+cycles. The smoothing walk starts 2 cycles after ``sig_result.done``, which comes D cycles after
+the last tone of SIG2 (SIG6 at 1 MHz), and takes N + 40 cycles as well. The margin between the end
+of the walk and the first tone of the next symbol is thus 1,236 - 2N cycles after the LTF1D and
+D-LTF walks and 1,239 - 2N - D cycles after a smoothing walk.
+
+.. list-table:: Cycles from the end of a walk to the first tone that reads it
+   :header-rows: 1
+
+   * - Walk
+     - 1 MHz
+     - 2 MHz
+     - 4 MHz
+     - 8 MHz
+   * - LTF1D, before SIG1
+     - 1,172
+     - none
+     - none
+     - none
+   * - D-LTF, before data symbol 0
+     - none
+     - 1,108
+     - 980
+     - 724
+   * - Smoothing, before data symbol 0
+     - 1,092
+     - 1,001
+     - 816 (bound)
+     - 456
+   * - D, SIG result after the last SIG tone
+     - 83
+     - 110
+     - 167
+     - 271
+
+The figures were measured in the top-level tests ``smoothing_on``, ``smooth_rotation_w8``,
+``w4_mcs0_long``, ``tp_wrapped_w4``, ``sweep_w8_mcs5_9``, ``w8_mcs9_sgi``, ``w1_early_timing``
+and ``w1_ampdu_tp`` (this one also with ``+ctrl_set=8``, so that the 1 MHz PPDUs smooth), with
+``dv/unit/eq/kd_eq_walk_probe.sv`` added to the bench's file list (see Running a test in
+``doc/testbench.rst``). The probe prints the margin of every symbol that follows a walk and D of
+every SIG. Each figure was the same in every PPDU of its width and agrees with the formulas above.
+No top-level test smooths at 4 MHz, so that figure is the formula with the D measured at 4 MHz.
+A smoothing walk is safe as long as D stays below 1,239 - 2N cycles (727 at 8 MHz).
+
 Pilot fit
 ---------
 

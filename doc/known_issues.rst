@@ -205,13 +205,14 @@ Weaknesses found by reasoning or by probes
        understate the SNR. The smoothed estimate's share (6/64) is assumed from the 2 MHz
        filter and was not run.
    * - Weight reads against a walk
-     - ``kd_eq`` reads the weights of each SIG and data tone as the tone arrives, and the tone
-       port has no backpressure, so only the spacing of the symbols keeps those reads after the
-       estimator's walk. Three walks rest on that spacing alone: the LTF1D walk at 1 MHz against
-       the SIG1 tones, the D-LTF walk of S1G_LONG against data symbol 0, and the second walk of
-       a smoothed S1G_SHORT estimate against the first data tones. A symbol that came early
-       would read weights that are not ready (``kd_eq_check`` ``a_weights_ready``). This was
-       found by reasoning, and no case that makes a symbol come early was run.
+     - ``kd_eq`` reads the weights of each SIG and data tone as the tone arrives, and nothing
+       holds a tone until the estimate is ready. The LTF1D walk at 1 MHz, the D-LTF walk of
+       S1G_LONG and the smoothing walk after a good SIG therefore rest on the window spacing of
+       ``kd_sync`` and on the time that the SIG takes to decode. ``doc/eq.rst`` (Reads after a
+       walk) derives the margin from the RTL's cycle counts and gives the values measured in
+       top-level tests, the smallest before data symbol 0 of a smoothed 8 MHz PPDU. A change to
+       the window timing, the walk length or the SIG decoding time must keep that bound. No test
+       makes a symbol come early, and the smoothing walk at 4 MHz was not run at top level.
    * - Width check
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
