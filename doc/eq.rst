@@ -24,6 +24,70 @@ the symbol count and the modulation. The wait must end before the last tone of t
 is written, or that symbol would be lost. At every width this leaves one symbol period (about
 1,150 cycles) after the first data symbol for the SIG to be decoded.
 
+Reads after a walk
+------------------
+
+Pass 1 reads the weights of every SIG and data tone in the cycle that the tone arrives, and the
+tone port cannot be held, so the estimate must be ready by then (``a_weights_ready``). Three walks
+of ``kd_chest`` end shortly before such a tone: the LTF1D walk at 1 MHz before SIG1, the D-LTF
+walk of an S1G_LONG PPDU before data symbol 0, and the smoothing walk that a good SIG of an
+S1G_SHORT or S1G_1M PPDU starts before data symbol 0. Nothing holds the tones for them. Their
+margin follows from fixed cycle counts instead.
+
+``kd_sync`` places consecutive windows T_s apart, which is 1,280 cycles at every width, and each
+burst ends with the last sample of its window. The first tone of a symbol therefore comes
+1,281 - N cycles after the last tone of the symbol before it. Data symbol 0 has the normal guard
+interval in a short-GI PPDU too, and the timing offset moves every window from SIG1 on (from
+LTF1C on at 1 MHz) alike, so neither the guard interval nor the window placement changes this
+spacing. A window comes early against the previous one only if that one started late, and the
+bursts before these symbols wait for nothing that comes late: the timing offset reaches
+``kd_sync`` long before the LTF1C window is due (see ``doc/sync.rst``), and the ``format_valid``
+that the D-LTF burst waits for comes from the SIG2 fit, two symbols before the D-LTF window ends.
+
+The LTF1D and D-LTF walks start 5 cycles after the last tone of LTF1D or SIG-B and take N + 40
+cycles. The smoothing walk starts 2 cycles after ``sig_result.done``, which comes D cycles after
+the last tone of SIG2 (SIG6 at 1 MHz), and takes N + 40 cycles as well. The margin between the end
+of the walk and the first tone of the next symbol is thus 1,236 - 2N cycles after the LTF1D and
+D-LTF walks and 1,239 - 2N - D cycles after a smoothing walk.
+
+.. list-table:: Cycles from the end of a walk to the first tone that reads it
+   :header-rows: 1
+
+   * - Walk
+     - 1 MHz
+     - 2 MHz
+     - 4 MHz
+     - 8 MHz
+   * - LTF1D, before SIG1
+     - 1,172
+     - none
+     - none
+     - none
+   * - D-LTF, before data symbol 0
+     - none
+     - 1,108
+     - 980
+     - 724
+   * - Smoothing, before data symbol 0
+     - 1,092
+     - 1,001
+     - 816 (bound)
+     - 456
+   * - D, SIG result after the last SIG tone
+     - 83
+     - 110
+     - 167
+     - 271
+
+The figures were measured in the top-level tests ``smoothing_on``, ``smooth_rotation_w8``,
+``w4_mcs0_long``, ``tp_wrapped_w4``, ``sweep_w8_mcs5_9``, ``w8_mcs9_sgi``, ``w1_early_timing``
+and ``w1_ampdu_tp`` (this one also with ``+ctrl_set=8``, so that the 1 MHz PPDUs smooth), with
+``dv/unit/eq/kd_eq_walk_probe.sv`` added to the bench's file list (see Running a test in
+``doc/testbench.rst``). The probe prints the margin of every symbol that follows a walk and D of
+every SIG. Each figure was the same in every PPDU of its width and agrees with the formulas above.
+No top-level test smooths at 4 MHz, so that figure is the formula with the D measured at 4 MHz.
+A smoothing walk is safe as long as D stays below 1,239 - 2N cycles (727 at 8 MHz).
+
 Pilot fit
 ---------
 
@@ -33,9 +97,15 @@ vectoring CORDIC. The residual against the previous polynomial q_n feeds the lea
 and the affine fit r_(n+1) is solved with one reciprocal of the sums' determinant, so that
 q_(n+1) = q_n + r_(n+1). Each pilot is weighted by its CSI, as in the model, because the phase
 noise of a pilot is inverse to its CSI. The weight is the CSI mantissa shifted by the pilot's
-exponent below the largest exponent of the symbol, at least 1, so weights keep 12 bits relative to
-the strongest pilot. The first data symbol of an S1G_SHORT PPDU starts from the phase of SIG2 and
-a slope of zero, and that of an S1G_LONG PPDU from zero, because the estimate was replaced.
+exponent below the largest exponent of all the symbol's pilots, at least 1, so weights keep 12 bits
+relative to the strongest pilot and do not depend on the order in which the pilots are listed.
+That exponent is known only once the last pilot has been read, so the sums take the pilots in
+order from then on, and the pilots whose angle has already left the CORDIC are taken from the
+registers that the noise step reads. This costs P - 4 cycles at 4 and 8 MHz (2 and 4) and none at
+1 and 2 MHz. With it, the 8 MHz MCS 9 PPDU with short GI took 732 cycles against the limit of 768
+in ``make latency`` run with ``TARGET_ARGS='--builds ap --widths 8 --mcs 9 --coding bcc'``. The
+first data symbol of an S1G_SHORT PPDU starts from the phase of SIG2 and a slope of zero, and that
+of an S1G_LONG PPDU from zero, because the estimate was replaced.
 Traveling-pilot patterns are read from the table between symbols (pattern n mod the pattern
 count), and traveling pilots are expected at amplitude 1.5. The pilots of a pattern may be listed
 in any tone order, and pilot k of the pattern carries pilot value k.
@@ -321,6 +391,10 @@ SIG6 at 1 MHz).
    * - ``w1_pilot_tone``
      - 1 MHz, one chain, 6 data symbols, noise 55 dB below a unit tone, and a tone of amplitude
        0.25 on pilot 7
+   * - ``w4_selective``, ``w8_selective``
+     - 4 or 8 MHz, one chain, 12 data symbols with fixed pilots, a four-tap channel (up to 14
+       samples at 4 MHz, 11 at 8 MHz) under which the pilots read last are 10 to 20 dB stronger
+       than those read first, noise 30 dB below a unit tone
 
 A tone is added to its bin in every symbol with the phase that it has at the symbol's first
 sample, the two LTF1 windows following each other without a guard interval.
@@ -380,7 +454,8 @@ reset reports no quality (the enable-hold case, whose first pass is whole, repor
 The bound checker ``kd_eq_check`` asserts the symbol spacing, that no symbol is dropped while a
 fit is in progress, that pass 1 never writes a bank that the fit, the queue or pass 2 holds, that
 the SIG context of the PPDU is known before a data symbol is fitted, that the CORDIC takes the SIG
-pilot sum only after the last pilot was added, that a SIG symbol leaves the slope at zero, that
+pilot sum only after the last pilot was added, that the fit sums no pilot of a data symbol while
+pilots are still being read, that a SIG symbol leaves the slope at zero, that
 weights are read only against a complete estimate, that the scale of a data symbol reaches pass 2
 before its first beat is queued, that pass 2 holds no beat between its read and its output queue
 once it is idle, and that output beats hold until taken or flushed.

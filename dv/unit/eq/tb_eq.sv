@@ -454,7 +454,7 @@ module tb_eq;
   logic  rst_n = 1'b0;
   string build_dir;
   logic  go = 1'b0;
-  localparam int unsigned CASES = 29;
+  localparam int unsigned CASES = 31;
 
   logic finished[CASES];
   int   errors  [CASES];
@@ -925,6 +925,38 @@ module tb_eq;
       .go(go),
       .finished(finished[28]),
       .errors(errors[28])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w4_selective"),
+      .SEED(27),
+      .MODE(0)
+  ) u_case_29 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[29]),
+      .errors(errors[29])
+  );
+
+  tb_eq_harness #(
+      .CHAINS(1),
+      .FFT_LOG2_MAX(8),
+      .MAX_BW(kd_pkg::BW_8MHZ),
+      .CASE_NAME("w8_selective"),
+      .SEED(28),
+      .MODE(0)
+  ) u_case_30 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .build_dir(build_dir),
+      .go(go),
+      .finished(finished[30]),
+      .errors(errors[30])
   );
 
   // Cycle watchdog
