@@ -630,7 +630,9 @@ Scenarios
    the noise and any tone of the case are on the air before and through the reset. It then
    boots the tables and every register of the case but ``CTRL`` while the case plays. ``CTRL``
    follows at once, at ``+start_line``, or, with ``+enable_line``, first without
-   ``CTRL.RX_EN`` and then with it at that line. The check ``scenario`` fails when the boot ends
+   ``CTRL.RX_EN`` and then with it at that line. With ``+disable_line`` as well, ``CTRL`` is
+   written with ``CTRL.RX_EN`` at once, without it at the disable line and with it again at the
+   enable line. The check ``scenario`` fails when the boot ends
    after the line asked for, or when a PPDU of the case starts before ``CTRL`` is written. A
    PPDU that the air holds before the receiver starts is left out of the case's expected
    results by its generator.

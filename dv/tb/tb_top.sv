@@ -1234,6 +1234,16 @@ module tb_top;
       check(play_line < start_line, "scenario", $sformatf(
             "boot ended at sample line %0d, after +start_line=%0d", play_line, start_line));
       while (play_active && play_line < start_line) @(posedge clk);
+    end else if (enable_line >= 0 && disable_line >= 0) begin
+      // Listen from the boot, then stop the receiver until +enable_line
+      u_apb.write(REG_CTRL, ctrl, "config_write");
+      note($sformatf("CTRL 0x%08x written at sample line %0d", ctrl, play_line));
+      check(play_line < disable_line, "scenario", $sformatf(
+            "boot ended at sample line %0d, after +disable_line=%0d", play_line, disable_line));
+      while (play_active && play_line < disable_line) @(posedge clk);
+      u_apb.write(REG_CTRL, ctrl & ~32'h1, "config_write");
+      note($sformatf("CTRL.RX_EN cleared at sample line %0d", play_line));
+      while (play_active && play_line < enable_line) @(posedge clk);
     end else if (enable_line >= 0) begin
       u_apb.write(REG_CTRL, ctrl & ~32'h1, "config_write");
       note($sformatf("CTRL 0x%08x written at sample line %0d", ctrl & ~32'h1, play_line));
