@@ -555,6 +555,38 @@ of the first PPDU.
    * - The same tone at 8 MHz with each PPDU answered 160 us (SIFS) after its end, every
        response received
      - ``tone_sifs_w8``
+   * - A tone of 9 to 15 dB on a pilot tone and, in a second case, on a data tone, over noise of
+       3 to 12 dB from before the reset, at every width: six BCC and LDPC PPDUs at several MCS,
+       400 us apart, are received and nothing else is detected
+     - ``tone_pilot_w1``, ``tone_data_w1``, ``tone_pilot_w2``, ``tone_data_w2``,
+       ``tone_pilot_w4``, ``tone_data_w4`` and their ``sta_`` forms, ``tone_pilot_w8``,
+       ``tone_data_w8``
+   * - With a tone of 9 dB on the air, noise of 18 dB steps down by 3 to 10 dB, so that the gain
+       loop climbs in listen, and up again, by -3, +3, -10, -10, +10 and +10 dB, 250 us apart,
+       with a PPDU 400 us after every second step. Each fall of 10 dB is followed by a climb of
+       3 dB, the second with the tone 11 dB over the noise.
+     - ``tone_decay_w1``, ``tone_decay_w2``, ``tone_decay_w4`` and their ``sta_`` forms,
+       ``tone_decay_w8``
+   * - With the tone on the air, signals that end while the loop listens, each followed by 1 ms
+       of the tone and noise alone and a PPDU: a PPDU whose SIG fails its CRC, a 1 MHz PPDU in a
+       wider channel, which the width check ends, and 200 us of noise 30 dB over the noise
+     - ``tone_end_w1``, ``tone_end_w2``, ``tone_end_w4`` and their ``sta_`` forms,
+       ``tone_end_w8``
+   * - The same endings with ``DET_CFG`` rise margins of 1 and 2 dB
+     - ``tone_margin1_w2``, ``sta_tone_margin1_w2``, ``tone_margin1_w4``,
+       ``sta_tone_margin1_w4``, ``tone_margin1_w8``, ``tone_margin2_w1``,
+       ``sta_tone_margin2_w1``, ``tone_margin2_w2``, ``sta_tone_margin2_w2``,
+       ``sta_tone_margin2_w4``, ``tone_margin2_w8``
+   * - With the tone on the air, four PPDUs at 2 and 4 MHz, each answered by a response 160 us
+       (SIFS) after its end, every response received
+     - ``tone_sifs_w2``, ``sta_tone_sifs_w2``, ``tone_sifs_w4``, ``sta_tone_sifs_w4``
+   * - The receiver starts with the tone on the air: ``CTRL.AGC_EN`` set while the receiver
+       listens at the manual gain after a PPDU, ``CTRL.RX_EN`` set 500 us after the reset with
+       ``CTRL.AGC_EN`` set at the boot, and ``CTRL.RX_EN`` cleared for 300 us after 1 ms of
+       listening. The PPDUs that follow are received and nothing else is detected.
+     - ``tone_agc_on_w2``, ``sta_tone_agc_on_w2``, ``tone_agc_on_w8``, ``tone_rx_on_w1``,
+       ``sta_tone_rx_on_w1``, ``tone_rx_on_w4``, ``sta_tone_rx_on_w4``, ``tone_rx_again_w2``,
+       ``sta_tone_rx_again_w2``, ``tone_rx_again_w8``
    * - A PPDU 4 dB over the noise 200 us after ``CTRL.AGC_EN`` and ``CTRL.RX_EN`` are set
        together is received, with its FCS good or bad
      - ``start_weak_w2``, ``sta_start_weak_w2``
@@ -579,6 +611,24 @@ of the first PPDU.
        may lose either, but every detection ends with its ``rx_end``, the receiver returns to
        listen and the clean PPDU 400 us later is received, with no assertion of the receiver.
      - ``sta_overlap_w4``, ``overlap_w8``
+
+The tone cases with names of the form ``tone_<kind>_w<width>`` carry for each PPDU the LDPC
+codewords it decodes, none failing, and at 2, 4 and 8 MHz, for each PPDU that ends good, the RSSI
+and CFO of the receive vector with the tolerances of the interface specification. The RSSI counts
+the tone's power with the PPDU's, and the CFO tolerance comes from the PPDU alone. Their PPDUs
+lie 33 dB or more over the noise, and 256-QAM PPDUs at 51 dB or more. No quality line is given,
+because the tone is not part of the SNR that ``rxv_snr`` estimates, and the interface
+specification gives no RSSI or CFO tolerance at 1 MHz.
+
+A tone that passes the correlation test keeps the detector's peak search open, so the detection
+rule itself can report it when the power rises by the margin for another reason than the gain:
+the tone's own noise at small margins, or the onset of a signal over a tone far above the noise.
+``gen_listen.py`` therefore writes a tone case only when that rule, run on the antenna signal with
+every gain step taken out and with the rise margin less 0.5 dB, reports nothing but the STFs of
+the case's PPDUs. That is why the cases with margins of 1 and 2 dB hold the noise at the levels
+given in their summaries and leave out the burst or the PPDU of another width where the rule
+reports their onset. At 1 MHz no PPDU of another width is played, because a 2 MHz STF is shorter
+than the 1 MHz detector's window and can be found again once the width check has ended it.
 
 A PPDU whose SIG gives no data symbol has its computed end at the end of its SIG, before the
 SIG can be decoded. The interface specification lets its ``cca_busy`` term fall with its
