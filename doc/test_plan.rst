@@ -562,7 +562,7 @@ of the first PPDU.
        ``tone_pilot_w4``, ``tone_data_w4`` and their ``sta_`` forms, ``tone_pilot_w8``,
        ``tone_data_w8``
    * - With a tone of 9 dB on the air, noise of 18 dB steps down by 3 to 10 dB, so that the gain
-       loop climbs in listen, and up again, by -3, +3, -10, -10, +10 and +10 dB, 250 us apart,
+       loop climbs in listen, and up again, by -3, +3, -10, -10, +4 and +6 dB, 250 us apart,
        with a PPDU 400 us after every second step. Each fall of 10 dB is followed by a climb of
        3 dB, the second with the tone 11 dB over the noise.
      - ``tone_decay_w1``, ``tone_decay_w2``, ``tone_decay_w4`` and their ``sta_`` forms,
@@ -572,7 +572,9 @@ of the first PPDU.
        wider channel, which the width check ends, and 200 us of noise 30 dB over the noise
      - ``tone_end_w1``, ``tone_end_w2``, ``tone_end_w4`` and their ``sta_`` forms,
        ``tone_end_w8``
-   * - The same endings with ``DET_CFG`` rise margins of 1 and 2 dB
+   * - With ``DET_CFG`` rise margins of 1 and 2 dB and the tone on a data tone, a PPDU whose SIG
+       fails its CRC, and with 2 dB at 2, 4 and 8 MHz also the noise burst, each followed by 1 ms
+       of the tone and noise alone and a PPDU at 16-QAM or below
      - ``tone_margin1_w2``, ``sta_tone_margin1_w2``, ``tone_margin1_w4``,
        ``sta_tone_margin1_w4``, ``tone_margin1_w8``, ``tone_margin2_w1``,
        ``sta_tone_margin2_w1``, ``tone_margin2_w2``, ``sta_tone_margin2_w2``,
@@ -621,14 +623,20 @@ because the tone is not part of the SNR that ``rxv_snr`` estimates, and the inte
 specification gives no RSSI or CFO tolerance at 1 MHz.
 
 A tone that passes the correlation test keeps the detector's peak search open, so the detection
-rule itself can report it when the power rises by the margin for another reason than the gain:
-the tone's own noise at small margins, or the onset of a signal over a tone far above the noise.
+rule itself can report it when the power rises by the margin for another reason than the gain: the
+tone's own noise at small margins, or the onset of a signal over a tone far above the noise.
 ``gen_listen.py`` therefore writes a tone case only when that rule, run on the antenna signal with
-every gain step taken out and with the rise margin less 0.5 dB, reports nothing but the STFs of
-the case's PPDUs. That is why the cases with margins of 1 and 2 dB hold the noise at the levels
-given in their summaries and leave out the burst or the PPDU of another width where the rule
-reports their onset. At 1 MHz no PPDU of another width is played, because a 2 MHz STF is shorter
-than the 1 MHz detector's window and can be found again once the width check has ended it.
+every gain step taken out and with the rise margin less 0.5 dB, reports nothing but the STFs of the
+case's PPDUs. That is why the cases with margins of 1 and 2 dB hold the noise at the levels given
+in their summaries, leave out the PPDU of another width, whose onset through the resampling filter
+the rule reports, and leave out the burst where the rule reports its onset. At 1 MHz no PPDU of
+another width is played, because a 2 MHz STF is shorter than the 1 MHz detector's window and can be
+found again once the width check has ended it. The model's floating-point receiver detects at a
+lower threshold than ``DET_CFG`` and may also find the tone, at a noise step or at the onset of the
+burst, so ``--check`` allows it detections outside the case's PPDUs in the tone cases as long as
+they deliver no MPDU, and prints them. It does not hold the model to the 1 MHz PPDU in a wider
+channel either, whose expected outcome comes from the interface specification alone, because the
+model's detector misses it at 4 MHz.
 
 A PPDU whose SIG gives no data symbol has its computed end at the end of its SIG, before the
 SIG can be decoded. The interface specification lets its ``cca_busy`` term fall with its

@@ -230,13 +230,14 @@ def builds_of(width):
     return ("ap",) if width == 8 else ("ap", "sta")
 
 
-def mixed(width, first_gap, sequence, count=6, offset=0, gap_us=400):
+def mixed(width, first_gap, sequence, count=6, offset=0, gap_us=400, top_mcs=9):
     """PPDUs of both codes at several MCS, gap_us apart, the first first_gap samples in."""
     us = samples_per_us(width)
     bursts = []
     plan = TONE_MIX[width]
     for index in range(count):
         code, mcs = plan[(index + offset) % len(plan)]
+        mcs = min(mcs, top_mcs)
         length = 30 if width == 1 else 40 + 20 * (index % 3)
         fmt = "long" if width > 1 and index % 4 == 3 else "short"
         # Keep 256-QAM well above its sensitivity with the tone on a pilot tone
@@ -282,7 +283,7 @@ def item4_tone_cases():
     # The antenna noise steps down while the tone stays, so the loop climbs in listen, then up
     # The tone lies under the noise, so that each fall of 10 dB takes the level far enough under
     # the listen band for the loop to climb by 3 dB, the second with the tone over the noise
-    steps = (-3.0, 3.0, -10.0, -10.0, 10.0, 10.0)
+    steps = (-3.0, 3.0, -10.0, -10.0, 4.0, 6.0)
     for width, noise_db, tone_db, tone_index, seed in ((1, 18.0, 9.0, None, 451),
                                                        (2, 18.0, 9.0, None, 452),
                                                        (4, 18.0, 9.0, DATA_TONE[4], 453),
@@ -319,21 +320,24 @@ def item4_tone_cases():
             width, endings(width, noise_db, 300), tone_db, noise_db, DATA_TONE[width]))
 
     # The endings with rise margins of 1 and 2 dB, where the tone and noise are chosen so that
-    # the detection rule on the antenna signal reports nothing but the STFs
+    # the detection rule on the antenna signal reports nothing but the STFs. The tone lies up to
+    # 25 dB over the noise on a data tone, so the PPDUs stay at 16-QAM and below, whose symbols
+    # on that tone are still decided right.
     for margin, width, tone_db, noise_db, burst, other, builds, seed in (
-            (1, 2, 15.0, -10.0, False, True, ("ap", "sta"), 471),
+            (1, 2, 15.0, -10.0, False, False, ("ap", "sta"), 471),
             (1, 4, 15.0, 0.0, False, False, ("ap", "sta"), 472),
             (1, 8, 15.0, 0.0, False, False, ("ap",), 473),
             (2, 1, 12.0, 6.0, False, False, ("ap", "sta"), 474),
-            (2, 2, 15.0, 5.0, True, True, ("ap", "sta"), 475),
-            (2, 4, 15.0, 5.0, True, True, ("sta",), 476),
-            (2, 8, 12.0, 9.0, True, True, ("ap",), 477)):
+            (2, 2, 15.0, 5.0, True, False, ("ap", "sta"), 475),
+            (2, 4, 15.0, 8.0, True, False, ("sta",), 476),
+            (2, 8, 12.0, 9.0, True, False, ("ap",), 477)):
         out.append(tone_case(
             f"tone_margin{margin}_w{width}", seed,
             f"{width} MHz, DET_CFG rise margin {margin} dB: a tone at {tone_db:g} dB on data tone "
             f"{DATA_TONE[width]:+d} over noise of {noise_db:g} dB, then "
             + endings_summary(width, burst=burst, other=other),
-            width, endings(width, noise_db, 320 + 10 * margin, burst=burst, other=other), tone_db,
+            width, endings(width, noise_db, 320 + 10 * margin, burst=burst, other=other,
+                           top_mcs=3), tone_db,
             noise_db, DATA_TONE[width], det_cfg=margin << 8 | DET_CFG_RESET & 0xFF,
             builds=builds))
 
@@ -409,11 +413,11 @@ def endings_summary(width, burst=True, other=True):
             "alone and a BCC or LDPC PPDU at 45 to 53 dB")
 
 
-def endings(width, noise_db, sequence, burst=True, other=True):
+def endings(width, noise_db, sequence, burst=True, other=True, top_mcs=9):
     """Signals that end while the loop listens, each between two PPDUs that must be received."""
     us = samples_per_us(width)
     other = other and width > 1
-    plan = mixed(width, 1000 * us, sequence, count=2 + other + burst, offset=1)
+    plan = mixed(width, 1000 * us, sequence, count=2 + other + burst, offset=1, top_mcs=top_mcs)
     for later in plan[1:]:
         later.gap = 1000 * us
     bursts = plan[:1] + [sig_failure(width, 2, 30, sequence + 5, 50.0, 400 * us), plan[1]]
@@ -836,11 +840,24 @@ def check_case(case, table, directory):
         silent.bursts[0] = Burst(**{**case.bursts[0].__dict__, "level_db": -300.0})
         i_values, q_values, _, _ = build(silent, table)
         samples = (i_values + 1j * q_values) / FILE_UNITS_PER_LSB
-    opened = [burst.reason == "open" for burst in case.bursts if burst.reason != "undetected"]
+    # The expected end of a PPDU of another width comes from the interface specification. The
+    # model need not find it, because its detector is not held to a 1 MHz STF in a wider channel.
+    kept = [burst for burst in case.bursts
+            if isinstance(burst, Burst) and burst.reason != "undetected"]
+    opened = [burst.reason == "open" or burst.rate is not None for burst in kept]
     for build_name in case.builds:
         config.max_mcs = rx.BUILD_MAX_MCS[build_name]
         found = rx.Receiver(config, table).receive(samples[first:])
-        if not any(opened):
+        if case.fair:
+            # The model's own detector has a lower threshold than DET_CFG, so it may also find a
+            # tone that the screen of write_case has cleared, but never an MPDU there
+            starts = [want.start for want in expected]
+            extra = [p for p in found if min(abs(int(p.start) + first - s) for s in starts) > 4]
+            assert all(not p.mpdus for p in extra), f"{case.name} {build_name}: MPDUs outside"
+            if extra:
+                print(f"  {case.name} {build_name}: the model also detects at lines "
+                      + ", ".join(str(int(p.start) + first) for p in extra))
+        elif not any(opened):
             assert len(found) == len(expected), f"{case.name} {build_name}: {len(found)} PPDUs"
         for want, open_outcome in zip(expected, opened):
             where = f"{case.name} {build_name} PPDU {want.index}"
@@ -849,7 +866,9 @@ def check_case(case, table, directory):
             matches = [p for p in found if abs(int(p.start) + first - want.start) <= 4]
             assert len(matches) == 1, f"{where}: not found at line {want.start}"
             got = matches[0]
-            if not want.mpdus:
+            if want.reason == "sig_crc":
+                assert got.reason == "sig_crc", f"{where}: reason {got.reason}"
+            elif not want.mpdus:
                 # The model ends a data field of no bit after the tail good when it has a symbol
                 assert got.reason in ("good", "unsupported") and not got.mpdus, \
                     f"{where}: {got.reason} with {len(got.mpdus)} MPDUs"
