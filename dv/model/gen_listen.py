@@ -683,6 +683,7 @@ def antenna_reports(case, air, placed):
     margin = (case.det_cfg >> 8 & 0xFF) if case.det_cfg is not None else 3
     passes = magnitude >= DET_THRESHOLD * window_power
     rises = rise >= margin - FAIR_HEADROOM_DB
+    # Find each PPDU's STF and the line from which the receiver listens again
     plan = phy.PLANS[case.width]
     listen_after = []
     for burst, result, start, samples in placed:
@@ -695,6 +696,7 @@ def antenna_reports(case, air, placed):
         else:
             resume = start + own_stf + len(tx.ltf1_samples(plan)) + 2 * (plan.n_fft + plan.guard)
         listen_after.append((start, start + own_stf, resume))
+    # Run the peak search, skipping each PPDU whose STF it reports
     reports = []
     line = 0
     state = "idle"
