@@ -15,17 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/tone_pilot_w8``
-     - With a tone of 15 dB on pilot tone +75 over noise of 12 dB, PPDU 0 (BCC MCS 2, 40 bytes,
-       45 dB) is delivered as 40 zero bytes and PPDU 5 (LDPC MCS 9, 80 bytes, 51 dB) with a bad
-       FCS, both of which the model's receiver decodes.
-   * - ``top/tone_sifs_w4``
-     - With a tone of 12 dB on pilot tone +25 over noise of 9 dB, PPDUs 1 to 3 (LDPC MCS 0 and 6,
-       BCC MCS 1, at 46 to 51 dB) fail their FCS after correct first bytes in the access-point
-       build, and the model's receiver decodes them.
-   * - ``top/tone_agc_on_w8``
-     - With a tone of 15 dB on pilot tone +75 over noise of 12 dB, PPDU 1 (LDPC MCS 9, 60 bytes,
-       51 dB) fails its FCS with one codeword failed, and the model's receiver decodes it.
 
 Missed targets and checks not run
 ---------------------------------
