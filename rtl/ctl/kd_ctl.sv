@@ -56,6 +56,7 @@ module kd_ctl
   localparam int unsigned ERR_FORCED_END = 1;
   localparam int unsigned ERR_PREAMBLE_TIMEOUT = 2;
   localparam int unsigned CAPS_W = LDPC_WIDTHS * LDPC_ITER_W;
+  localparam int unsigned DRAIN_LIMIT = 4096;
 
   // Timebase
   logic                         sample_valid;
@@ -94,6 +95,7 @@ module kd_ctl
   logic                         flush_busy;
   logic        [ NUM_UNITS-1:0] flush_units;
   logic                         forced_end_valid;
+  logic                         drain_start;
   logic                         ldpc_hold;
   logic                         bcc_hold;
   logic                         unit_idle           [         NUM_UNITS];
@@ -261,7 +263,9 @@ module kd_ctl
       (timing_offset.tag == front_tag);
 
   // Run the back state machine and unit enables
-  kd_ctl_back u_back (
+  kd_ctl_back #(
+      .DRAIN_LIMIT(DRAIN_LIMIT)
+  ) u_back (
       .clk(clk),
       .rst_n(rst_n),
       .rx_enable(reg_cfg.rx_enable),
@@ -276,7 +280,6 @@ module kd_ctl
       .enter_data(enter_data),
       .leave_data(leave_data),
       .data_ldpc(sig_result.ctx.ldpc),
-      .decode_progress(ldpc_status.codeword_done),
       .narrow(cfg.bw == BW_1MHZ),
       .window_issue(sync_status.window_issue),
       .window_sym(sync_status.window_tag.sym),
@@ -293,6 +296,7 @@ module kd_ctl
       .flush_busy(flush_busy),
       .flush_units(flush_units),
       .forced_end_valid(forced_end_valid),
+      .drain_start(drain_start),
       .ldpc_hold(ldpc_hold),
       .bcc_hold(bcc_hold)
   );
@@ -350,7 +354,9 @@ module kd_ctl
   end
 
   // Track PPDUs and issue receive events
-  kd_ctl_ppdu u_ppdu (
+  kd_ctl_ppdu #(
+      .DRAIN_LIMIT(DRAIN_LIMIT)
+  ) u_ppdu (
       .clk(clk),
       .rst_n(rst_n),
       .detect_accept(detect_accept),
@@ -366,6 +372,8 @@ module kd_ctl
       .mpdu_event_code(mpdu_event.event_code),
       .forced_end_valid(forced_end_valid),
       .forced_end_tag(back_tag),
+      .drain_start(drain_start),
+      .drain_tag(back_tag),
       .sig_known(sig_known),
       .sig_known_tag(front_tag),
       .sig_fields(sig_result.fields),

@@ -24,9 +24,6 @@ module kd_ctl_back
     input logic                  leave_data,
     input logic                  data_ldpc,
 
-    // LDPC codeword report, progress of a drain
-    input logic decode_progress,
-
     // Window bursts of a 1 MHz preamble
     input logic                narrow,
     input logic                window_issue,
@@ -50,6 +47,7 @@ module kd_ctl_back
     output logic                     flush_busy,
     output logic     [NUM_UNITS-1:0] flush_units,
     output logic                     forced_end_valid,
+    output logic                     drain_start,
 
     // Paths held for an earlier PPDU
     output logic ldpc_hold,
@@ -83,6 +81,7 @@ module kd_ctl_back
   logic     [NUM_UNITS-1:0] idle_mask;
   logic     [NUM_UNITS-1:0] state_enable;
   logic                     drain_idle;
+  logic                     drain_done;
   logic     [  QUIET_W-1:0] quiet_count;
   logic     [  LIMIT_W-1:0] drain_age;
   logic                     drain_stuck;
@@ -255,8 +254,11 @@ module kd_ctl_back
     end
   end
 
+  // Mark the PPDU whose data has ended, for its own drain count
+  assign drain_start = (back_state == BACK_RUN) && (data_abort || leave_data);
+
   // Count quiet cycles while draining
-  assign drain_idle = ((idle_mask & DRAIN_GROUP) == DRAIN_GROUP) && !flush_busy;
+  assign drain_idle  = ((idle_mask & DRAIN_GROUP) == DRAIN_GROUP) && !flush_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -270,24 +272,30 @@ module kd_ctl_back
     end
   end
 
-  // Cut a drain that makes no progress. At the reset iteration caps every unit finishes within
-  // 768 cycles of the PPDU end, and an LDPC codeword report restarts the count for higher caps.
-  // A PPDU whose MPDU unit never gets its last bit is then ended and its back end flushed.
+  // Flush a back end that is still in DRAIN after DRAIN_LIMIT cycles. The PPDU bookkeeping ends
+  // the PPDU on a count of its own from the same cycle, so this flush only returns the units to
+  // idle. A codeword report restarts neither count, because a faulty decoder could report for
+  // ever.
   always_ff @(posedge clk) begin
-    if (!rst_n || (back_state != BACK_DRAIN) || enter_data || decode_progress) begin
+    if (!rst_n || (back_state != BACK_DRAIN) || enter_data) begin
       drain_age <= '0;
     end else if (drain_age != LIMIT_W'(DRAIN_LIMIT)) begin
       drain_age <= drain_age + 1'b1;
     end
   end
 
-  assign drain_stuck = (back_state == BACK_DRAIN) && !enter_data && !decode_progress &&
+  assign drain_stuck = (back_state == BACK_DRAIN) && !enter_data &&
       (drain_age == LIMIT_W'(DRAIN_LIMIT - 1));
+
+  // End a PPDU whose back end went quiet with no terminal event. This holds also when the next
+  // PPDU enters its data in that cycle, which otherwise leaves the PPDU to its drain count.
+  assign drain_done = (back_state == BACK_DRAIN) && drain_idle &&
+      (quiet_count == QUIET_W'(DRAIN_QUIET));
+  assign forced_end_valid = drain_done;
 
   // Choose the next back state
   always_comb begin
     back_next = back_state;
-    forced_end_valid = 1'b0;
     unique case (back_state)
       BACK_IDLE: begin
         if (enter_data) begin
@@ -302,11 +310,8 @@ module kd_ctl_back
       BACK_DRAIN: begin
         if (enter_data) begin
           back_next = BACK_RUN;
-        end else if (drain_idle && (quiet_count == QUIET_W'(DRAIN_QUIET))) begin
+        end else if (drain_done) begin
           back_next = BACK_IDLE;
-          forced_end_valid = 1'b1;
-        end else if (drain_stuck) begin
-          forced_end_valid = 1'b1;
         end
       end
       default: back_next = BACK_IDLE;

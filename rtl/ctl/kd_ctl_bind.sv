@@ -1,6 +1,8 @@
 // Controller checker binding
 
-bind kd_ctl kd_ctl_check u_kd_ctl_check (
+bind kd_ctl kd_ctl_check #(
+    .DRAIN_LIMIT(DRAIN_LIMIT)
+) u_kd_ctl_check (
     .clk(clk),
     .rst_n(rst_n),
     .psel(apb.psel),
@@ -39,6 +41,7 @@ bind kd_ctl kd_ctl_check u_kd_ctl_check (
     .flush_units(flush_units),
     .width_fail(width_fail),
     .narrow(cfg.bw == BW_1MHZ),
+    .drain_start(drain_start),
     .codeword_done(ldpc_status.codeword_done),
     .iterations(ldpc_status.iterations)
 );

@@ -2,7 +2,9 @@
 
 module kd_ctl_check
   import kd_pkg::*;
-(
+#(
+    parameter int unsigned DRAIN_LIMIT = 4096
+) (
     input logic clk,
     input logic rst_n,
 
@@ -39,6 +41,7 @@ module kd_ctl_check
     input logic      unit_flush   [NUM_UNITS],
     input logic      width_fail,
     input logic      narrow,
+    input logic      drain_start,
 
     // LDPC path
     input logic                   enter_data,
@@ -55,6 +58,7 @@ module kd_ctl_check
 
   localparam int unsigned LISTEN_BOUND = 64;
   localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned END_SLACK = 8;
 
   logic [     1:0] open_count;
   logic [TAGS-1:0] tag_open;
@@ -136,6 +140,22 @@ module kd_ctl_check
 
   a_one_per_tag :
   assert property (detect_accept |-> !tag_open[new_tag]);
+
+  // Give every PPDU its rx_end within the drain limit of the end of its data
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_drain
+    int unsigned age;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !tag_open[tag] || (rx_end && (rxv_seq == TAG_W'(tag)))) begin
+        age <= 0;
+      end else if ((age != 0) || (drain_start && (back_tag == TAG_W'(tag)))) begin
+        age <= age + 1;
+      end
+    end
+
+    a_drain_bounded :
+    assert property (age <= DRAIN_LIMIT + END_SLACK);
+  end
 
   // Return to listen after the computed end
   assign front_busy = (front_state == FRONT_DATA) || (front_state == FRONT_SLEEP);

@@ -2,7 +2,9 @@
 
 module kd_ctl_ppdu
   import kd_pkg::*;
-(
+#(
+    parameter int unsigned DRAIN_LIMIT = 4096
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,6 +24,10 @@ module kd_ctl_ppdu
     input kd_event_e             mpdu_event_code,
     input logic                  forced_end_valid,
     input logic      [TAG_W-1:0] forced_end_tag,
+
+    // End of a PPDU's data, which starts its drain count
+    input logic             drain_start,
+    input logic [TAG_W-1:0] drain_tag,
 
     // SIG fields and measurements
     input logic                        sig_known,
@@ -59,6 +65,7 @@ module kd_ctl_ppdu
   localparam int unsigned SOURCES = 4;
   localparam int unsigned SOURCE_MPDU = 2;
   localparam int unsigned SOURCE_FORCED = 3;
+  localparam int unsigned AGE_W = $clog2(DRAIN_LIMIT);
 
   typedef struct packed {
     logic             valid;
@@ -69,6 +76,8 @@ module kd_ctl_ppdu
     logic             sig_known;
     logic             sig_sent;
     logic             quality_known;
+    logic             draining;
+    logic [AGE_W-1:0] age;
   } slot_t;
 
   typedef struct packed {
@@ -92,6 +101,7 @@ module kd_ctl_ppdu
   logic                   slot_forced [  SLOTS];
   kd_end_e                slot_reason [  SLOTS];
   logic                   slot_no_data[  SLOTS];
+  logic                   slot_expired[  SLOTS];
 
   logic                   issue_start;
   logic                   issue_sig;
@@ -126,6 +136,11 @@ module kd_ctl_ppdu
 
   // Latch the first terminal event of each slot
   for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+    // Cut a PPDU that has no terminal event DRAIN_LIMIT cycles after its data ended. The count
+    // belongs to the slot, so it runs on when the next PPDU enters its data.
+    assign slot_expired[index] = slot[index].valid && slot[index].draining &&
+        !slot[index].ended && (slot[index].age == AGE_W'(DRAIN_LIMIT - 1));
+
     always_comb begin
       slot_hit[index] = 1'b0;
       slot_ra[index] = 1'b0;
@@ -141,6 +156,11 @@ module kd_ctl_ppdu
           slot_reason[index] = end_reason(source_code[source]);
           slot_no_data[index] = source_code[source] inside {EV_SIG_CRC, EV_UNSUPPORTED, EV_ID_FILTER};
         end
+      end
+      if (slot_expired[index] && !slot_hit[index]) begin
+        slot_hit[index] = 1'b1;
+        slot_forced[index] = 1'b1;
+        slot_reason[index] = END_CARRIER_LOST;
       end
     end
 
@@ -162,6 +182,14 @@ module kd_ctl_ppdu
         slot_marked[index].quality_known = 1'b1;
         data_marked[index].snr = snr;
         data_marked[index].sfo = sfo;
+      end
+
+      // Count the drain
+      if (drain_start && slot[index].valid && (drain_tag == slot[index].tag)) begin
+        slot_marked[index].draining = 1'b1;
+      end
+      if (slot[index].draining && !slot[index].ended) begin
+        slot_marked[index].age = slot[index].age + 1'b1;
       end
     end
   end
@@ -200,7 +228,9 @@ module kd_ctl_ppdu
             no_data: 1'b0,
             sig_known: 1'b0,
             sig_sent: 1'b0,
-            quality_known: 1'b0
+            quality_known: 1'b0,
+            draining: 1'b0,
+            age: '0
         };
       end else if (issue_start) begin
         slot[PENDING] <= '0;

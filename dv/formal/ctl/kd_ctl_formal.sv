@@ -40,7 +40,7 @@ module kd_ctl_formal
     input logic           [  SNR_W-1:0] snr,
     input logic signed    [  SFO_W-1:0] sfo,
     input logic                         data_ldpc,
-    input logic                         decode_progress,
+    input logic           [  TAG_W-1:0] watch_tag,
     input logic                         width_fail,
     input logic                         narrow,
     input logic                         window_issue,
@@ -50,6 +50,9 @@ module kd_ctl_formal
 );
 
   localparam int unsigned LISTEN_BOUND = 64;
+  localparam int unsigned DRAIN_LIMIT = 16;
+  localparam int unsigned END_SLACK = 8;
+  localparam int unsigned WATCH_W = $clog2(DRAIN_LIMIT + END_SLACK + 2);
   localparam int unsigned TAGS = 1 << TAG_W;
 
   // Front
@@ -80,6 +83,7 @@ module kd_ctl_formal
   logic                  flush_busy;
   logic      [NUM_UNITS-1:0] flush_units;
   logic                  forced_end_valid;
+  logic                  drain_start;
   logic                  ldpc_hold;
   logic                  bcc_hold;
   logic                  unit_enable       [NUM_UNITS];
@@ -144,7 +148,9 @@ module kd_ctl_formal
 
   assign sig_offset = (front_state == FRONT_PREAMBLE) && offset_valid && (offset_tag == front_tag);
 
-  kd_ctl_back u_back (
+  kd_ctl_back #(
+      .DRAIN_LIMIT(DRAIN_LIMIT)
+  ) u_back (
       .clk(clk),
       .rst_n(rst_n),
       .rx_enable(rx_enable),
@@ -159,7 +165,6 @@ module kd_ctl_formal
       .enter_data(enter_data),
       .leave_data(leave_data),
       .data_ldpc(data_ldpc),
-      .decode_progress(decode_progress),
       .narrow(narrow),
       .window_issue(window_issue),
       .window_sym(window_sym),
@@ -176,11 +181,14 @@ module kd_ctl_formal
       .flush_busy(flush_busy),
       .flush_units(flush_units),
       .forced_end_valid(forced_end_valid),
+      .drain_start(drain_start),
       .ldpc_hold(ldpc_hold),
       .bcc_hold(bcc_hold)
   );
 
-  kd_ctl_ppdu u_ppdu (
+  kd_ctl_ppdu #(
+      .DRAIN_LIMIT(DRAIN_LIMIT)
+  ) u_ppdu (
       .clk(clk),
       .rst_n(rst_n),
       .detect_accept(detect_accept),
@@ -196,6 +204,8 @@ module kd_ctl_formal
       .mpdu_event_code(mpdu_event_code),
       .forced_end_valid(forced_end_valid),
       .forced_end_tag(back_tag),
+      .drain_start(drain_start),
+      .drain_tag(back_tag),
       .sig_known(sig_known),
       .sig_known_tag(front_tag),
       .sig_fields(sig_fields),
@@ -301,6 +311,34 @@ module kd_ctl_formal
     end
   end
 
+  // Watch one tag, fixed after reset, from the end of its data to its rx_end
+  logic [TAG_W-1:0] watch_last;
+  logic             watch_draining = 1'b0;
+  logic [WATCH_W-1:0] watch_age = '0;
+
+  always @(posedge clk) begin
+    watch_last <= watch_tag;
+  end
+
+  always_comb begin
+    if (started) begin
+      assume (watch_tag == watch_last);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || (rx_end && rxv.seq == watch_tag)) begin
+      watch_draining <= 1'b0;
+    end else if (drain_start && back_tag == watch_tag && tag_open[watch_tag]) begin
+      watch_draining <= 1'b1;
+    end
+    if (!rst_n || !watch_draining) begin
+      watch_age <= '0;
+    end else if (watch_age != '1) begin
+      watch_age <= watch_age + 1'b1;
+    end
+  end
+
   // Enables for a PPDU's data, without holds, flushes and the SIG window
   logic back_active;
   logic ldpc_data;
@@ -329,6 +367,9 @@ module kd_ctl_formal
 
   a_one_data_path :
   assert property (@(posedge clk) !rst_n || !(ldpc_data && bcc_data));
+
+  a_drain_bounded :
+  assert property (@(posedge clk) !rst_n || watch_age <= WATCH_W'(DRAIN_LIMIT + END_SLACK));
 
   a_hold_in_back :
   assert property (@(posedge clk) !rst_n || !(ldpc_hold || bcc_hold) || back_active);

@@ -1286,7 +1286,7 @@ module tb_ctl;
     wait_back_idle(100);
   endtask
 
-  // LDPC codeword reports keep a long drain alive
+  // A long LDPC drain with codeword reports that ends within DRAIN_LIMIT is not cut
   task automatic test_drain_progress();
     logic [TAG_W-1:0] tag;
     int end_count;
@@ -1302,11 +1302,12 @@ module tb_ctl;
     unit_busy[UNIT_EQ] = 1'b0;
     unit_busy[UNIT_DEMAP] = 1'b0;
     repeat (3) begin
-      next_cycle(DRAIN_LIMIT - 200);
+      next_cycle(1200);
       pulse_codeword(1'b0, 31, tag);
     end
+    next_cycle(DRAIN_LIMIT - 3 * 1200 - 200);
     check(dut.back_state == BACK_DRAIN && ends == end_count && flush_count[UNIT_MPDU] == 0,
-          "codeword reports keep the drain");
+          "long drain kept");
     unit_busy[UNIT_LDPC] = 1'b0;
     pulse_mpdu_event(EV_DONE, tag);
     wait_ends(end_count + 1, 20);
@@ -1316,6 +1317,168 @@ module tb_ctl;
     read_expect(REG_ERR_STATUS, 32'h0, "no forced end after a long drain");
     write_ok(REG_CTRL, 32'h0000_0011);
     write_ok(REG_COUNT_CLEAR, 32'h1);
+  endtask
+
+  // Reset the controller and enable the receiver again
+  task automatic fresh_start();
+    reset_dut(4);
+    set_units_busy(1'b0);
+    clear_stimulus();
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      flush_timer[unit] = 0;
+    end
+    clear_flush_counts();
+    expected_tag = '0;
+    starts = 0;
+    ends = 0;
+    next_cycle(2);
+    write_ok(REG_CTRL, 32'h0000_0011);
+  endtask
+
+  // Check that a PPDU was cut carrier lost DRAIN_LIMIT cycles after its data ended
+  task automatic check_cut(input string name, input int count, input int data_end);
+    int cut;
+    cut = last_end_cycle - data_end;
+    check(ends == count && last_reason == END_CARRIER_LOST, $sformatf(
+          "%s: PPDU ended carrier lost", name));
+    check(cut >= DRAIN_LIMIT - 10 && cut <= DRAIN_LIMIT + 20, $sformatf(
+          "%s: cut %0d cycles after its data", name, cut));
+  endtask
+
+  // The next PPDU enters its data while the first still drains, and both back ends hang
+  task automatic test_drain_overtaken();
+    logic [TAG_W-1:0] first_tag;
+    logic [TAG_W-1:0] second_tag;
+    int first_end;
+    int second_end;
+    $display("tb_ctl: drain overtaken by the next PPDU");
+    fresh_start();
+
+    // Leave the MPDU unit waiting for a last beat that never comes
+    good_ppdu(20, first_tag);
+    check_listen_bound("overtaken drain");
+    first_end = cycle;
+    set_back_busy(1'b0);
+    unit_busy[UNIT_MPDU] = 1'b1;
+
+    // Let the next PPDU enter and leave its data meanwhile
+    next_cycle(100);
+    detect_ppdu();
+    second_tag = expected_tag - 1'b1;
+    start_sig();
+    finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 300);
+    next_cycle(2);
+    check(dut.back_state == BACK_RUN && dut.back_tag == second_tag && starts == 1 && ends == 0,
+          "next PPDU runs while the first is open");
+    check_listen_bound("overtaking PPDU");
+    second_end = cycle;
+
+    // End the first PPDU on its own count, without a flush
+    wait_ends(1, DRAIN_LIMIT + 200);
+    check_cut("overtaken drain", 1, first_end);
+    check(flush_count[UNIT_MPDU] == 0, "cut of the overtaken PPDU flushes nothing");
+    next_cycle(2);
+    check(starts == 2 && last_start_seq == second_tag, "next PPDU starts after the cut");
+    read_expect(REG_ERR_STATUS, 32'h2, "ERR_STATUS after an overtaken drain");
+    write_ok(REG_ERR_STATUS, 32'h2);
+
+    // End the next PPDU on its own count and flush its back end
+    wait_ends(2, DRAIN_LIMIT + 200);
+    check_cut("overtaking PPDU", 2, second_end);
+    next_cycle(2);
+    check(flush_count[UNIT_MPDU] == 1 && flush_count[UNIT_LDPC] == 1, "hung back end flushed");
+    wait_back_idle(50);
+    check(dut.det_enable, "detector enabled again");
+    read_expect(REG_ERR_STATUS, 32'h2, "ERR_STATUS after the overtaking PPDU");
+    write_ok(REG_ERR_STATUS, 32'h2);
+
+    // Cut the first PPDU while the next one is still in its data, which ends good
+    clear_flush_counts();
+    good_ppdu(20, first_tag);
+    check_listen_bound("drain overtaken by a long PPDU");
+    first_end = cycle;
+    set_back_busy(1'b0);
+    unit_busy[UNIT_MPDU] = 1'b1;
+    next_cycle(100);
+    detect_ppdu();
+    second_tag = expected_tag - 1'b1;
+    start_sig();
+    finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 1500);
+    wait_ends(3, DRAIN_LIMIT + 200);
+    check_cut("drain overtaken by a long PPDU", 3, first_end);
+    check(dut.back_state == BACK_RUN && dut.front_state == FRONT_DATA &&
+              flush_count[UNIT_MPDU] == 0, "long PPDU keeps running through the cut");
+    check_listen_bound("long overtaking PPDU");
+    check(starts == 4 && last_start_seq == second_tag, "long PPDU started");
+    unit_busy[UNIT_MPDU] = 1'b0;
+    pulse_mpdu_event(EV_DONE, second_tag);
+    wait_ends(4, 40);
+    check(ends == 4 && last_reason == END_GOOD, "long PPDU ends good");
+    wait_back_idle(50);
+    write_ok(REG_ERR_STATUS, 32'h2);
+  endtask
+
+  // The first PPDU's back end turns idle with no event in the cycle the next PPDU enters its data
+  task automatic test_idle_overtaken();
+    logic [TAG_W-1:0] first_tag;
+    logic [TAG_W-1:0] second_tag;
+    int waited;
+    $display("tb_ctl: idle drain overtaken in its last quiet cycle");
+    fresh_start();
+    good_ppdu(20, first_tag);
+    check_listen_bound("idle drain");
+    detect_ppdu();
+    second_tag = expected_tag - 1'b1;
+    start_sig();
+    set_back_busy(1'b0);
+    waited = 0;
+    while (dut.u_back.quiet_count != 3 && waited < 20) begin
+      next_cycle();
+      waited++;
+    end
+    finish_sig(1'b1, 1'b1, 1'b1, 1'b1, 40);
+    wait_ends(1, 20);
+    check(ends == 1 && last_reason == END_CARRIER_LOST, "idle drain ends as the next PPDU enters");
+    next_cycle(2);
+    check(starts == 2 && last_start_seq == second_tag && dut.back_tag == second_tag,
+          "next PPDU runs after the idle drain");
+    check_listen_bound("after the idle drain");
+    pulse_mpdu_event(EV_DONE, second_tag);
+    wait_ends(2, 40);
+    check(ends == 2 && last_reason == END_GOOD, "next PPDU ends good");
+    wait_back_idle(50);
+    write_ok(REG_ERR_STATUS, 32'h2);
+  endtask
+
+  // Codeword reports that never stop do not keep a PPDU open
+  task automatic test_endless_reports();
+    logic [TAG_W-1:0] tag;
+    int data_end;
+    $display("tb_ctl: LDPC drain with endless codeword reports");
+    fresh_start();
+    write_ok(REG_CTRL, 32'h0000_0031);
+    ldpc_ppdu(20, tag);
+    check_listen_bound("endless reports");
+    data_end = cycle;
+    set_shared_busy(1'b0);
+    unit_busy[UNIT_MPDU] = 1'b1;
+    fork
+      repeat (12) begin
+        next_cycle(1000);
+        pulse_codeword(1'b0, 31, tag);
+      end
+      begin
+        wait_ends(1, 3 * DRAIN_LIMIT);
+        check_cut("endless reports", 1, data_end);
+        next_cycle(2);
+        check(flush_count[UNIT_MPDU] == 1 && flush_count[UNIT_LDPC] == 1,
+              "back end flushed despite the reports");
+        wait_back_idle(50);
+      end
+    join
+    read_expect(REG_ERR_STATUS, 32'h2, "ERR_STATUS after endless reports");
+    write_ok(REG_ERR_STATUS, 32'h2);
+    write_ok(REG_CTRL, 32'h0000_0011);
   endtask
 
   // A width check with the SIG window open closes the window as the front leaves PREAMBLE
@@ -2313,6 +2476,9 @@ module tb_ctl;
     test_narrow();
     test_reset_mid_ppdu();
     test_ldpc_reset();
+    test_drain_overtaken();
+    test_idle_overtaken();
+    test_endless_reports();
 
     next_cycle(20);
     check(starts == ends, $sformatf("every rx_start has its rx_end (%0d, %0d)", starts, ends));
