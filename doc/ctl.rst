@@ -71,15 +71,8 @@ The SIG window closes in the cycle in which the front leaves PREAMBLE, whatever 
 the decode units are never enabled in LISTEN by the window. They stay enabled there only for a
 flush.
 
-A drain normally ends within the 768 cycles of the interface specification. If the back end
-stays in DRAIN for 4,096 cycles (``DRAIN_LIMIT``) with no ``ldpc_status.codeword_done``
-report, the controller ends the PPDU with ``rx_end`` carrier lost and ERR_STATUS bit 1, as for a
-back end that goes idle with no terminal event, and flushes the back end (and sync, fft and chest
-if the front is in LISTEN). This covers a PPDU whose MPDU unit never gets its last bit. A
-codeword report restarts the count, so a decode at a high LDPC iteration cap is not cut. The
-limit lies below the 160 us (5,120 cycles) of LTF1 and SIG, so a stuck PPDU is ended before the
-next PPDU can reach its data. For a PPDU that already has its terminal event only the flush takes
-effect.
+A drain normally ends within the 768 cycles of the interface specification. A drain that does
+not end is cut as described under Drain limit.
 
 The back end takes the coding of its PPDU from ``sig_result.ctx.ldpc`` when the front enters
 DATA. For an LDPC PPDU it enables ``kd_ldpc`` for the data in place of ``kd_dint`` and
@@ -189,10 +182,10 @@ decision (SIG report, carrier loss) wins over ``sig_event``, which wins over ``m
      - carrier lost, ERR_STATUS bit 1
      - unchanged
      - back to IDLE
-   * - ``DRAIN_LIMIT`` cycles in DRAIN without a codeword report
+   * - No terminal event ``DRAIN_LIMIT`` cycles after the PPDU's data ended
      - carrier lost, ERR_STATUS bit 1
      - unchanged
-     - flushed
+     - flushed, unless the next PPDU has entered DATA
 
 A flushed back end is eq, demap, dint, vit, ldpc and mpdu, whatever the coding of the PPDU.
 
@@ -201,11 +194,82 @@ IDLE. When the back end is still draining an earlier BCC PPDU they are left to f
 it drains an LDPC PPDU, dint and vit hold only the failed SIG and are flushed, while eq and demap
 are left to finish.
 
+The back end counts as idle with no terminal event after all of its units and ldpc have been
+idle for 4 cycles in DRAIN. Its PPDU is then ended also when the next PPDU enters DATA in that
+cycle.
+
 Carrier loss is two consecutive ``agc.symbol_power_valid`` reports in DATA whose
 ``symbol_power_db`` is below ``noise_floor_db + cfg.carrier_margin_db``.
 
 At the computed end the front returns to LISTEN one cycle after ``samples.index`` reaches the
 end, well inside the bound of 64 cycles, and a RUN back end moves to DRAIN.
+
+Drain limit
+-----------
+
+Every PPDU that enters DATA has a drain count of its own. It starts in the cycle in which the back
+end moves to DRAIN for the PPDU, the cycle after ``samples.index`` reaches the computed end. If
+the PPDU still has no terminal event when the count reaches ``DRAIN_LIMIT`` (4,096 cycles), the
+controller ends it with ``rx_end`` carrier lost and sets ERR_STATUS bit 1. This covers a PPDU whose MPDU unit never
+gets its last bit, an LDPC decoder whose codeword reports never stop, and a PPDU whose drain is
+overtaken by the next PPDU. The count is kept with the PPDU in ``kd_ctl_ppdu``, so it runs on
+when the next PPDU enters DATA, and a codeword report does not restart it.
+
+The back end keeps a count of its own, which starts when it enters DRAIN and restarts when the
+next PPDU enters DATA. When it reaches ``DRAIN_LIMIT``, the back end is flushed, and sync, fft
+and chest too if the front is in LISTEN. This also happens when the PPDU already has its terminal
+event, so the back state always returns to IDLE. Unless a later PPDU has entered DATA, both counts
+reach the limit in the same cycle. A PPDU that is cut while the next one is in DATA or DRAIN is
+ended without a flush, because the units then carry the next PPDU. If the back end still hangs,
+the next PPDU's own counts end it and flush the units.
+
+The limit lies well above the longest drain of a PPDU that is still decoding, and below the time
+that the next PPDU needs to enter DATA:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles after the last sample
+     - Source
+   * - LDPC at the reset caps, station build
+     - 742 at 2 MHz (cap 11), 728 at 4 MHz (cap 8)
+     - ``make latency`` at commit e389405 (``doc/results.rst``)
+   * - LDPC at the reset caps, access-point build
+     - 693 at 8 MHz (cap 5)
+     - ``make latency`` at commit e389405
+   * - BCC, either build
+     - 729 at 8 MHz MCS 9, 99 at 1 MHz MCS 10
+     - ``make latency`` at commit e389405, and ``top/sta_w1_long_mcs10`` (``make test``) for
+       1 MHz. No cap applies
+   * - LDPC at the cap of 31, station build
+     - 1,832 at 4 MHz, 1,702 at 2 MHz
+     - 728 + 23 x 48 and 742 + 20 x 48, see below. ``top/sta_ldpc_low_snr_w2`` (``make
+       test``) took 1,660 to 1,677 at 2 MHz
+   * - LDPC at the cap of 31, access-point build
+     - 1,317 at 8 MHz
+     - 693 + 26 x 24. ``top/ldpc_low_snr_w2`` took 910 to 927 at 2 MHz
+   * - LDPC at the cap of 31, 1 MHz
+     - 1,702
+     - 166 + 32 x 48, see below. Not measured
+   * - The next PPDU enters DATA
+     - 5,120 or more
+     - LTF1 and SIG of the next PPDU, 160 us at 2, 4 and 8 MHz and 400 us at 1 MHz
+
+A higher cap adds iterations only to the last codeword of a PPDU. The decoder is idle whenever a
+codeword completes, at any cap (``doc/test_plan.rst``, Both banks busy), so every earlier
+codeword is done before the last symbol. An iteration takes at most 48 cycles in the station build
+and 24 in the access-point build (``doc/ldpc.rst``, Cycles), and the caps reset to 11, 8, 5 and 11
+at 2, 4, 8 and 1 MHz. At 1 MHz the path besides the decode is no longer than the 166 cycles it
+takes at 2 MHz (``doc/ldpc.rst``, 1 MHz channels), and a codeword at the cap of 31 with its check
+pass takes 32 x 48 cycles. The count starts up to two samples before the last sample, which is 16
+cycles at 4 MHz and 64 cycles at 1 MHz. The longest drain of a PPDU that is still decoding is
+therefore about 1,850 cycles, less than half the limit.
+
+The next PPDU's STF can be detected only after the computed end, because the detector is off in
+DATA, and its LTF1 and SIG follow before its SIG report. A PPDU is thus normally cut before the
+next PPDU enters DATA, and an overtaken drain needs a back end that hangs and a next PPDU that
+comes sooner than the air allows. The per-PPDU count does not rely on this.
 
 Receive events
 --------------
@@ -370,7 +434,10 @@ event after the computed end, a detection while the previous PPDU drains, a SIG 
 comes, the return to LISTEN within 64 cycles after every kind of end, a width check with the
 SIG window open (the window and the decode enables drop in the first LISTEN cycle), a drain
 whose MPDU unit never finishes (cut at ``DRAIN_LIMIT`` while the next PPDU waits for its
-``rx_start``), a long LDPC drain kept alive by codeword reports, the sig unit enabled in
+``rx_start``), an LDPC drain with codeword reports that ends good just inside the limit, the
+drain limit in three more cases (a stuck drain overtaken by a next PPDU that hangs too, and by one
+that is still in its data and ends good, a back end that goes quiet in the cycle the next PPDU
+enters DATA, and codeword reports that never stop), each after a reset, the sig unit enabled in
 the cycle of its PPDU's timing offset and not for an offset with another tag, ``RX_EN`` cleared in
 mid-PPDU, the ID filter with two pairs, a reset in mid-PPDU followed by a transfer that
 starts in the first cycle after reset, and the meetings of Concurrent requests in the register
@@ -392,7 +459,7 @@ starts in the first cycle after reset. Counter saturation is not exercised. The 
 The SymbiYosys proof ``dv/formal/ctl/ctl.sby`` takes the front, back and PPDU modules with every
 input free and the end comparator replaced by a free input that stays high once it rises until
 the next detection or end load. Run it from the repository root with an output folder outside
-it, for example ``sby -f -d <build>/ctl_formal dv/formal/ctl/ctl.sby``. It proves seven
+it, for example ``sby -f -d <build>/ctl_formal dv/formal/ctl/ctl.sby``. It proves eight
 properties with the ``abc pdr`` engine, which is an unbounded proof, not a bounded one:
 
 * the front state is LISTEN at most 64 cycles after the computed end is reached in DATA or SLEEP,
@@ -404,7 +471,11 @@ properties with the ``abc pdr`` engine, which is an unbounded proof, not a bound
 * ``kd_dint`` and ``kd_vit`` are enabled outside the SIG window, a hold and a flush only while
   the back end holds a BCC PPDU,
 * the two data enables are never high together,
-* a hold is set only while the back state is RUN or DRAIN.
+* a hold is set only while the back state is RUN or DRAIN,
+* the ``rx_end`` of a PPDU comes at most ``DRAIN_LIMIT`` + 8 cycles after the back end moved to
+  DRAIN for it, whatever the inputs, shown for one tag chosen freely after reset.
 
-The same seven properties are concurrent assertions in ``kd_ctl_check``, where the coding of each
-tag is recorded independently of the back state machine.
+The harness sets ``DRAIN_LIMIT`` to 16 so that the proof stays short, so the last property is
+proven at that limit and not at 4,096. The same eight properties are concurrent assertions in
+``kd_ctl_check``, at the design's limit of 4,096, where the coding of each tag is recorded
+independently of the back state machine.

@@ -621,12 +621,19 @@ Weaknesses found by reasoning or by probes
        is also played by ``top/w1_long_mcs10``) and moving the self-check list to a subset in CI
        were not done. A run on 2 cores was not measured.
    * - Drain limit and a PPDU overtaken in DRAIN
-     - The controller ends a PPDU whose back end stays 4,096 cycles in DRAIN without an LDPC
-       codeword report (``doc/ctl.rst``). A PPDU whose drain is overtaken by the next PPDU
-       entering its data is not covered, because the count restarts there. That needs the
-       decoder of the earlier PPDU to be still reporting codewords about 5,000 cycles after its
-       end, which only an iteration cap above the reset values could cause. The limit was set
-       by reasoning from the 768-cycle limit and the 160 us of LTF1 and SIG, not from runs.
+     - Every PPDU that enters its data is ended carrier lost 4,096 cycles after its data if it
+       has no terminal event by then, also when the next PPDU has entered its data
+       (``doc/ctl.rst``, Drain limit). The limit rests on ``make latency`` at the reset caps
+       and on the decoder's cycles per iteration for the cap of 31. Of the drains at the cap of
+       31 only 2 MHz ones were run (``ldpc_low_snr_w2``, ``sta_ldpc_low_snr_w2``), and none at
+       4 or 1 MHz. The overtaken drain, the back end that goes quiet as the next PPDU enters and
+       endless codeword reports are shown by ``unit/ctl`` only, because no top-level test can
+       make a unit hang. The proof of the bound runs at a limit of 16 cycles.
+   * - Bounds counted in samples
+     - The 4,096-sample limit on the SIG report and the computed end are counted in samples, so
+       a PPDU in PREAMBLE, DATA or SLEEP waits for as long as the chain-0 strobes stop. Only the
+       drain limit is counted in cycles. Found by reasoning and not changed, because the
+       interface specification gives both bounds in samples.
 
    * - Listen tests of the receiver start
      - ``start_weak_w2`` and the ``start_strong_`` tests do not fail on an RTL whose noise floor
