@@ -218,10 +218,10 @@ when the next PPDU enters DATA, and a codeword report does not restart it.
 The back end keeps a count of its own, which starts when it enters DRAIN and restarts when the
 next PPDU enters DATA. When it reaches ``DRAIN_LIMIT``, the back end is flushed, and sync, fft
 and chest too if the front is in LISTEN. This also happens when the PPDU already has its terminal
-event, so the back state always returns to IDLE. Unless a later PPDU has entered DATA, both counts
-reach the limit in the same cycle. A PPDU that is cut while the next one is in DATA or DRAIN is
-ended without a flush, because the units then carry the next PPDU. If the back end still hangs,
-the next PPDU's own counts end it and flush the units.
+event, so the back state returns to IDLE once the flushed units report idle. Unless a later PPDU
+has entered DATA, both counts reach the limit in the same cycle. A PPDU that is cut while the
+next one is in DATA or DRAIN is ended without a flush, because the units then carry the next
+PPDU. If the back end still hangs, the next PPDU's own counts end it and flush the units.
 
 The limit lies well above the longest drain of a PPDU that is still decoding, and below the time
 that the next PPDU needs to enter DATA:
