@@ -310,8 +310,8 @@ the unit reports ``idle`` in a later cycle. The controller relies on these unit 
   buffer, and ``kd_mpdu`` reports idle without waiting for that buffer to empty,
 * ``kd_mpdu`` raises its terminal event before it reports idle,
 * the decode units are idle when the next PPDU's SIG starts, which holds because the back end
-  finishes within 768 cycles of a PPDU end and the next SIG starts at least an STF and an LTF1
-  later,
+  finishes within 768 cycles of a PPDU end at the reset caps (about 1,850 at the cap of 31, see
+  Drain limit) and the next SIG starts at least an STF and an LTF1 later,
 * ``kd_ldpc`` is idle whenever nothing of a PPDU is in flight in it, including codewords still
   being decoded or drained.
 
