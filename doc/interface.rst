@@ -367,8 +367,9 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - SIG CRC, ``ERR_STATUS`` bit 2
      - nothing
      - back in listen at once
-   * - The back end goes idle with no terminal event, or stays 4,096 cycles
-       in its drain with no LDPC codeword report
+   * - The back end goes idle with no terminal event, or the PPDU has no terminal
+       event 4,096 cycles after its back end entered its drain, also when the next
+       PPDU has entered its data since
      - carrier lost, ``ERR_STATUS`` bit 1
      - nothing more
      - back in listen
