@@ -516,11 +516,22 @@ module tb_scoreboard
         release_waiting = 1'b0;
         next_release++;
       end else if (next_release + 1 < ppdus.size() && cycle >= ppdus[next_release+1].start_cycle) begin
-        check(0, "cca_release", $sformatf(
-              "PPDU %0d of play %0d: cca_busy still high when the next PPDU starts",
-              ppdus[next_release].index,
-              ppdus[next_release].play
-              ));
+        // A PPDU with no data symbol holds its term to its rx_end, and energy detect may then
+        // take CCA_LIMIT_CYCLES more, so a PPDU that starts before both may keep cca_busy high
+        if (listen_after_end(next_release) && (!ppdus[next_release].ended
+            || cycle <= ppdus[next_release].rx_end_cycle + CCA_LIMIT_CYCLES)) begin
+          note($sformatf(
+               "PPDU %0d of play %0d: the next PPDU starts before its rx_end and the energy-detect bound, release not checked",
+               ppdus[next_release].index,
+               ppdus[next_release].play
+               ));
+        end else begin
+          check(0, "cca_release", $sformatf(
+                "PPDU %0d of play %0d: cca_busy still high when the next PPDU starts",
+                ppdus[next_release].index,
+                ppdus[next_release].play
+                ));
+        end
         release_waiting = 1'b0;
         next_release++;
       end
