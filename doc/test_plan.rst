@@ -1136,6 +1136,76 @@ million, counted from the sample files. At the rate of the 2 MHz tests in the co
 that adds a few minutes of CPU time to CI. The CI run with them was not measured, because they
 fail until the 1 MHz path is complete.
 
+Tones, long LDPC drains and pilot order
+---------------------------------------
+
+These tests play the cases of ``dv/model/gen_stress.py``. The head of each sample file lists its
+PPDUs with their levels, gaps and outcome letters, and the letters come from the model's
+receiver. ``python3 dv/model/gen_stress.py --check`` regenerates the cases into a scratch
+folder, compares them with the committed files, and checks that each test line carries the
+plusargs and outcome letters that the generator gives.
+
+A PPDU that the model decodes must be received good with every MPDU's FCS good. For an LDPC
+PPDU the decision is taken by the fixed-point decoder of ``doc/ldpc.rst`` at the case's iteration
+cap on the floating-point receiver's LLRs at the three scales of ``gen_cases.py`` (0.5, 1 and 2),
+and the PPDU counts as decoded when every codeword clears at each scale. The floating-point
+sum-product decoder is not used for this, because a strong tone drives its unclipped LLRs out of
+range where the clipped fixed-point decoder still converges. A PPDU that the model does not
+decode is marked ``F``: it must end good, and its MPDU may have a bad FCS and failed codewords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - A constant tone over noise of 12 dB on two chains, each with its own noise and tone phase,
+       on the air from before the reset, with the gain loop on, and five PPDUs 250 us apart
+       (150 us at 1 MHz): BCC MCS 1 with fixed pilots at 49 dB,
+       BCC MCS 4 with traveling pilots at 45 dB, LDPC MCS 2 with fixed pilots at 51 dB, BCC
+       MCS 7 with short GI at 53 dB and LDPC MCS 5 with traveling pilots at 47 dB. The tone lies
+       on a fixed pilot (``pilot``), a traveling pilot of the first patterns (``tp``), a data
+       tone that no traveling pilot takes in the first eight symbols (``data``), the edge tone
+       (``edge``) or the tone next to DC (``dc``), at 9 to 20 dB as the name says, at 1, 2, 4
+       and 8 MHz. Every PPDU is received with a good FCS, except PPDU 1 of ``tone_pilot20_w4``,
+       which the model does not decode either. The station build plays chain 0.
+     - ``tone_pilot9_w1``, ``tone_pilot20_w1``, ``tone_pilot13_w2``, ``tone_pilot20_w2``,
+       ``tone_pilot17_w4``, ``tone_pilot20_w4``, ``tone_pilot15_w8``, ``tone_pilot20_w8``,
+       ``tone_tp13_w1``, ``tone_tp17_w2``, ``tone_tp20_w4``, ``tone_tp9_w8``,
+       ``tone_data17_w1``, ``tone_data20_w2``, ``tone_data9_w4``, ``tone_data13_w8``,
+       ``tone_edge20_w1``, ``tone_edge9_w2``, ``tone_edge13_w4``, ``tone_edge17_w8``,
+       ``tone_dc9_w1``, ``tone_dc13_w2``, ``tone_dc17_w4``, ``tone_dc20_w8``, and the ``sta_``
+       form of each test below 8 MHz
+     - ``tone_pilot20_w8``
+   * - ``LDPC_CFG`` caps of 31 at every width. Unaggregated LDPC PPDUs of 511 bytes (250 bytes
+       at 1 MHz) at the lowest level at which the model decodes them, and at a level at which it
+       does not, so that their codewords run to the cap, back to back with gaps of 160 us (SIFS),
+       80, 40, 36 and 16 us. Then a BCC PPDU, and twice an aggregated BCC PPDU with LENGTH 0,
+       followed 60 us (120 us at 1 MHz) and 0 us later by a PPDU. Every PPDU ends exactly once
+       with its reason, every MPDU that the model decodes is delivered with a good FCS, and the
+       receiver is back in listen 64 cycles after each computed end. A PPDU less than four STF
+       periods behind the last one has an open outcome.
+     - ``drain_w2``, ``sta_drain_w2``, ``drain_w8``, ``sta_drain_w1``
+     - no
+   * - Traveling-pilot patterns in the shipped ascending order, with each half of the band
+       rotated (``kd_tables_tp_wrapped.txt``) and descending (``kd_tables_tp_descending.txt``),
+       over a three-tap channel with notches of about 35 dB on a pilot that the descending or
+       the wrapped order reads first in one of the first three symbols (+41 and -18 at 4 MHz,
+       +92 and -91 at 8 MHz). Five PPDUs of 300 bytes at BCC and LDPC MCS 3 to 7 (5 to 9 at
+       8 MHz), each 0.5 dB and 2 dB over the lowest level at which the model decodes it in every
+       order. The PPDUs 2 dB over it must be received with a good FCS in every order, and those
+       0.5 dB over it are marked ``F``, so that the logs show how each order does at the edge.
+     - ``tp_order_ascending_w4``, ``tp_order_wrapped_w4``, ``tp_order_descending_w4``, their
+       ``sta_`` forms, ``tp_order_ascending_w8``, ``tp_order_wrapped_w8``,
+       ``tp_order_descending_w8``
+     - ``sta_tp_order_descending_w4``
+
+The tone tests allow detections outside the case's PPDUs (``+false_detections``), because a tone
+that is still reported after a gain step is the subject of ``tone_w2``, and these tests are
+about decoding. The drain and pilot-order cases run at the manual gain. A pilot of a pattern
+is read first only in the symbols of that pattern, so each pilot-order PPDU meets a notched
+first pilot in up to three of its symbols in each pattern cycle.
+
 Continuous integration
 ----------------------
 
