@@ -1177,6 +1177,10 @@ decode is marked ``F``: it must end good, and its MPDU may have a bad FCS and fa
        ``tone_dc9_w1``, ``tone_dc13_w2``, ``tone_dc17_w4``, ``tone_dc20_w8``, and the ``sta_``
        form of each test below 8 MHz
      - ``tone_pilot20_w8``
+   * - The same with one chain, which the access point plays into both chains with the same
+       noise, as in ``tone_w8``, for the tones that fail most often that way
+     - ``tone_pilot20_w2_shared``, ``tone_tp17_w2_shared``, ``tone_pilot17_w4_shared``
+     - no
    * - ``LDPC_CFG`` caps of 31 at every width. Unaggregated LDPC PPDUs of 511 bytes (250 bytes
        at 1 MHz) at the lowest level at which the model decodes them, and at a level at which it
        does not, so that their codewords run to the cap, back to back with gaps of 160 us (SIFS),

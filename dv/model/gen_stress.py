@@ -183,6 +183,19 @@ def tone_cases(table):
                     noise_db=12.0, tone=(index, level), chains=2,
                     plusargs="+scenario=bring_up +gain_loop +false_detections"))
                 seed += 1
+
+    # One chain, which the access point hears on both chains with the same noise, as in the
+    # first report of the fault
+    for kind, level, width in (("pilot", 20.0, 2), ("tp", 17.0, 2), ("pilot", 17.0, 4)):
+        index = tone_index(width, kind, table)
+        out.append(StressCase(
+            f"tone_{kind}{level:g}_w{width}_shared", seed,
+            f"{width} MHz: a tone at {level:g} dB on subcarrier {index:+d} ({kind_text(kind)}) "
+            "over noise of 12 dB over the whole file on one chain, which the access point plays "
+            "into both chains, then the PPDUs of the two-chain tone cases",
+            width, tone_bursts(width), builds=("ap",), noise_db=12.0, tone=(index, level),
+            plusargs="+scenario=bring_up +gain_loop +false_detections"))
+        seed += 1
     return out
 
 
