@@ -25,6 +25,35 @@ Failing tests
      - With a tone of 15 dB on pilot tone +75 at 8 MHz, the second PPDU (MCS 1, 50 bytes, 49 dB)
        ends good with its SIG right, but its MPDU is 50 zero bytes with a bad FCS, as if every
        data LLR were 0. The model's receiver decodes it.
+   * - ``top/tone_pilot20_w8``
+     - With a tone of 20 dB on pilot tone +75, the BCC MCS 1 and LDPC MCS 2 PPDUs with fixed
+       pilots, which the model decodes, end good with MPDUs of zero bytes.
+   * - ``top/tone_pilot20_w4``
+     - With a tone of 20 dB on pilot tone +25, the LDPC MCS 2 PPDU with fixed pilots, which
+       the model decodes, ends good with a wrong MPDU and ``rxv_snr`` 0.
+   * - ``top/sta_tone_pilot20_w4``
+     - The same PPDU fails in the station build.
+   * - ``top/tone_tp20_w4``
+     - With a tone of 20 dB on subcarrier -39, a traveling pilot, the LDPC MCS 5 PPDU with
+       traveling pilots, which the model decodes, ends good with a wrong MPDU and ``rxv_sfo``
+       at its limit.
+   * - ``top/tone_dc17_w4``
+     - With a tone of 17 dB on subcarrier +2, next to DC, the BCC MCS 4 PPDU with traveling
+       pilots, which the model decodes, ends good with 120 zero bytes.
+   * - ``top/tone_dc20_w8``
+     - With a tone of 20 dB on subcarrier +2, the BCC MCS 4 PPDU with traveling pilots, which
+       the model decodes, ends good with a wrong MPDU and ``rxv_snr`` 0.
+   * - ``top/tone_pilot20_w2_shared``
+     - With one chain played into both chains and a tone of 20 dB on pilot tone +7, the LDPC
+       MCS 2 PPDU with fixed pilots, which the model decodes, ends good with a wrong MPDU.
+   * - ``top/tone_tp17_w2_shared``
+     - With one chain played into both chains and a tone of 17 dB on subcarrier -12, the BCC
+       MCS 4 and LDPC MCS 5 PPDUs with traveling pilots, which the model decodes, end good
+       with wrong MPDUs.
+   * - ``top/tone_pilot17_w4_shared``
+     - With one chain played into both chains and a tone of 17 dB on pilot tone +25, the LDPC
+       MCS 2 PPDU with fixed pilots, which the model decodes, ends good with a wrong MPDU and
+       ``rxv_snr`` 0.
 
 Missed targets and checks not run
 ---------------------------------

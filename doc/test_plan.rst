@@ -1206,9 +1206,17 @@ decode is marked ``F``: it must end good, and its MPDU may have a bad FCS and fa
 
 The tone tests allow detections outside the case's PPDUs (``+false_detections``), because a tone
 that is still reported after a gain step is the subject of ``tone_w2``, and these tests are
-about decoding. The drain and pilot-order cases run at the manual gain. A pilot of a pattern
-is read first only in the symbols of that pattern, so each pilot-order PPDU meets a notched
-first pilot in up to three of its symbols in each pattern cycle.
+about decoding. The drain and pilot-order cases run at the manual gain.
+
+These tests have two known limits. At caps of up to 31 the LDPC decoder keeps up with the air,
+so in the drain tests the last PPDU's drain ends long before the next PPDU reaches its data, and
+no drain is overtaken by the next PPDU. A drain that never ends needs a unit that hangs, which
+only ``unit/ctl`` provides. The pilot-order tests passed on the equalizer of commit
+``1d8abc8``, whose pilot-fit weights depend on the order of the pilots, also with the PPDUs
+0.5 dB over the model's edge, so they do not show that fault. A notched pilot read first
+has a small CSI mantissa, so it carries little weight in the fit even when it is weighed
+against its own exponent, and a pilot of a pattern is read first only in the symbols of that
+pattern.
 
 Continuous integration
 ----------------------
