@@ -663,7 +663,8 @@ def write_case(case, directory):
     header = describe(case) + ppdu_notes(case, placed, letters) + [
         "one line per sample: I Q, in 1/16 ADC LSB at gain index 64" if case.chains == 1 else
         "one line per sample: I Q of each chain, chain 0 first, in 1/16 ADC LSB at gain index 64",
-        "levels in dB re 1 LSB squared at gain index 64 on every chain",
+        "levels in dB re 1 LSB squared at gain index 64"
+        + (" on every chain" if case.chains > 1 else ""),
         f"{len(i_values)} sample lines follow"]
     base = os.path.join(directory, case.name)
     cases.write_samples(base + ".smp", header, i_values, q_values)
