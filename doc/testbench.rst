@@ -347,7 +347,10 @@ the specification, never from the receiver.
        64 cycles allowed for the release.
    * - ``cca_release``
      - ``cca_busy`` falls after each computed end before the next PPDU's first sample
-       or the end of the run. The time is printed.
+       or the end of the run. The time is printed. For a PPDU with no data symbol (``E``)
+       the check is skipped, with a note, when the next PPDU starts before its ``rx_end`` or
+       within 192 cycles after it, because its term falls with its ``rx_end`` and energy
+       detect may then need the 192 cycles of ``cca_bound``.
    * - ``cca_bound``
      - ``cca_busy`` low at some cycle within 192 cycles after the computed end (the air end of
        a SIG CRC PPDU) of every detected PPDU that no other PPDU follows within that time.
