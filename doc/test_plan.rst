@@ -1188,8 +1188,10 @@ decode is marked ``F``: it must end good, and its MPDU may have a bad FCS and fa
        followed 60 us (120 us at 1 MHz) and 0 us later by a PPDU. Every PPDU ends exactly once
        with its reason, every MPDU that the model decodes is delivered with a good FCS, and the
        receiver is back in listen 64 cycles after each computed end. A PPDU less than four STF
-       periods behind the last one has an open outcome.
-     - ``drain_w2``, ``sta_drain_w2``, ``drain_w8``, ``sta_drain_w1``
+       periods behind the last one has an open outcome. The ``_stall`` tests play the same cases
+       with ``m_axis_tready`` low in 40 % of the cycles.
+     - ``drain_w2``, ``sta_drain_w2``, ``drain_w8``, ``sta_drain_w1``, ``drain_w8_stall``,
+       ``sta_drain_w2_stall``
      - no
    * - Traveling-pilot patterns in the shipped ascending order, with each half of the band
        rotated (``kd_tables_tp_wrapped.txt``) and descending (``kd_tables_tp_descending.txt``),
