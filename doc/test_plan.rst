@@ -1206,9 +1206,8 @@ decode is marked ``F``: it must end good, and its MPDU may have a bad FCS and fa
        ``tp_order_descending_w8``
      - ``sta_tp_order_descending_w4``
 
-The tone tests allow detections outside the case's PPDUs (``+false_detections``), because a tone
-that is still reported after a gain step is the subject of ``tone_w2``, and these tests are
-about decoding. The drain and pilot-order cases run at the manual gain.
+The tone tests count every ``rx_start`` outside a PPDU as an error, as the other tests do. The
+drain and pilot-order cases run at the manual gain.
 
 These tests have two known limits. At caps of up to 31 the LDPC decoder keeps up with the air,
 so in the drain tests the last PPDU's drain ends long before the next PPDU reaches its data, and

@@ -181,7 +181,7 @@ def tone_cases(table):
                     f"{250 if width > 1 else 150} us apart",
                     width, tone_bursts(width), builds=("ap",) if width == 8 else ("ap", "sta"),
                     noise_db=12.0, tone=(index, level), chains=2,
-                    plusargs="+scenario=bring_up +gain_loop +false_detections"))
+                    plusargs="+scenario=bring_up +gain_loop"))
                 seed += 1
 
     # One chain, which the access point hears on both chains with the same noise, as in the
@@ -194,7 +194,7 @@ def tone_cases(table):
             "over noise of 12 dB over the whole file on one chain, which the access point plays "
             "into both chains, then the PPDUs of the two-chain tone cases",
             width, tone_bursts(width), builds=("ap",), noise_db=12.0, tone=(index, level),
-            plusargs="+scenario=bring_up +gain_loop +false_detections"))
+            plusargs="+scenario=bring_up +gain_loop"))
         seed += 1
     return out
 
