@@ -54,6 +54,15 @@ Failing tests
      - With one chain played into both chains and a tone of 17 dB on pilot tone +25, the LDPC
        MCS 2 PPDU with fixed pilots, which the model decodes, ends good with a wrong MPDU and
        ``rxv_snr`` 0.
+   * - ``top/tp_tilt_ascending_w8``
+     - Over a channel that leaves the pilots below DC 10 to 20 dB under those above it, the BCC
+       MCS 7 and LDPC MCS 9 PPDUs with fixed pilots 3 dB over the model's edge end good with
+       wrong MPDUs, because the pilots read first are weighed in the fit against a partial
+       maximum exponent.
+   * - ``top/tp_tilt_wrapped_w8``
+     - The same PPDUs fail with the wrapped traveling-pilot table.
+   * - ``top/tp_tilt_descending_w8``
+     - The same PPDUs fail with the descending traveling-pilot table.
 
 Missed targets and checks not run
 ---------------------------------

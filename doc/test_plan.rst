@@ -1205,6 +1205,15 @@ decode is marked ``F``: it must end good, and its MPDU may have a bad FCS and fa
        ``sta_`` forms, ``tp_order_ascending_w8``, ``tp_order_wrapped_w8``,
        ``tp_order_descending_w8``
      - ``sta_tp_order_descending_w4``
+   * - The three orders at 8 MHz over four taps that leave the pilots below DC 10 to 20 dB under
+       those above it, so that the pilots read first weigh in a fit against a partial maximum
+       exponent. BCC MCS 7 and 9 and LDPC MCS 9 PPDUs of 300 bytes with fixed and then with
+       traveling pilots, each 0.5 dB (``F``) and 3 dB over the lowest level at which the model
+       decodes it in every order. Those 3 dB over it must be received with a good FCS. The
+       margin is what the receiver needs over the floating-point model on this channel for BCC
+       MCS 9 with fixed pilots.
+     - ``tp_tilt_ascending_w8``, ``tp_tilt_wrapped_w8``, ``tp_tilt_descending_w8``
+     - no
 
 The tone tests count every ``rx_start`` outside a PPDU as an error, as the other tests do. The
 drain and pilot-order cases run at the manual gain.
@@ -1212,12 +1221,12 @@ drain and pilot-order cases run at the manual gain.
 These tests have two known limits. At caps of up to 31 the LDPC decoder keeps up with the air,
 so in the drain tests the last PPDU's drain ends long before the next PPDU reaches its data, and
 no drain is overtaken by the next PPDU. A drain that never ends needs a unit that hangs, which
-only ``unit/ctl`` provides. The pilot-order tests passed on the equalizer of commit
-``1d8abc8``, whose pilot-fit weights depend on the order of the pilots, also with the PPDUs
-0.5 dB over the model's edge, so they do not show that fault. A notched pilot read first
-has a small CSI mantissa, so it carries little weight in the fit even when it is weighed
-against its own exponent, and a pilot of a pattern is read first only in the symbols of that
-pattern.
+only ``unit/ctl`` provides. The ``tp_order_`` tests passed on the equalizer of commit
+``1d8abc8``, whose pilot-fit weights depend on the order in which the pilots are read, also
+with the PPDUs 0.5 dB over the model's edge, so they do not show that fault. A notched pilot
+read first has a small CSI mantissa, so it carries little weight in the fit even when it is
+weighed against its own exponent. The ``tp_tilt_`` tests show it through the fixed pilots,
+which are read from the lowest tone up, and not through the order of the traveling pilots.
 
 Continuous integration
 ----------------------

@@ -317,13 +317,55 @@ def order_cases():
     return out
 
 
+# Taps that leave the pilots below DC 10 to 20 dB under those above it at 8 MHz, so that the
+# first pilots read in ascending order set a maximum exponent well below the symbol's
+TILT_TAPS = ((0, 1.0 + 0j), (3, 0.9 * np.exp(2.225j)), (8, 0.943 * np.exp(1.425j)),
+             (11, 0.548 * np.exp(-2.505j)))
+TILT_PLAN = (("bcc", 7, 300, False), ("bcc", 9, 300, False), ("ldpc", 9, 300, False),
+             ("bcc", 7, 300, True), ("bcc", 9, 300, True), ("ldpc", 9, 300, True))
+
+
+# Margin of the tilted-channel cases, as much as the receiver needs over the model's
+# floating-point receiver there for BCC MCS 9 with fixed pilots
+TILT_MARGIN_DB = 3.0
+
+
+def tilt_cases():
+    """Fixed and traveling pilots over a channel that tilts across the band, near the edge."""
+    out = []
+    for order in ORDERS:
+        bursts = []
+        sequence = 80
+        for margin in (ORDER_EDGE_DB, TILT_MARGIN_DB):
+            for code, mcs, length, traveling in TILT_PLAN:
+                burst = own(8, mcs, length, sequence, 40.0, us(8, 400 if sequence == 80 else 100),
+                            ldpc=code == "ldpc", traveling=traveling,
+                            cfo_hz=1.5e3 * (sequence % 3 - 1))
+                burst.sweep = margin
+                if margin < TILT_MARGIN_DB:
+                    burst.outcome = "F"
+                bursts.append(burst)
+                sequence += 1
+        out.append(StressCase(
+            f"tp_tilt_{order}_w8", 961,
+            f"8 MHz, traveling-pilot patterns in {order} order, four taps ({taps_text(TILT_TAPS)}) "
+            "that leave the pilots below DC 10 to 20 dB under those above it, BCC MCS 7 and 9 and "
+            "LDPC MCS 9 PPDUs of 300 bytes with fixed and then traveling pilots, each once "
+            f"{ORDER_EDGE_DB:g} dB and once {TILT_MARGIN_DB:g} dB over the level below which the "
+            "model fails in some order, over noise of 10 dB",
+            8, bursts, builds=("ap",), noise_db=10.0, taps=TILT_TAPS,
+            pilot_order=None if order == "ascending" else order, tail=us(8, 200),
+            sweep="order", sweep_top_db=45.0))
+    return out
+
+
 def taps_text(taps):
     return ", ".join(f"{abs(g):.3f} at {np.angle(g):+.2f} rad at {d}" for d, g in taps)
 
 
 def case_list(table=None):
     table = table or tables.load()
-    return tone_cases(table) + drain_cases() + order_cases()
+    return tone_cases(table) + drain_cases() + order_cases() + tilt_cases()
 
 
 # Samples
