@@ -229,6 +229,7 @@ cases:
 	$(PYTHON) dv/model/gen_random.py
 	$(PYTHON) dv/model/gen_decode.py
 	$(PYTHON) dv/model/gen_listen.py
+	$(PYTHON) dv/model/gen_stress.py
 
 clean:
 	rm -rf $(BUILD)
