@@ -16,7 +16,7 @@ module kd_demap
   localparam int unsigned AXIS_BITS = MAX_BPSCS / 2;
   localparam int unsigned METRIC_W = EQ_W + 1;
   localparam int unsigned SPACING_W = 13;
-  localparam int unsigned PRODUCT_W = SPACING_W + CSI_W + SCALE_W;
+  localparam int unsigned PRODUCT_W = SPACING_W + CSI_W;
   localparam int unsigned BIT_WEIGHT_W = 19;
   localparam int unsigned LLR_PRODUCT_W = METRIC_W + BIT_WEIGHT_W + 1;
   localparam int signed LLR_LIMIT = 31;
@@ -28,8 +28,8 @@ module kd_demap
   // Pattern of the repeated block, bit i applies to coded bit i
   localparam logic [BLOCK-1:0] REPEAT_MASK = 12'b1110_1010_0001;
 
-  // LLR = spacing * metric * csi * scale / 2^35, which is twice the max-log LLR
-  localparam int unsigned WEIGHT_SHIFT = 15;
+  // LLR = spacing * metric * csi / 2^27, which is twice the max-log LLR
+  localparam int unsigned WEIGHT_SHIFT = 7;
   localparam int unsigned LLR_SHIFT = 20;
   localparam int unsigned WEIGHT_SCALED_W = PRODUCT_W - WEIGHT_SHIFT;
 
@@ -160,8 +160,7 @@ module kd_demap
 
   // Scale the tone weight
   always_comb begin
-    weight_scaled = WEIGHT_SCALED_W'((PRODUCT_W'(spacing) * PRODUCT_W'(in.csi) *
-                                      PRODUCT_W'(in.scale)) >> WEIGHT_SHIFT);
+    weight_scaled = WEIGHT_SCALED_W'((PRODUCT_W'(spacing) * PRODUCT_W'(in.csi)) >> WEIGHT_SHIFT);
     if (weight_scaled[WEIGHT_SCALED_W-1:BIT_WEIGHT_W] != '0) begin
       bit_weight_next = '1;
     end else begin

@@ -1,7 +1,7 @@
 // Equalizer checker binding
 
 bind kd_eq kd_eq_check #(
-    .OUT_W(2 * kd_pkg::EQ_W + kd_pkg::CSI_W + kd_pkg::SCALE_W + 2)
+    .OUT_W(2 * kd_pkg::EQ_W + kd_pkg::CSI_W + 2)
 ) u_kd_eq_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -37,5 +37,5 @@ bind kd_eq kd_eq_check #(
     .pilot_reading(u_pilot.read || u_pilot.read_q),
     .out_valid(out.valid),
     .out_ready(out.ready),
-    .out_payload({out.re, out.im, out.csi, out.scale, out.sig_mode, out.symbol_last})
+    .out_payload({out.re, out.im, out.csi, out.sig_mode, out.symbol_last})
 );

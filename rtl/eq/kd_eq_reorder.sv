@@ -63,7 +63,6 @@ module kd_eq_reorder
   localparam int unsigned CSI_EXPONENT_W = CSI_W - CSI_MANTISSA_W;
   localparam int unsigned NOISE_FRACTION_W = NOISE_SCALE_W - 8;
   localparam int unsigned WEIGHT_PRODUCT_W = CSI_MANTISSA_W + NOISE_SCALE_W + (1 << CSI_EXPONENT_W);
-  localparam logic [SCALE_W-1:0] SCALE_ONE = SCALE_W'(256);
   localparam int unsigned USED_W = 9;
   localparam int unsigned SKIP_W = $clog2(DATA_PILOTS + 1);
 
@@ -538,6 +537,5 @@ module kd_eq_reorder
   assign out.valid = !fifo_empty;
   assign {out.re, out.im, out.csi, out.modulation, out.sig_mode, out.symbol_last, out.tag} =
       fifo_pop_data;
-  assign out.scale = SCALE_ONE;
 
 endmodule

@@ -3,16 +3,15 @@
 interface kd_eq_if;
   import kd_pkg::*;
 
-  logic                      valid;
-  logic                      ready;
-  logic signed [EQ_W-1:0]    re;
-  logic signed [EQ_W-1:0]    im;
-  logic        [CSI_W-1:0]   csi;
-  logic        [SCALE_W-1:0] scale;
-  kd_mod_e                   modulation;
-  logic                      sig_mode;
-  logic                      symbol_last;
-  kd_sym_tag_t               tag;
+  logic                    valid;
+  logic                    ready;
+  logic signed [ EQ_W-1:0] re;
+  logic signed [ EQ_W-1:0] im;
+  logic        [CSI_W-1:0] csi;
+  kd_mod_e                 modulation;
+  logic                    sig_mode;
+  logic                    symbol_last;
+  kd_sym_tag_t             tag;
 
   modport src(
       output valid,
@@ -20,7 +19,6 @@ interface kd_eq_if;
       output re,
       output im,
       output csi,
-      output scale,
       output modulation,
       output sig_mode,
       output symbol_last,
@@ -32,7 +30,6 @@ interface kd_eq_if;
       input re,
       input im,
       input csi,
-      input scale,
       input modulation,
       input sig_mode,
       input symbol_last,

@@ -22,10 +22,9 @@ module kd_demap_pnr
     input  kd_ppdu_ctx_t            sig_result_ctx,
     input  logic                    in_valid,
     output logic                    in_ready,
-    input  logic signed [EQ_W-1:0]  in_re,
-    input  logic signed [EQ_W-1:0]  in_im,
+    input  logic signed [ EQ_W-1:0] in_re,
+    input  logic signed [ EQ_W-1:0] in_im,
     input  logic [CSI_W-1:0]        in_csi,
-    input  logic [SCALE_W-1:0]      in_scale,
     input  kd_mod_e                 in_modulation,
     input  logic                    in_sig_mode,
     input  logic                    in_symbol_last,
@@ -73,7 +72,6 @@ module kd_demap_pnr
   assign in.re = in_re;
   assign in.im = in_im;
   assign in.csi = in_csi;
-  assign in.scale = in_scale;
   assign in.modulation = in_modulation;
   assign in.sig_mode = in_sig_mode;
   assign in.symbol_last = in_symbol_last;

@@ -37,10 +37,9 @@ module kd_eq_reorder_ap_pnr
     input  logic [(2 * EQ_W + CSI_W)-1:0] buffer_data,
     output logic                          out_valid,
     input  logic                          out_ready,
-    output logic signed [EQ_W-1:0]        out_re,
-    output logic signed [EQ_W-1:0]        out_im,
+    output logic signed [ EQ_W-1:0]       out_re,
+    output logic signed [ EQ_W-1:0]       out_im,
     output logic [CSI_W-1:0]              out_csi,
-    output logic [SCALE_W-1:0]            out_scale,
     output kd_mod_e                       out_modulation,
     output logic                          out_sig_mode,
     output logic                          out_symbol_last,
@@ -55,7 +54,6 @@ module kd_eq_reorder_ap_pnr
   assign out_re = out.re;
   assign out_im = out.im;
   assign out_csi = out.csi;
-  assign out_scale = out.scale;
   assign out_modulation = out.modulation;
   assign out_sig_mode = out.sig_mode;
   assign out_symbol_last = out.symbol_last;

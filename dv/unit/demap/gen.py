@@ -80,7 +80,6 @@ def main():
             count = (TONES_1M if one_mhz else SIG_TONES if sig else DATA_TONES)
             tone_bits = 1 if sig else bits
             repeat = one_mhz and (sig or repeat_data)
-            scale = int(rng.integers(200, 320))
             first_copy = []
             for position in range(count):
                 if (early and symbol_type == SYM_SIG1) or (not sig and data_index == 0):
@@ -89,12 +88,12 @@ def main():
                     context = tuple(ppdus[ppdu + 1][:2]) + (0, BW_2MHZ)
                 re = int(rng.integers(-EQ_LIMIT, EQ_LIMIT + 1)) // int(rng.integers(1, 8))
                 im = int(rng.integers(-EQ_LIMIT, EQ_LIMIT + 1)) // int(rng.integers(1, 8))
-                csi = int(rng.integers(40, 4000))
+                csi = int(rng.integers(40, 5000))
                 last = int(position == count - 1)
-                tones.append(f"{re} {im} {csi} {scale} {MODULATION_CODE[bits]} {int(sig)} {last} "
+                tones.append(f"{re} {im} {csi} {MODULATION_CODE[bits]} {int(sig)} {last} "
                              f"{symbol_type} {data_index} {tag} {context[1]} {context[0]} "
                              f"{context[2]} {context[3]} {bw}")
-                llrs = demap(re, im, csi, scale, tone_bits)
+                llrs = demap(re, im, csi, tone_bits)
                 port = 1 if (ldpc and not sig) else 0
 
                 # Keep the first copy, add the second with the pattern undone, halve the sum

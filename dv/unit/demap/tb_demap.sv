@@ -8,7 +8,7 @@ module tb_demap;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned MAX_REPORTS = 10;
   localparam int unsigned MAX_TONES = 4096;
-  localparam int unsigned TONE_FIELDS = 15;
+  localparam int unsigned TONE_FIELDS = 14;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -146,20 +146,19 @@ module tb_demap;
     tones.re <= EQ_W'(tone_fields[index][0]);
     tones.im <= EQ_W'(tone_fields[index][1]);
     tones.csi <= CSI_W'(tone_fields[index][2]);
-    tones.scale <= SCALE_W'(tone_fields[index][3]);
-    tones.modulation <= kd_mod_e'(tone_fields[index][4]);
-    tones.sig_mode <= tone_fields[index][5][0];
-    tones.symbol_last <= tone_fields[index][6][0];
+    tones.modulation <= kd_mod_e'(tone_fields[index][3]);
+    tones.sig_mode <= tone_fields[index][4][0];
+    tones.symbol_last <= tone_fields[index][5][0];
     tones.tag <= '{
-        sym: kd_sym_e'(tone_fields[index][7]),
-        data_index: DATA_INDEX_W'(tone_fields[index][8]),
-        tag: TAG_W'(tone_fields[index][9])
+        sym: kd_sym_e'(tone_fields[index][6]),
+        data_index: DATA_INDEX_W'(tone_fields[index][7]),
+        tag: TAG_W'(tone_fields[index][8])
     };
-    sig_result.ctx.ldpc <= tone_fields[index][10][0];
-    sig_result.ctx.tag <= TAG_W'(tone_fields[index][11]);
-    sig_result.ctx.mcs <= MCS_W'(tone_fields[index][12]);
-    sig_result.ctx.bw <= kd_bw_e'(tone_fields[index][13]);
-    cfg.bw <= kd_bw_e'(tone_fields[index][14]);
+    sig_result.ctx.ldpc <= tone_fields[index][9][0];
+    sig_result.ctx.tag <= TAG_W'(tone_fields[index][10]);
+    sig_result.ctx.mcs <= MCS_W'(tone_fields[index][11]);
+    sig_result.ctx.bw <= kd_bw_e'(tone_fields[index][12]);
+    cfg.bw <= kd_bw_e'(tone_fields[index][13]);
     @(posedge clk);
     while (!tones.ready) @(posedge clk);
   endtask

@@ -27,7 +27,7 @@ SPACING = {1: 4096, 2: 2896, 4: 1295, 6: 632, 8: 314}
 EDGE_16QAM = 2591
 OUTER_64QAM, INNER_64QAM = 2528, 1264
 OUTER_256QAM, MIDDLE_256QAM, INNER_256QAM = 2513, 1257, 628
-WEIGHT_SHIFT = 15
+WEIGHT_SHIFT = 7
 WEIGHT_LIMIT = (1 << 19) - 1
 LLR_SHIFT = 20
 LLR_LIMIT = 31
@@ -57,9 +57,9 @@ def axis_metrics(level, bits_per_axis):
     return [level, -outer, -middle, INNER_256QAM - abs(middle)]
 
 
-def demap(re, im, csi, scale, bits):
+def demap(re, im, csi, bits):
     """Expected LLRs of one tone, written from the unit's documented arithmetic."""
-    weight = (SPACING[bits] * csi * scale) >> WEIGHT_SHIFT
+    weight = (SPACING[bits] * csi) >> WEIGHT_SHIFT
     weight = min(weight, WEIGHT_LIMIT)
     if bits == 1:
         metrics = [re]
@@ -115,7 +115,6 @@ class Writer:
         weights = 1 << np.arange(bits - 1, -1, -1)
         n_tones = len(interleaved) // bits
         self.symbols += 1
-        scale = int(self.rng.integers(200, 320))
         per_tone = np.zeros((n_tones, bits), dtype=np.int64)
         for position, tone in enumerate(order):
             label = interleaved[tone * bits:(tone + 1) * bits]
@@ -123,14 +122,14 @@ class Writer:
             noise = 0.01 * (self.rng.standard_normal() + 1j * self.rng.standard_normal())
             value = point + noise
             re, im = quantize(value.real), quantize(value.imag)
-            csi = int(self.rng.integers(40, 4000))
+            csi = int(self.rng.integers(40, 5000))
             last = int(position == len(order) - 1)
-            self.tones.append(f"{re} {im} {csi} {scale} {MODULATION_CODE[bits]} {int(sig)} {last} "
+            self.tones.append(f"{re} {im} {csi} {MODULATION_CODE[bits]} {int(sig)} {last} "
                               f"{symbol_type} {data_index} {tag} {WIDTH_CODE[1] if narrow else 0}")
-            llrs = demap(re, im, csi, scale, bits)
+            llrs = demap(re, im, csi, bits)
             if repeat is None:
                 self.llrs.append(f"{bits} " + " ".join(str(v) for v in llrs))
-            reference = exact_maxlog(complex(re, im) / EQ_ONE, bits, csi / 64 * scale / 256)
+            reference = exact_maxlog(complex(re, im) / EQ_ONE, bits, csi / 64)
             for got, want in zip(llrs, reference):
                 if abs(want) < LLR_LIMIT:
                     self.exact_error.append(abs(got - want))

@@ -246,7 +246,7 @@ module tb_dint_lane
   task automatic prelude(int main_file);
     int file;
     int count;
-    int fields[11];
+    int fields[10];
     logic skipping;
     int stall_cycles;
     string line;
@@ -259,26 +259,25 @@ module tb_dint_lane
     sig_result.ctx.n_data_bits <= DATA_BITS_W'(fields[4]);
     skipping = 1'b0;
     for (int index = 0; index < 400; index++) begin
-      for (int field = 0; field < 11; field++) void'($fscanf(file, "%d", fields[field]));
+      for (int field = 0; field < 10; field++) void'($fscanf(file, "%d", fields[field]));
 
       // Resume at a symbol boundary after the flush, as the equalizer would
       if (skipping) begin
-        skipping = !fields[6][0];
+        skipping = !fields[5][0];
         continue;
       end
       tones.valid <= 1'b1;
       tones.re <= EQ_W'(fields[0]);
       tones.im <= EQ_W'(fields[1]);
       tones.csi <= CSI_W'(fields[2]);
-      tones.scale <= SCALE_W'(fields[3]);
-      tones.modulation <= kd_mod_e'(fields[4]);
-      tones.sig_mode <= fields[5][0];
-      tones.symbol_last <= fields[6][0];
-      cfg.bw <= kd_bw_e'(fields[10]);
+      tones.modulation <= kd_mod_e'(fields[3]);
+      tones.sig_mode <= fields[4][0];
+      tones.symbol_last <= fields[5][0];
+      cfg.bw <= kd_bw_e'(fields[9]);
       tones.tag <= '{
-          sym: kd_sym_e'(fields[7]),
-          data_index: DATA_INDEX_W'(fields[8]),
-          tag: TAG_W'(fields[9])
+          sym: kd_sym_e'(fields[6]),
+          data_index: DATA_INDEX_W'(fields[7]),
+          tag: TAG_W'(fields[8])
       };
       @(posedge clk);
       while (!tones.ready) @(posedge clk);
@@ -343,7 +342,6 @@ module tb_dint_lane
     int re;
     int im;
     int csi;
-    int scale;
     int modulation;
     int sig;
     int last;
@@ -389,7 +387,6 @@ module tb_dint_lane
     tones.re = '0;
     tones.im = '0;
     tones.csi = '0;
-    tones.scale = '0;
     tones.modulation = MOD_BPSK;
     tones.sig_mode = 1'b0;
     tones.symbol_last = 1'b0;
@@ -433,11 +430,10 @@ module tb_dint_lane
     for (int index = 0; index < tone_total; index++) begin
       void'($fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d",
           re,
           im,
           csi,
-          scale,
           modulation,
           sig,
           last,
@@ -468,7 +464,6 @@ module tb_dint_lane
       tones.re <= EQ_W'(re);
       tones.im <= EQ_W'(im);
       tones.csi <= CSI_W'(csi);
-      tones.scale <= SCALE_W'(scale);
       tones.modulation <= kd_mod_e'(modulation);
       tones.sig_mode <= sig[0];
       tones.symbol_last <= last[0];

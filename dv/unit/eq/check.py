@@ -21,7 +21,6 @@ ROUNDING_BIAS_LSB = 0.25
 # The common phase of a SIG symbol follows the model's rule on the same tones to within the
 # fixed-point error of the equalized pilots and of the CORDIC, far below this
 SIG_PHASE_LIMIT_DEG = 1.0
-SCALE_ONE = 256.0
 # Noise scale of the status log, read inside the equalizer, with 24 fraction bits
 NOISE_SCALE_ONE = float(1 << 24)
 CSI_ONE = 64.0
@@ -71,7 +70,7 @@ def check(out_dir, name):
     for index, value in status["scale"]:
         noise_scales.setdefault(index, []).append(value / NOISE_SCALE_ONE)
 
-    # Walk the beats: SIG decisions, data EVM, and the noise that csi times scale implies
+    # Walk the beats: SIG decisions, data EVM, and the noise that the data CSI implies
     sig_errors = 0
     error_power = []
     noise_alone = []
@@ -80,7 +79,6 @@ def check(out_dir, name):
     sig_csi_ratio = []
     sig_csi_zero = 0
     sig_phase = {}
-    last_scale = None
     csi_difference = []
     csi_rule = []
     for want, have in zip(expected, got):
@@ -88,7 +86,6 @@ def check(out_dir, name):
         im = int(have[1]) / 4096.0
         csi = int(have[2]) / CSI_ONE
         sig_mode = int(have[3])
-        scale = int(have[7]) / SCALE_ONE
         if want[0] == "sig":
             if sig_mode != 1:
                 failures += fail(name, "SIG beat without sig_mode")
@@ -113,9 +110,8 @@ def check(out_dir, name):
             csi_difference.append(int(have[2]) - float(want[5]) * symbol_scale)
         noise_alone.append(1.0 / float(want[3]))
         if int(have[6]) == last_symbol:
-            last_scale = scale
-            if csi > 0 and scale > 0:
-                noise_ratio.append(10 * np.log10(csi * scale / float(want[4])))
+            if csi > 0:
+                noise_ratio.append(10 * np.log10(csi / float(want[4])))
             expected_csi = min(float(want[5]) * symbol_scale, CSI_MAX)
             if csi > 0 and expected_csi > 0:
                 csi_rule.append(10 * np.log10(int(have[2]) / expected_csi))
@@ -195,20 +191,20 @@ def check(out_dir, name):
     # A tone on a pilot raises the noise that the pilots measure above the added noise, so those
     # cases are held to the floating-point rule alone
     if tone:
-        print(f"check: {name}: SIG CSI, csi * scale, SNR and SFO not compared with the added noise "
+        print(f"check: {name}: SIG CSI, data CSI, SNR and SFO not compared with the added noise "
               f"and the channel, because the tone adds to the noise that the LTF and the pilots "
               f"measure")
 
-    # Weight on the last data symbol: csi * scale must match the tone's inverse noise, saturated
+    # Weight on the last data symbol: the CSI must match the tone's inverse noise, saturated
     tolerance = limits["noise_tolerance_db"]
     if not noise_ratio:
-        failures += fail(name, "no data beat with csi and scale on the last symbol")
+        failures += fail(name, "no data beat with a CSI on the last symbol")
     elif not tone:
         ratio = float(np.median(noise_ratio))
-        print(f"check: {name}: scale {last_scale:.3f}, csi * scale against the tone's inverse "
-              f"noise, saturated, {ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
+        print(f"check: {name}: data CSI against the tone's inverse noise, saturated, "
+              f"{ratio:+.2f} dB (limit +/-{tolerance:.2f} dB)")
         if abs(ratio) > tolerance:
-            failures += fail(name, "scale does not match the added noise")
+            failures += fail(name, "data CSI does not match the added noise")
 
     # Noise scale of the last data symbol against the rule
     scales = [value[1] for value in status["scale"] if value[0] == last_symbol]

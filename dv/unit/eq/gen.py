@@ -475,7 +475,7 @@ def build(case, out_dir):
                              slope, rng, data_noise, AMPLITUDE), values))
         power = [sum(abs(r[k]) ** 2 for r in responses) for k in data]
         snr = [p / equalized_noise for p in power]
-        # The beat's csi * scale: the tone's inverse noise, saturated
+        # The beat's CSI: the tone's inverse noise, saturated
         weight = [min(p / equalized_noise, CSI_MAX) for p in power]
         expected.append(("data", list(zip(values, snr, weight))))
     with open(os.path.join(out_dir, f"{case['name']}.tones"), "w") as handle:

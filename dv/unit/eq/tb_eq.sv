@@ -420,9 +420,9 @@ module tb_eq_harness
     if (local_rst_n && eq_unit.enable && equalized.valid && equalized.ready) begin
       beat_re = int'($signed(equalized.re));
       beat_im = int'($signed(equalized.im));
-      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", beat_re, beat_im, equalized.csi,
+      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d", beat_re, beat_im, equalized.csi,
                 equalized.sig_mode, equalized.symbol_last, equalized.tag.sym,
-                equalized.tag.data_index, equalized.scale);
+                equalized.tag.data_index);
       beats++;
     end
     if (rst_n && eq_status.format_valid) begin
