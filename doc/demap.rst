@@ -1,14 +1,14 @@
 Demapper
 ========
 
-``kd_demap`` computes one tone's LLRs per cycle from the equalized symbol, its
-CSI and the symbol's noise scale. It has two register stages and passes
-backpressure through. The LLRs of a BCC PPDU leave on ``out`` for the
-deinterleaver, and the data LLRs of an LDPC PPDU leave on ``ldpc_out`` for the
-LDPC decoder. The demapper works tone by tone and does not depend on the
-channel width, so the 24 data tones of a 1 MHz symbol are demapped and weighted
-by their CSI as at the other widths. Only the repetition of 1 MHz PPDUs,
-described below, is particular to that width.
+``kd_demap`` computes one tone's LLRs per cycle from the equalized symbol and
+its CSI, which already carries the symbol's noise scale from the equalizer. It
+has two register stages and passes backpressure through. The LLRs of a BCC
+PPDU leave on ``out`` for the deinterleaver, and the data LLRs of an LDPC PPDU
+leave on ``ldpc_out`` for the LDPC decoder. The demapper works tone by tone
+and does not depend on the channel width, so the 24 data tones of a 1 MHz
+symbol are demapped and weighted by their CSI as at the other widths. Only the
+repetition of 1 MHz PPDUs, described below, is particular to that width.
 
 Metrics
 -------
@@ -50,8 +50,8 @@ large anyway. SIG tones (``sig_mode``) are demapped as BPSK whatever the
 Scaling
 -------
 
-The tone weight is ``W = min((d x csi x scale) >> 15, 2^19 - 1)`` with ``csi``
-in Q10.6 and ``scale`` in Q8.8. Each LLR is
+The tone weight is ``W = min((d x csi) >> 7, 2^19 - 1)`` with ``csi`` in Q10.6.
+Each LLR is
 
     LLR = sat31((metric x W + 2^19) >> 20)
 
@@ -91,9 +91,8 @@ carries the symbol's ``symbol_last``. The widths, and why the sum never
 saturates, are given in the deinterleaver's document.
 
 The combiner holds 12 6-bit LLRs, a 5-bit tone counter and one bit per PPDU tag.
-``make synth-blocks PNR_BLOCK=kd_demap_pnr`` gives the demapper 7,254 cells and
-367 registers, against 6,785 cells and 268 registers without the combiner, with
-positive setup slack at 32 MHz.
+``make synth-blocks PNR_BLOCK=kd_demap_pnr`` gives the demapper 6,520 cells and
+367 registers, with positive setup slack at 32 MHz.
 
 A SIG tone is repeated when ``cfg.bw`` is the 1 MHz value. A data tone is
 repeated when its PPDU's context has ``bw`` 1 MHz and MCS 10, read by tag as

@@ -194,15 +194,13 @@ Output
    * - ``csi``
      - Q10.6, the estimator's CSI times the scale of the symbol, saturated at 65535, 0 for a tone
        without its own estimate
-   * - ``scale``
-     - Q8.8, 256 (1.0) on every beat, because ``csi`` already carries the scale
    * - ``modulation``
      - BPSK for the SIG, ``sig_result.ctx.modulation`` for data
    * - ``sig_mode``, ``symbol_last``, ``tag``
      - as received
 
-The product csi * scale / 2^14 is the inverse noise variance of the tone in constellation units. It
-is formed from the full-range CSI before the saturation, so it is capped at 30.1 dB whatever the
+A beat's ``csi`` / 2^6 is the inverse noise variance of the tone in constellation units. It is
+formed from the full-range CSI before the saturation, so it is capped at 30.1 dB whatever the
 scale. A 32-beat output queue absorbs backpressure, and pass 2 issues reads only while the queue has
 room.
 
@@ -420,8 +418,8 @@ pass, or the second) and checks:
   tones),
 * exactly one timing offset, equal to the one ``gen.py`` derives from the channel,
 * exactly one format report, with the sent format,
-* csi * scale on the last data symbol against the tone's inverse noise, saturated (median of the
-  ratio in dB),
+* the ``csi`` of the data beats of the last symbol against the tone's inverse noise, saturated
+  (median of the ratio in dB),
 * the ``csi`` of the data beats of the last symbol against the model's CSI times the logged noise
   scale of the symbol (median of the ratio in dB), and the logged noise scale against the
   floating-point rule, both within the limit given under Status. The bench logs the scale of
@@ -433,7 +431,8 @@ pass, or the second) and checks:
 
 A tone on a pilot adds to the noise that the LTF and the pilots measure, beyond the noise that
 the bench added. For the cases with a tone, the SIG CSI is therefore checked only for zeros, and
-csi * scale, ``snr`` and ``sfo`` are held to the floating-point rule and the model's slopes only.
+the data ``csi``, ``snr`` and ``sfo`` are held to the floating-point rule and the model's slopes
+only.
 
 The per-tone SNR that the bench expects counts the noise of the estimate as well as the noise
 of the data symbol, because both reach an equalized tone (half the LTF noise from the two averaged
