@@ -21,6 +21,8 @@ unit_opt_for = {}
 # The top-level benches run far longer than they compile, so their C++ is built for speed
 TOP_MAKE_FLAGS = ("OPT_FAST=-O2", "OPT_GLOBAL=-O2")
 unit_verilator_args = []
+build_only = False
+top_builds = None
 test_list = ROOT / "dv" / "tests" / "tests.txt"
 MAKE_TEST_ONLY = "+make_test_only"
 cases_dir = "dv/tests/cases"
@@ -112,13 +114,15 @@ def optimization_flags(level):
 def run_unit(kind, name, unit_dir, work):
     """Build and run one unit bench with its optional generator and checker."""
     work.mkdir(parents=True, exist_ok=True)
+    if build_only and kind != "unit":
+        return True
     if kind == "python":
         script = sorted(unit_dir.glob("test*.py"))[0]
         return run([sys.executable, str(script), str(work)], work / "run.log")
     if kind == "model":
         return run([sys.executable, str(unit_dir / "test_model.py")], work / "run.log")
     generator = unit_dir / "gen.py"
-    if generator.exists():
+    if generator.exists() and not build_only:
         if not run([sys.executable, str(generator), str(work)], work / "gen.log"):
             return False
     unit = unit_dir.name
@@ -133,6 +137,8 @@ def run_unit(kind, name, unit_dir, work):
     if not ok:
         print(f"{name}: BUILD FAILED, see {work / 'build.log'}", flush=True)
         return False
+    if build_only:
+        return True
     if not run([str(work / "obj" / f"Vtb_{unit}"), f"+build={work}"] + coverage_file(work), work / "run.log"):
         return False
     checker = unit_dir / "check.py"
@@ -170,6 +176,12 @@ def cycle_limit(plusargs):
 
 
 def build_top(build, variant):
+    if top_builds is not None:
+        # Take the bench that an earlier run compiled, which must exist with the same coverage
+        bench = top_builds / f"top_{variant}"
+        classes = bench / "obj" / "Vtb_top_classes.mk"
+        matches = classes.exists() and (f"VM_COVERAGE = {int(coverage)}" in classes.read_text())
+        return matches and (bench / "obj" / "Vtb_top").exists(), bench / "build.log"
     defines = ["KD_BUILD_STA"] if variant == "sta" else []
     sources = ["-f", f"rtl/kd_rx_{variant}.f", "-f", "rtl/kd_check.f", "-f", "dv/tb/tb.f"]
     return verilator_build("tb_top", sources, build / f"top_{variant}", defines,
@@ -185,7 +197,7 @@ def timed(function, *arguments):
 def run_top(build, name, variant, stem, plusargs):
     work = build / "top" / name
     work.mkdir(parents=True, exist_ok=True)
-    binary = build / f"top_{variant}" / "obj" / "Vtb_top"
+    binary = (top_builds or build) / f"top_{variant}" / "obj" / "Vtb_top"
     command = [str(binary), f"+test={name}", f"+case={cases_dir}/{stem}",
                "+tables=dv/tables/kd_tables.txt", f"+out={work}"] + plusargs + coverage_file(work)
     if not run(command, work / "run.log"):
@@ -213,9 +225,17 @@ def main():
                              "file apart, so that a compiler cache can reuse the unchanged ones")
     parser.add_argument("--tests", help="top-level test list in place of dv/tests/tests.txt")
     parser.add_argument("--cases", help="folder of the cases that the test list names")
+    parser.add_argument("--build-only", action="store_true",
+                        help="compile the benches without running them")
+    parser.add_argument("--top-builds", help="folder of the top-level benches of an earlier run "
+                        "with the same options, such as build/coverage/run, used in place of "
+                        "compiling them")
     args = parser.parse_args()
-    global coverage, test_list, cases_dir
+    global coverage, test_list, cases_dir, build_only, top_builds
     coverage = args.coverage
+    build_only = args.build_only
+    if args.top_builds:
+        top_builds = Path(args.top_builds).resolve()
     if args.unit_opt:
         unit_make_flags.extend(optimization_flags(args.unit_opt))
     for setting in args.unit_opt_for:
@@ -265,6 +285,9 @@ def main():
                     times[f"build/{name}"] = seconds
                     state = f"ok in {seconds:.0f} s" if ok else f"BUILD FAILED, see {log}"
                     print(f"build top {name}: {state}", flush=True)
+                    if build_only:
+                        results[f"build/{name}"] = ok
+                        continue
                     for test, variant, stem, plusargs in tops:
                         if variant != name:
                             continue
