@@ -79,6 +79,9 @@ CASES = (
     {"name": "w1_traveling_descending", "width": 1, "chains": 1, "fmt": "1m", "error": 0.3,
      "n_data": 3, "noise": 1e-3, "seed": 26, "traveling": True, "pilot_order": "descending"},
 )
+# Data symbols of the cases that the mutant runs shorten. The 684-symbol PPDU sets the length of
+# the whole bench, and top/w1_long_mcs10 plays it too.
+MUTANT_DATA_SYMBOLS = {"w1_long": 40}
 SFO_PPM = -50.0
 PHASE_DRIFT = 0.05
 # Degrees of freedom of the 1 MHz noise rule, in complex units
@@ -493,8 +496,11 @@ def build(case, out_dir):
 
 def main():
     out_dir = sys.argv[1]
+    mutant = "--mutant" in sys.argv[2:]
     os.makedirs(out_dir, exist_ok=True)
     for case in CASES:
+        if mutant and case["name"] in MUTANT_DATA_SYMBOLS:
+            case = dict(case, n_data=MUTANT_DATA_SYMBOLS[case["name"]])
         build(case, out_dir)
     with open(os.path.join(out_dir, "eq_cases.list"), "w") as handle:
         handle.write("\n".join(case["name"] for case in CASES) + "\n")
