@@ -22,20 +22,48 @@ Running them
 ------------
 
 ``make mutants`` runs every row, and CI runs that target. Each test of the
-table is first run on an unmutated copy. A test that fails there leaves its
+table is first compiled and run on an unmutated copy. A test that fails there leaves its
 mutants unjudged, and the run fails. The mutants then run ``JOBS`` at a time
-(``nproc`` by default), each with one compile job. Once a mutant is judged, its copy of
+(``nproc`` by default), each with one compile job, and a mutant starts as soon as the
+unmutated run of its own test has ended. Once a mutant is judged, its copy of
 the sources and its compiled bench are removed and only its logs are kept. The run then needs
 disk for the unmutated copy and for the mutants that run at the same time, up to about 0.2 GB
 each (a unit bench of ``unit/fft`` and ``unit/vit`` came to 174 MB together).
+
+Each mutant's bench is compiled once, and the runner then plays the bench itself: the
+bench's ``gen.py``, the simulation and its ``check.py``, as ``dv/run_tests.py`` does. The
+file ``dv/mutants/killers.tsv`` records, for every killed row, the run that killed it: the
+test, the case set and the first failure that the run printed. That run is played first,
+and the simulation is stopped at its first failure line (a line holding ``FAIL``,
+``%Error`` or ``%Fatal``), because the test has then failed whatever follows. If the run
+passes, the same build plays the test's full list. A row without a killing run plays the
+full list, and so does every row whose killing run names another test than the table. A
+row with an equivalence proof and no killing run plays the mutant case set and then goes
+to its proof, which covers every input that a longer run could add.
+
+``unit/eq`` has a shorter case set for mutant runs, because its 684-symbol 1 MHz case
+(``w1_long``) sets the length of the whole bench. ``gen.py --mutant`` writes that case with
+40 data symbols and every other case as it is. The full list, with the 684-symbol case, is
+what ``make test`` and ``make coverage`` play, and ``top/w1_long_mcs10`` plays the same PPDU
+length at the top level. The other benches have one case set.
+
+The unmutated run plays each bench's mutant case set to the end, and it must pass with no
+failure line, so that a failure line can be trusted to end a mutant's run. A kill on the full
+list of ``unit/eq`` counts only once the unmutated bench has passed its full list too, which
+the runner then plays once.
+
+``--write-killers`` plays every row to the end, on the mutant case set and then on the
+full list, checks that every failure line comes with a failing result, and rewrites
+``killers.tsv`` from what killed each row. Run it after a change to the table, or to a bench
+or the RTL that moves a kill. A killing run that no longer kills costs the full list, and the
+runner names such rows at the end of its run.
 
 The mutant builds are compiled at ``-O0``, because most benches run for
 seconds and compile for minutes. ``unit/ldpc`` and ``unit/ldpc_core`` are
 compiled at ``-O1``, because at ``-O0`` they simulate for minutes. Run alone
 and unmutated from an empty compiler cache, the two took 410 s of CPU time at
 ``-O0``, 230 s of it in simulation, and 290 s at ``-O1``, 17 s of it in
-simulation. The unmutated run runs the tests of the two levels side by side
-and shares the jobs between them. When ``ccache`` is found, or ``OBJCACHE`` names a
+simulation. When ``ccache`` is found, or ``OBJCACHE`` names a
 compiler cache, the builds go through it with ``CCACHE_BASEDIR`` set to the
 mutants' folder. The C++ files that a mutant leaves unchanged are then taken
 from the cache that the unmutated run filled. Note that Verilator flattens the
