@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 -include tools/tools.mk
 
-.PHONY: all lint test selftest test-sim test-sim-ci coverage elab mutants model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint test selftest selftest-ci test-sim test-sim-ci coverage elab mutants model cases formal clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -191,6 +191,19 @@ random-long:
 # check
 selftest:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/selftest --jobs $(JOBS) --only '^top/' --tests dv/tb/selftest.txt
+
+# The self-checks that CI runs, named in dv/tb/selftest_ci.txt, on the top-level benches that
+# make coverage compiled, so run it after make coverage
+SELFTEST_BENCHES ?= $(BUILD)/coverage/run
+
+selftest-ci:
+	@mkdir -p $(BUILD)/selftest-ci
+	@awk 'FNR == NR {if ($$1 !~ /^#/ && NF) wanted[$$1] = 1; next} \
+		($$1 in wanted) {print; delete wanted[$$1]} \
+		END {for (name in wanted) {print "selftest-ci: " name " is not in dv/tb/selftest.txt" > "/dev/stderr"; failed = 1} exit failed}' \
+		dv/tb/selftest_ci.txt dv/tb/selftest.txt > $(BUILD)/selftest-ci/tests.txt
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/selftest-ci --jobs $(JOBS) --only '^top/' --coverage \
+		--top-builds $(SELFTEST_BENCHES) --tests $(BUILD)/selftest-ci/tests.txt
 
 # Line and branch coverage of the RTL
 coverage:

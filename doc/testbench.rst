@@ -822,12 +822,33 @@ for example a byte of the expected MPDU, the expected reason, or the expected
 computed end. APB transfers made under the same check name also expect the inverted
 ``pslverr``. Each such run is a deliberate test bug, applied to the behavioural receiver and
 never to the product. ``dv/tb/selftest.txt`` lists one clean run per case type and one
-corrupted run per check, in the format of the test list, and ``make selftest`` runs it, also
-in CI. A corrupted run passes only if the named check fails and the capture check then passes.
+corrupted run per check, in the format of the test list, and ``make selftest`` runs it.
+A corrupted run passes only if the named check fails and the capture check then passes.
 The capture plan lists each captured MPDU by the case's own index of the expected MPDU it was
 paired with, or as unpaired (index -1, length and bad-FCS flag compared only), so the capture
 check follows the stream and not the corrupted expectations. A clean run passes only with no
 failed check.
+
+CI runs the entries named in ``dv/tb/selftest_ci.txt`` with ``make selftest-ci``, on the
+top-level benches that ``make coverage`` compiled, so run it after that target. The subset holds
+a clean run on each build and at least one corrupted run for every checker of the testbench:
+the case reader, the ADC model, the APB master, the sink with its capture writer, each group
+of scoreboard checks (MPDUs, receive events, SIG fields, quality and vector values, CCA and
+latency, overflow) and the top-level checks of the boot, the registers, the counters, the
+reset and the run. The other 52 entries run in ``make selftest`` only, to keep the CPU time of
+CI within its limit. They are the clean runs of further cases, stall patterns and scenarios,
+and the corrupted runs of the other checks of each group: ``echo_ampdu``, ``echo_back_to_back``,
+``echo_stall_hold``, ``echo_stall_pulse``, ``echo_stall_toggle``, ``echo_irq``,
+``echo_registers``, ``echo_quality``, ``echo_sigcrc_then_fcs_bad``, ``echo_enable_before_stf``,
+``echo_cca_end``, ``echo_ldpc_counters``, ``echo_vector``, ``echo_w1_sweep``,
+``echo_w1_rx_w2_ppdu``, ``echo_sta_w1_ampdu_ra``, and ``break_`` with ``mpdu_subframe``,
+``mpdu_aggregated``, ``mpdu_resync``, ``mpdu_fcs``, ``mpdu_truncated``, ``mpdu_seq``,
+``mpdu_once``, ``mpdu_unexpected``, ``axis_user``, ``axis_reset``, ``rx_pair``,
+``unexpected``, ``sig_valid``, ``sig_format``, ``sig_bw``, ``sig_length``,
+``sig_aggregated``, ``sig_short_gi``, ``sig_id``, ``sig_uplink``, ``sig_hold``,
+``quality``, ``quality_sfo``, ``vector_rssi``, ``cca_bound``, ``latency_byte``,
+``config_write``, ``reg_reset``, ``reg_error``, ``reg_table``, ``apb_wait``,
+``reset_state``, ``scenario``, ``sig_smoothing``, ``sig_format_w1`` and ``sig_valid_w1``.
 
 Every corrupted run of ``dv/tb/selftest.txt`` was run in Verilator against the
 behavioural receiver and its check was seen to fail. The clean runs passed with no
