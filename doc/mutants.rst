@@ -59,8 +59,11 @@ or the RTL that moves a kill. A killing run that no longer kills costs the full 
 runner names such rows at the end of its run.
 
 The mutant builds are compiled at ``-O0``, because most benches run for
-seconds and compile for minutes. ``unit/ldpc`` and ``unit/ldpc_core`` are
-compiled at ``-O1``, because at ``-O0`` they simulate for minutes. Run alone
+seconds and compile for minutes. ``unit/agc``, ``unit/det``, ``unit/ldpc``, ``unit/ldpc_core``
+and ``unit/sync`` are compiled at ``-O1``, because at ``-O0`` they simulate for minutes.
+``unit/eq`` stays at ``-O0``, because its mutant case set is short and the bench compiles
+several times slower at ``-O1`` (153 s and 588 s of wall time in two coverage builds on a shared
+machine). Run alone
 and unmutated from an empty compiler cache, the two took 410 s of CPU time at
 ``-O0``, 230 s of it in simulation, and 290 s at ``-O1``, 17 s of it in
 simulation. When ``ccache`` is found, or ``OBJCACHE`` names a

@@ -22,10 +22,11 @@ CPU_SECONDS = {}
 CPU_LOCK = threading.Lock()
 
 # Compile the benches without optimization, because most run for seconds and compile for
-# minutes. The LDPC, detector, gain, synchronizer and equalizer benches simulate for minutes at
-# -O0 and far faster at -O1, which outweighs their longer compile.
-OPTIMIZATION = {test: "-O1" for test in ("unit/agc", "unit/det", "unit/eq", "unit/ldpc",
-                                         "unit/ldpc_core", "unit/sync")}
+# minutes. The LDPC, detector, gain and synchronizer benches simulate for minutes at -O0 and far
+# faster at -O1, which outweighs their longer compile. The equalizer bench stays at -O0, because
+# its mutant case set is short and it compiles several times slower at -O1.
+OPTIMIZATION = {test: "-O1" for test in ("unit/agc", "unit/det", "unit/ldpc", "unit/ldpc_core",
+                                         "unit/sync")}
 
 # Generator arguments of the shorter case set that mutant runs play on a bench. The full list is
 # the bench's own cases, as make test plays them.
