@@ -24,6 +24,10 @@ COVERGROUPS = ("cg_ap_modes", "cg_sta_modes", "cg_ends", "cg_subframes", "cg_sta
                "cg_ldpc_codes", "cg_ldpc_layouts", "cg_ldpc_banks", "cg_ldpc_writes",
                "cg_ldpc_write_backs", "cg_ldpc_outcomes")
 
+# Unit benches compiled at -O1: the LDPC benches, the detector and gain benches with their long
+# sample streams, and the equalizer bench with its 684-symbol 1 MHz case
+OPTIMIZED_UNITS = ("agc", "det", "eq", "ldpc", "ldpc_core", "sync")
+
 # Verilator 5.052 places the counter of an arm after its return, so such an arm never counts
 RETURN_ARM = re.compile(r"\breturn\b")
 
@@ -59,11 +63,11 @@ def expected_databases(run_dir):
 
 def run_tests(run_dir, jobs):
     """Run the test runner with coverage; return its status and the tests it saw fail."""
-    # Compile the unit benches without optimization, because most run for seconds, and the two
-    # LDPC benches at -O1, whose simulation outweighs the longer compile
+    # Compile the unit benches without optimization, because most run for seconds, and those
+    # whose simulation outweighs the longer compile at -O1
     command = [sys.executable, "dv/run_tests.py", "--coverage", "--build", str(run_dir),
-               "--jobs", str(jobs), "--unit-opt=-O0", "--unit-opt-for=ldpc=-O1",
-               "--unit-opt-for=ldpc_core=-O1"]
+               "--jobs", str(jobs), "--unit-opt=-O0"]
+    command += [f"--unit-opt-for={unit}=-O1" for unit in OPTIMIZED_UNITS]
     print("coverage: " + " ".join(command[1:]), flush=True)
     failed = {}
     with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
