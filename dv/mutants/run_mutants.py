@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -139,9 +140,17 @@ def spawn(name, command, log, cwd, stop):
             command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
             errors="replace") as process:
 
+        # Signal the pid itself, because Popen.kill() may reap a child that has just exited,
+        # and wait4 below must be the one that reaps it to read its CPU time
+        def end():
+            try:
+                os.kill(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
         def expire():
             timed_out.set()
-            process.kill()
+            end()
 
         timer = threading.Timer(TEST_TIMEOUT_S, expire)
         timer.start()
@@ -152,9 +161,10 @@ def spawn(name, command, log, cwd, stop):
                 first = line.strip()
                 if stop:
                     handle.write("mutants: stopped at the first failure\n")
-                    process.kill()
+                    end()
                     break
         timer.cancel()
+        timer.join()
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
         if timed_out.is_set() and not (stop and first):
