@@ -18,7 +18,9 @@ Run the flow from the repository root::
 The target runs ``dv/coverage/run_coverage.py --build build/coverage --jobs $(JOBS)``, which
 calls ``dv/run_tests.py --coverage``. With ``--coverage`` the runner adds
 ``--coverage-line --coverage-user --output-split-cfuncs 2000`` to every Verilator build and
-passes ``+verilator+coverage+file+<test folder>/coverage.dat`` to every run. The Python checks
+passes ``+verilator+coverage+file+<test folder>/coverage.dat`` to every run. The unit benches
+are compiled at ``-O0``, except ``unit/agc``, ``unit/det``, ``unit/eq``, ``unit/ldpc``,
+``unit/ldpc_core`` and ``unit/sync``, which simulate long enough to pay for ``-O1``. The Python checks
 (``unit/regs``, ``model/self``) run as well but write no database. Toggle, expression and FSM
 coverage are not collected. To report again from the databases of an earlier run, without
 building or running, add ``--report-only``.
@@ -106,6 +108,12 @@ The figures below were measured by the coverage step of ``.ci/run`` at commit ``
 RTL is the final one, on 8 jobs from a fresh clone. The step took 918 s of wall time and 6,480 s
 of CPU time. Every bench and test of the run passed except ``top/tone_w2``, which fails as
 ``doc/known_issues.rst`` lists and leaves no database.
+
+``make coverage JOBS=2`` at commit ``cb2444e``, with six unit benches at ``-O1``, gave the
+same figures, unit for unit and covergroup for covergroup, and closed with ``287 passed, 0
+failed``, with ``top/tone_w2`` failing as listed. It took 3,659 s of wall time and 6,787 s of
+CPU time from an empty compiler cache, on the 8-core machine shared with other work (load
+average 4 to 10).
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1

@@ -609,17 +609,23 @@ Weaknesses found by reasoning or by probes
        ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``
        takes the core's banks but not its decoder.
    * - CPU time of CI
-     - ``.ci/run`` misses its aim of about 30 minutes and 120 CPU-minutes on 8 cores. On commit
-       ``b34353f`` (the final RTL), from a fresh clone with an empty home folder on this 8-core
-       machine with little else running, it passed in 3,534 s (58.9 minutes) of wall time and
-       16,811 s (280 minutes) of CPU time, against 15 minutes and 78 CPU-minutes at ``1dd127e``.
-       The largest steps were ``mutants`` (1,675 s, 7,397 CPU-s), ``coverage`` (918 s, 6,480
-       CPU-s) and ``selftest`` (411 s, 1,376 CPU-s). Ten mutant rows run ``unit/eq``, about 525
-       CPU-s each, because of its 684-symbol 1 MHz case (``w1_long``), and the unmutated run of
-       every mutant bench took 1,431 CPU-s. On 2 cores the run would take well over two hours,
-       past CI's 120-minute limit. Shortening ``w1_long`` for the mutant runs (the 684-symbol PPDU
-       is also played by ``top/w1_long_mcs10``) and moving the self-check list to a subset in CI
-       were not done. A run on 2 cores was not measured.
+     - ``.ci/run`` misses its aim of 120 CPU-minutes (7,200 s) on 8 cores. On commit ``b34353f``,
+       from a fresh clone with an empty home folder on 8 cores, it passed in 3,534 s of wall time
+       and 16,811 s of CPU time. The mutant step now plays the killing runs of
+       ``dv/mutants/killers.tsv`` and stops at the first failure, with a 40-symbol ``w1_long``
+       in ``unit/eq``, the self-check step runs 35 of the 87 entries on the coverage step's
+       benches, and six unit benches of the coverage step compile at ``-O1``. Run alone with
+       ``JOBS=2`` on the shared machine, the coverage step took 6,787 s of CPU time (3,659 s of
+       wall time), ``make selftest-ci`` 380 s (197 s) and ``make mutants`` 2,242 s (1,148 s,
+       pinned to two cores with ``taskset -c 0,1``), against 6,480, 1,376 and 7,397 s before.
+       With the other steps as measured at ``b34353f`` (1,552 s), CI comes to about 10,960 s of
+       CPU time, still past the aim, because the coverage step runs every CI test and needs
+       6,500 to 6,800 s by itself. On 2 cores the run is estimated at about 97 minutes, within
+       the 120-minute limit (``doc/test_plan.rst``, Continuous integration). Moving to ``make
+       test`` alone 27 top-level tests of 30 s or more, whose every line, branch and cover bin
+       the other tests also reach, would save about 1,700 s and leave the coverage figures
+       unchanged, but they still run in CI. The whole ``.ci/run`` was not run after the change,
+       on 8 cores or on 2, so its wall time on 8 cores is not known.
    * - Drain limit and a PPDU overtaken in DRAIN
      - The controller ends a PPDU whose back end stays 4,096 cycles in DRAIN without an LDPC
        codeword report (``doc/ctl.rst``). A PPDU whose drain is overtaken by the next PPDU

@@ -64,7 +64,7 @@ and ``unit/sync`` are compiled at ``-O1``, because at ``-O0`` they simulate for 
 ``unit/eq`` stays at ``-O0``, because its mutant case set is short and the bench compiles
 several times slower at ``-O1`` (153 s and 588 s of wall time in two coverage builds on a shared
 machine). Run alone
-and unmutated from an empty compiler cache, the two took 410 s of CPU time at
+and unmutated from an empty compiler cache, the two LDPC benches took 410 s of CPU time at
 ``-O0``, 230 s of it in simulation, and 290 s at ``-O1``, 17 s of it in
 simulation. When ``ccache`` is found, or ``OBJCACHE`` names a
 compiler cache, the builds go through it with ``CCACHE_BASEDIR`` set to the
@@ -279,6 +279,16 @@ of ``overflow_pending`` and the byte loop of ``keep_mask``. The ten rows of
 were killed by the tests of their rows and M31 survived and was proven
 equivalent by ``m31``, as before, in 1,433 s of CPU time. The other rows were
 not run again.
+
+On the RTL of commit ``1d8abc8``, ``run_mutants.py --all --write-killers --jobs 2``, which
+plays every row to the end, gave every row the outcome of the table above: 32 killed, M04,
+M19 and M31 proven equivalent, and M11 and M29 waived. The eight killed ``unit/eq`` rows were
+all killed on the mutant case set. The run took 41 minutes and 2,830 s of CPU time, with the
+machine's load average at 9 to 17 from other work, and wrote ``killers.tsv``. ``make mutants
+JOBS=2``, pinned to two cores with ``taskset -c 0,1``, then ran each killing run with its stop
+at the first failure and gave the same outcome for every row, in 19.1 minutes and
+2,242 s of CPU time from an empty compiler cache (load average 3 to 11). The unmutated
+runs took 771 s of it and M11, which plays the full list of ``unit/eq``, 540 s.
 
 .. list-table:: CPU time of the LDPC draw, two jobs, empty compiler cache
    :header-rows: 1

@@ -1165,31 +1165,37 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
        the design compiled once for each build and set of simulator options.
        ``make test-sim`` runs all of them outside CI (162 of 162 passed at e389405, in
        17 minutes and 36 minutes of CPU time with two jobs).
-   * - selftest
-     - ``make selftest``
-     - The testbench self-checks of ``dv/tb/selftest.txt`` against the behavioural receiver,
-       with both top-level benches compiled for them
-   * - mutants
-     - ``make mutants``
-     - The mutants, each against the test of its row, after those tests pass on the
-       unmutated tree
-   * - targets
-     - ``make targets-ci``
-     - The latency sweep at 2 MHz and 20,000 samples of noise on both builds, with the two
-       benches compiled side by side
    * - coverage
      - ``make coverage``
      - Every unit bench, the model's self-test and every top-level test once, then line,
        branch and cover-point coverage. ``make test`` is not run in CI.
+   * - selftest
+     - ``make selftest-ci``
+     - The testbench self-checks named in ``dv/tb/selftest_ci.txt`` (35 of the 87 of
+       ``dv/tb/selftest.txt``) against the behavioural receiver, on the top-level benches of
+       the coverage step. ``make selftest`` runs all of them outside CI, and
+       ``doc/testbench.rst`` names the others.
+   * - mutants
+     - ``make mutants``
+     - The mutants, each against the killing run of ``dv/mutants/killers.tsv`` first and the
+       full list of its test where that run does not kill, after those tests pass on the
+       unmutated tree (``doc/mutants.rst``)
+   * - targets
+     - ``make targets-ci``
+     - The latency sweep at 2 MHz and 20,000 samples of noise on both builds, with the two
+       benches compiled side by side
 
 Every top-level bench is compiled once for each build and shared by all of that build's tests.
 The test runner queues the top-level tests by their cycle limit (``+max_cycles``), longest
 first, so that a long test does not start at the end. It prints the wall time of every build and
 test and writes them, longest first, to ``times.txt`` in its build folder
-(``build/coverage/run/times.txt`` in CI). The mutants compile their unit benches at ``-O0``
-(``unit/ldpc`` and ``unit/ldpc_core`` at ``-O1``, ``doc/mutants.rst``)
-through the compiler cache, with every C++ file of the model compiled apart
-(``--output-groups 0``), so that a mutant recompiles only the files that its change reaches.
+(``build/coverage/run/times.txt`` in CI). The coverage step compiles the unit benches at
+``-O0``, except those whose simulation outweighs the longer compile at ``-O1``: ``unit/agc``,
+``unit/det``, ``unit/eq``, ``unit/ldpc``, ``unit/ldpc_core`` and ``unit/sync``. The
+self-check step compiles nothing. The mutants compile their unit benches at the same levels,
+except ``unit/eq`` at ``-O0`` (``doc/mutants.rst``), through the compiler cache, with every
+C++ file of the model compiled apart (``--output-groups 0``), so that a mutant recompiles only
+the files that its change reaches.
 On ``unit/eq`` and mutant ``M01`` this took the mutant's run from 60 s to 38 s and the
 unmutated run from 88 s to 98 s (``run_mutants.py --only M01`` at commit ``4b8bc38``).
 
@@ -1270,16 +1276,62 @@ steps took 17 s of CPU time (lint), 3 (elab), 88 (formal), 450 (test-sim), 1,290
 ``top/reset_sens_mcs0_ppdu0`` and ``top/ldpc_rx_en_meet`` failing as listed in
 ``doc/known_issues.rst``.
 
-The whole run meets the aim of 30 minutes on 8 cores and 120 minutes of CPU time, with little
-margin on the CPU time of the slower machine. The selftest step, the ``levels_``, ``vector_``, ``start_`` and
-``rx_en_stop_bcc`` tests and the four-state runs of ``rx_en_stop_bcc``, ``vector_w8`` and
-``sta_vector_w4`` were added after the last measured run, and ``.ci/run`` was not run with
-them. The selftest step compiles both top-level benches without coverage and runs 80 short
-runs against the behavioural receiver. One such run of ``mcs0_clean`` took 3.9 s of CPU time
-on a loaded machine, and the four-state runs of ``vector_w8`` and ``sta_vector_w4`` took 51 s
-and 38 s of wall time with their compiles there. CPU time is user plus system time of every process of the run, and
-grows when the machine is loaded. A run on two cores was not measured; its CPU time bounds it
-at about 59 minutes of compute plus the serial parts.
+The last whole run, at commit ``b34353f`` (the final RTL), from a fresh clone with an empty
+home folder on 8 cores, passed in 3,534 s of wall time and 16,811 s of CPU time, far past the
+aim. Its steps took 9 s of wall time and 17 s of CPU time (lint), 1 and 2 (elab), 22 and 83
+(formal), 107 and 532 (test-sim), 411 and 1,376 (selftest, then the whole list with both
+benches compiled for it), 1,675 and 7,397 (mutants), 385 and 918 (targets) and 918 and 6,480
+(coverage). Ten mutant rows ran ``unit/eq`` to the end of its 684-symbol case, about 525 s of
+CPU time each.
+
+The coverage, selftest and mutant steps were then changed as described above and run alone,
+each with ``JOBS=2`` and an empty compiler cache, on the same 8-core machine shared with other
+work. CPU time grows with the load, so these figures are on the high side.
+
+.. list-table:: Changed steps, before (``.ci/run`` at ``b34353f``, 8 jobs) and after (alone, 2 jobs)
+   :header-rows: 1
+
+   * - Step
+     - Wall time before (s)
+     - CPU time before (s)
+     - Wall time after (s)
+     - CPU time after (s)
+     - Load average during the run
+   * - coverage
+     - 918
+     - 6,480
+     - 3,659
+     - 6,787
+     - 4 to 10
+   * - selftest
+     - 411
+     - 1,376
+     - 197
+     - 380
+     - 6 to 8
+   * - mutants
+     - 1,675
+     - 7,397
+     - 1,148
+     - 2,242
+     - 3 to 11
+
+The other steps did not change and were not run again. With their CPU time from the run at
+``b34353f`` (1,552 s in all), CI comes to about 10,960 s of CPU time on 8 cores, against
+16,811 s, and so still misses the aim of 7,200 s (``doc/known_issues.rst``, CPU time of CI).
+The coverage step alone needs 6,500 to 6,800 s, because it runs every CI test in the coverage
+build. In the run above its two top-level builds took 592 s and 503 s, its unit benches and
+the model's self-test 1,580 s (``unit/eq`` 894 s, of which 588 s compiling at ``-O1``) and its
+269 top-level tests 4,622 s, counted as the wall time of each job in
+``build/coverage/run/times.txt``, which the load inflates.
+
+A run on two cores was not made. From the figures above it is estimated at about
+97 minutes: the coverage and self-check steps took 3,659 s and 197 s with two jobs, the
+mutant step 1,148 s pinned to two cores, and the other steps are taken at half their CPU
+time at ``b34353f`` (about 780 s), plus the package install. The estimate is within the
+120-minute limit. The longest serial parts are the two top-level builds at the start of the
+coverage step, which compile side by side with one job each, and the full list of ``unit/eq``
+for mutant M11 (540 s of CPU time), which runs beside the other mutants.
 
 With the first LDPC decoder the same run took 21.7 minutes and 114.7 minutes of CPU time. The
 rebuilt decoder at first made every top-level test about three times slower, because the
