@@ -1333,8 +1333,8 @@ only two cores, so the run is kept under 120 minutes of CPU time, about an hour 
      - The latency sweep at 2 MHz and 20,000 samples of noise on both builds, with the two
        benches compiled side by side
 
-To keep CI within its time, 16 long top-level tests carry ``+make_test_only`` although their
-scenarios are not checked elsewhere in CI in the same form: ``overflow`` (``sta_overflow`` stays),
+To keep CI within its time, 16 long top-level tests carry ``+make_test_only``, some of them
+with a sibling that stays in CI: ``overflow`` (``sta_overflow`` stays),
 ``agc_noise_after`` (``noise_after`` stays), ``noise_rise_carrier_lost_w8`` and
 ``sta_noise_rise_carrier_lost_w4`` (the 2 MHz forms stay), ``snr_steps`` (``sta_snr_steps``
 stays), ``sta_overlap_w4``, ``backpressure_random``, ``start_reset_w2``, ``random_ap_w2_s1``,
