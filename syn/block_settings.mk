@@ -9,6 +9,10 @@ HOLD_IN_ROUNDS = POST_CTS_TCL=$(CURDIR)/syn/hold_repair_rounds.tcl
 # Give the output buffer's eight register files a core tall enough for the edge columns
 BLOCK_SETTINGS_kd_mpdu_pnr = CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2
 
+# Give the access point's equalizer buffer, four register files and a few hundred cells, the same
+# room, because its core at the default size is too small for the edge columns
+BLOCK_SETTINGS_kd_eq_buffer_ap_pnr = CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2
+
 # Lengthen the edges of the LDPC blocks with thousands of port bits
 BLOCK_SETTINGS_kd_ldpc_read_ap_pnr = $(PINS_ON_EVERY_TRACK)
 BLOCK_SETTINGS_kd_ldpc_read_sta_pnr = $(PINS_ON_EVERY_TRACK)
