@@ -499,6 +499,47 @@ def angle_restart_case(rng, bw, chains, restart):
     return samples, expect
 
 
+def tone_burst_case(rng, bw, chains, tone_snr_db, burst_db, n=0, tone=None):
+    """A tone that passes the correlation test from the first sample, and with burst_db a PPDU.
+
+    The tone lies tone_snr_db over the noise, so that |C| / P is about S / (1 + S) with S its
+    SNR, above the reset threshold of 0.5 for any SNR over 0 dB. It sits on a pilot tone unless
+    tone gives its frequency in cycles per sample. The PPDU, when given, starts burst_db over the
+    tone after 60 blocks. Its STF must be reported within the bench's limits, and without it
+    nothing may be reported in the n samples.
+    """
+    if tone is None:
+        tone = PILOT_TONES[bw]
+    rate = RATES[bw]
+    block = BLOCKS[bw]
+    lead = 60 * block + int(rng.integers(block))
+    stf = stf_field(bw)
+    burst = np.concatenate([stf, unit_power(ofdm_noise_like(rng, bw, 6))])
+    if burst_db is not None:
+        n = lead + burst.size + 20 * block
+    amplitude = FULL_SCALE * 10 ** (-35 / 20)
+    samples = amplitude * 10 ** (-tone_snr_db / 20) * complex_noise(rng, n, chains)
+    time = np.arange(n)
+    for chain in range(chains):
+        samples[chain] += amplitude * np.exp(2j * np.pi * (tone * time + rng.random()))
+    if burst_db is None:
+        return samples, no_detection()
+    cfo_hz = 12e3
+    rotation = np.exp(2j * np.pi * cfo_hz * time / rate)
+    for chain in range(chains):
+        gain = (1.0 if chain == 0 else 0.7) * np.exp(2j * np.pi * rng.random())
+        signal = np.zeros(n, dtype=complex)
+        signal[lead:lead + burst.size] = burst * amplitude * 10 ** (burst_db / 20) * gain
+        samples[chain] += signal * rotation
+    expect = {
+        "detections": 1,
+        "stf_end": lead + stf.size,
+        "cfo": int(round(cfo_hz / rate * 2**24)),
+        "enable_at": -1,
+    }
+    return samples, expect
+
+
 def main():
     build = Path(sys.argv[1])
     build.mkdir(parents=True, exist_ok=True)
@@ -671,6 +712,36 @@ def main():
     )
     names.append("noise_1mhz")
     print(f"gen: det_noise_1mhz.txt, {n} samples")
+
+    # A tone that passes the correlation test on its own, with a PPDU over it and alone near the
+    # noise, at every small rise margin
+    for bw in (0, 2):
+        width = WIDTH_NAMES[bw]
+        seed = 20261300 + 16 * bw
+        for rise_db in (1, 2, 3):
+            for burst_db in (12, 24):
+                rng_tone = np.random.default_rng(seed + rise_db * 2 + (burst_db == 24))
+                samples, expect = tone_burst_case(rng_tone, bw, chains, 10, burst_db)
+                name = f"tone_ppdu{burst_db}_{width}_margin{rise_db}"
+                write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db)
+                names.append(name)
+                print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
+            # Put the tone's correlation against that of the STF, so that |C| first falls when the
+            # STF's own products come in
+            rng_tone = np.random.default_rng(seed + 10 + rise_db)
+            samples, expect = tone_burst_case(rng_tone, bw, chains, 10, 12,
+                                              tone=2.5 / LAGS[bw])
+            name = f"tone_against_{width}_margin{rise_db}"
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
+        for rise_db in (1, 2):
+            rng_tone = np.random.default_rng(seed + 7 + rise_db)
+            samples, expect = tone_burst_case(rng_tone, bw, chains, 3, None, 40_000)
+            name = f"tone_noise_{width}_margin{rise_db}"
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
 
     (build / "det_cases.txt").write_text("\n".join(names) + "\n")
 
