@@ -333,7 +333,8 @@ module tb_det;
       end
       last_stf_end = report.stf_end;
       $display("tb_det:   detection at sample %0d, stf_end %0d, metric %0d",
-               int'(samples.index - INDEX_BASE), int'(report.stf_end - INDEX_BASE), report.metric);
+               int'(INDEX_W'(samples.index - INDEX_BASE)),
+               int'(INDEX_W'(report.stf_end - INDEX_BASE)), report.metric);
       detections++;
       det_unit.enable <= 1'b0;
     end
@@ -351,6 +352,9 @@ module tb_det;
         first_cfo_sta = report_sta.coarse_cfo;
       end
       last_stf_end_sta = report_sta.stf_end;
+      $display("tb_det:   station detection at sample %0d, stf_end %0d, metric %0d",
+               int'(INDEX_W'(samples.index - INDEX_BASE)),
+               int'(INDEX_W'(report_sta.stf_end - INDEX_BASE)), report_sta.metric);
       detections_sta++;
       det_unit_sta.enable <= 1'b0;
     end
