@@ -81,10 +81,11 @@ The first sample that passes the correlation test starts a peak search. The peak
 later sample that passes it with a larger \|C\|. When L samples have passed since the current
 peak, the peak is reported if the rise check has passed at any sample since the search started.
 If it has not, the peak is kept and the report waits while the correlation test still passes: a
-sample that passes the rise check then reports the peak, a sample with a larger \|C\| becomes the
-new peak, and a sample that fails the correlation test ends the search without a report. After a
-report the detector waits for a sample that fails the correlation test before it searches again.
-A noise-free STF puts the peak on its last sample.
+sample that passes the rise check then reports the peak unless it drops the search (Tone under a
+signal), a sample with a larger \|C\| becomes the new peak, and a sample that fails the
+correlation test ends the search without a report. After a report the detector waits for a
+sample that fails the correlation test before it searches again. A noise-free STF puts the peak
+on its last sample.
 
 The magnitude of C is the same whether the STF repeats or changes sign after L samples, so
 detection works for both. Public sources leave open which of the two the 1 MHz STF does. The model
@@ -105,6 +106,57 @@ PPDU 17), ``rx_start`` of PPDU 17 came 143 cycles later after its first sample t
 The rise check is what rejects periodic content inside a PPDU, such as the D-STF of an S1G_LONG
 PPDU, also after an early return to listen: the early blocks then lie inside the PPDU and the
 power does not rise.
+
+Tone under a signal
+-------------------
+
+A tone more than 0 dB over the noise passes the correlation test on its own, because its \|C\|/P
+is about S/(1 + S) with S its SNR, so it keeps a search going for as long as it lasts. When a
+signal starts over the tone, the power rises while its first samples still pass the correlation
+test on the tone alone. The first sample of a search that passes the rise check therefore drops
+the search without a report in any of these cases:
+
+* The search started 16 blocks or more before that sample, so its early blocks lie inside the
+  search.
+* L samples have passed since the peak, and the peak lies W samples or more before that sample.
+* L samples have passed since the peak, and the power of the peak fails the rise check against
+  the early power and the gain step of that sample.
+
+A late rise after an STF that closely follows a PPDU comes less than 14 blocks after the search
+started and less than W samples after the peak, and the peak's own power passes it, so that STF
+is still reported. After a drop the kept \|C\| is a floor. A sample that passes both checks with
+more than twice that \|C\| starts a new search, in which the rise counts as passed, and a sample
+that fails the rise check ends the drop. The first samples of a signal over the tone lift \|C\|
+by less than the floor, and the STF of the signal passes it long before its end.
+
+The tone cases of ``tb_det`` play a tone on a pilot tone of the width (``tone_ppdu``) or at 2.5/L
+cycles per sample (``tone_against``), whose correlation then opposes that of the STF, from the
+first sample. The PPDU starts 60 blocks after the first sample, with its STF at a CFO of 12 kHz.
+Each case runs at 2 and 8 MHz with the rise margin named.
+
+.. list-table:: Tone cases of ``tb_det`` (``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Required
+     - Measured
+   * - ``tone_ppdu12_<width>_margin<1, 2, 3>``
+     - Tone 10 dB over the noise, a PPDU 12 dB over the tone
+     - One detection, ``stf_end`` within -L to +L/4
+     - -2 samples at 2 MHz, -9 to -8 at 8 MHz
+   * - ``tone_ppdu24_<width>_margin<1, 2, 3>``
+     - The same with the PPDU 24 dB over the tone
+     - One detection, ``stf_end`` within -L to +L/4
+     - -2 to -1 samples at 2 MHz, -9 to -8 at 8 MHz
+   * - ``tone_against_<width>_margin<1, 2, 3>``
+     - Tone 10 dB over the noise at 2.5/L cycles per sample, a PPDU 12 dB over it
+     - One detection, ``stf_end`` within -L to +L/4
+     - -2 to -1 samples at 2 MHz, -9 to -7 at 8 MHz
+   * - ``tone_noise_<width>_margin<1, 2>``
+     - Tone 3 dB over the noise alone, 40,000 samples
+     - No detection
+     - One detection at 2 MHz with a margin of 1 dB, none in the other cases
 
 Gain steps
 ----------
@@ -454,13 +506,14 @@ Known limits
   and would be missed with a margin of 6 dB.
 * A reset of the detector alone, or the receiver switched off, leaves the ring's history untrusted
   until 13 blocks have passed.
-* A tone that passes the correlation test on its own keeps a peak search in its wait state for
-  as long as it lasts. With a rise margin of 1 or 2 dB the detector then reports the tone's noise
-  when the tone lies near the noise, and reports the kept peak when a burst or a slowly rising
-  signal starts, with no gain step involved. A ``tb_det`` trial case at 2 MHz, not kept, played
-  a PPDU 24 dB over a tone at a margin of 1 dB, and its onset reported a peak kept about 100
-  samples before the STF, with ``stf_end`` 257 samples early. Whether the reset margin of 3 dB
-  does either was not checked, and no test of the repository covers this.
+* A tone that passes the correlation test on its own is reported when the fluctuations of its
+  power pass the rise check. With a rise margin of 1 dB this happens to a tone 3 dB over the
+  noise at 2 MHz (``tone_noise_2mhz_margin1``, listed in ``doc/known_issues.rst``).
+* The STF of a PPDU less than about 10 dB over such a tone is reported, if at all, with its
+  coarse CFO pulled by the tone's share of C. In trial cases that were not kept, with the PPDU
+  7 dB over a tone 3 to 20 dB over the noise, the CFO was more than 3 kHz off in every case, and
+  PPDUs 3 and 5 dB over the tone were mostly missed. No kept case plays a PPDU less than 12 dB
+  over a tone.
 * The gain step is the largest over the chains, so a step of a weak chain costs the whole rise,
   although that chain adds little to P and E. A third run of steps within 31 blocks of the
   older one, and early blocks that reach into both runs, fail the rise check for the samples

@@ -15,51 +15,9 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit/det:tone_ppdu12_2mhz_margin1``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu24_2mhz_margin1``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_against_2mhz_margin1``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu12_2mhz_margin2``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_against_2mhz_margin2``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu12_2mhz_margin3``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
    * - ``unit/det:tone_noise_2mhz_margin1``
-     - A tone 3 dB over the noise passes the correlation test on its own, and its power
-       fluctuations pass a rise margin of 1 dB.
-   * - ``unit/det:tone_noise_2mhz_margin2``
-     - A tone 3 dB over the noise passes the correlation test on its own, and its power
-       fluctuations pass a rise margin of 2 dB.
-   * - ``unit/det:tone_ppdu12_8mhz_margin1``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu24_8mhz_margin1``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_against_8mhz_margin1``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu12_8mhz_margin2``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu24_8mhz_margin2``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_against_8mhz_margin2``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
-   * - ``unit/det:tone_ppdu12_8mhz_margin3``
-     - A PPDU over a tone that passes the correlation test reports the peak that the tone
-       keeps waiting.
+     - A tone 3 dB over the noise passes the correlation test on its own, and the
+       fluctuations of its power pass a rise margin of 1 dB in a fresh search.
 
 Missed targets and checks not run
 ---------------------------------

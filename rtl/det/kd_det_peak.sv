@@ -49,12 +49,15 @@ module kd_det_peak
   localparam int unsigned QUOTIENT_W = 10;
   localparam int unsigned DIVIDEND_W = SCALED_W + 1;
   localparam int unsigned COUNT_W = $clog2(QUOTIENT_W + 1);
+  // Blocks from the start of a search after which its early blocks lie wholly inside it
+  localparam int unsigned LONG_SEARCH_BLOCKS = 16;
 
-  typedef enum logic [1:0] {
-    PEAK_SEARCH  = 2'd0,
-    PEAK_TRACK   = 2'd1,
-    PEAK_REPORT  = 2'd2,
-    PEAK_BLOCKED = 2'd3
+  typedef enum logic [2:0] {
+    PEAK_SEARCH  = 3'd0,
+    PEAK_TRACK   = 3'd1,
+    PEAK_REPORT  = 3'd2,
+    PEAK_BLOCKED = 3'd3,
+    PEAK_RISEN   = 3'd4
   } peak_state_e;
 
   // Qualification stage
@@ -75,11 +78,14 @@ module kd_det_peak
   logic                          check_valid;
   logic                          check_correlated;
   logic                          check_risen;
+  logic                          check_above;
   logic        [      MAG_W-1:0] check_magnitude;
   logic        [    INDEX_W-1:0] check_index;
   logic signed [     CORR_W-1:0] check_re;
   logic signed [     CORR_W-1:0] check_im;
   logic        [POWER_SUM_W-1:0] check_power;
+  logic        [       DB_W-1:0] check_power_qdb;
+  logic signed [     RISE_W-1:0] check_rise_needed;
 
   // Peak tracking
   peak_state_e                   state;
@@ -88,11 +94,23 @@ module kd_det_peak
   logic signed [     CORR_W-1:0] peak_re;
   logic signed [     CORR_W-1:0] peak_im;
   logic        [POWER_SUM_W-1:0] peak_power;
+  logic        [       DB_W-1:0] peak_power_qdb;
+  logic                          peak_risen;
   logic        [    INDEX_W-1:0] since_peak;
   logic        [    INDEX_W-1:0] hold_samples;
   logic                          hold_over;
   logic                          rise_seen;
   logic                          report_start;
+  logic                          peak_restart;
+  logic        [    INDEX_W-1:0] search_start;
+  logic        [    INDEX_W-1:0] since_start;
+  logic        [    INDEX_W-1:0] long_samples;
+  logic                          search_long;
+  logic                          long_now;
+  logic        [    INDEX_W-1:0] window_samples;
+  logic                          peak_left_window;
+  logic                          above_floor;
+  logic                          floor_passed;
   logic        [    INDEX_W-1:0] early_bias;
 
   // Report
@@ -157,10 +175,12 @@ module kd_det_peak
       check_valid <= 1'b0;
       check_correlated <= 1'b0;
       check_risen <= 1'b0;
+      check_above <= 1'b0;
     end else if (enable) begin
       check_valid <= sum_valid && !restart;
       check_correlated <= sum_valid && correlated;
       check_risen <= sum_valid && correlated && risen;
+      check_above <= sum_valid && sum_complete && risen;
     end
   end
 
@@ -171,6 +191,8 @@ module kd_det_peak
       check_re <= corr_re;
       check_im <= corr_im;
       check_power <= power;
+      check_power_qdb <= power_qdb;
+      check_rise_needed <= rise_needed;
     end
   end
 
@@ -185,7 +207,25 @@ module kd_det_peak
   // The rise may pass only after the peak, when the early blocks still hold the end of a PPDU
   // that closely precedes the STF. The peak is kept, and its report waits while the correlation
   // holds, so that a late rise does not move the peak past the end of the STF.
-  assign report_start = check_valid && hold_over && (rise_seen || check_risen);
+  assign peak_risen = $signed(RISE_W'(peak_power_qdb)) >= check_rise_needed;
+  assign report_start = check_valid && hold_over && (rise_seen || (check_risen && peak_risen))
+      && !peak_restart;
+
+  // A tone that passes the correlation test keeps a search going for as long as it lasts. Drop
+  // the search at its first rise if that comes once the early blocks lie wholly inside the
+  // search, or if the kept peak has left the window or its own power does not pass the rise,
+  // because the rise then belongs to a signal that started after the peak. The first samples of
+  // a signal over the tone still pass the correlation on the tone alone, so the next peak must
+  // have twice the kept |C|, and the drop holds while the rise check passes.
+  assign long_samples = (INDEX_W'(LONG_SEARCH_BLOCKS) << lag_log2) << long_window;
+  assign since_start = check_index - search_start;
+  assign long_now = search_long || ((since_start >= long_samples) && !since_start[INDEX_W-1]);
+  assign window_samples = long_window ? INDEX_W'(152) : INDEX_W'(9) << lag_log2;
+  assign peak_left_window = (since_peak >= window_samples) && !since_peak[INDEX_W-1];
+  assign peak_restart = check_valid && !rise_seen && check_risen
+      && (long_now || (hold_over && (!peak_risen || peak_left_window)));
+  assign above_floor = {1'b0, check_magnitude} > {peak_magnitude, 1'b0};
+  assign floor_passed = check_valid && check_risen && above_floor;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,6 +236,25 @@ module kd_det_peak
       end else if (check_valid && check_risen) begin
         rise_seen <= 1'b1;
       end
+    end
+  end
+
+  // Age the search from its first sample
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_long <= 1'b0;
+    end else if (enable) begin
+      if (restart || (state != PEAK_TRACK)) begin
+        search_long <= 1'b0;
+      end else if (check_valid && long_now) begin
+        search_long <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && check_valid && (state != PEAK_TRACK)) begin
+      search_start <= check_index;
     end
   end
 
@@ -215,7 +274,16 @@ module kd_det_peak
           PEAK_TRACK: begin
             if (report_start) begin
               state <= PEAK_REPORT;
+            end else if (peak_restart) begin
+              state <= PEAK_RISEN;
             end else if (check_valid && hold_over && !check_correlated) begin
+              state <= PEAK_SEARCH;
+            end
+          end
+          PEAK_RISEN: begin
+            if (floor_passed) begin
+              state <= PEAK_TRACK;
+            end else if (check_valid && !check_above) begin
               state <= PEAK_SEARCH;
             end
           end
@@ -237,12 +305,13 @@ module kd_det_peak
   always_ff @(posedge clk) begin
     if (enable && check_valid && check_correlated
         && ((state == PEAK_SEARCH) || ((state == PEAK_TRACK) && (check_magnitude > peak_magnitude)
-        && !report_start))) begin
+        && !report_start && !peak_restart) || ((state == PEAK_RISEN) && floor_passed))) begin
       peak_magnitude <= check_magnitude;
       peak_index <= check_index;
       peak_re <= check_re;
       peak_im <= check_im;
       peak_power <= check_power;
+      peak_power_qdb <= check_power_qdb;
     end
   end
 
