@@ -77,15 +77,15 @@ A sample qualifies when all of these hold:
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
 
-The first sample that passes the correlation test starts a peak search. The peak moves to any
-later sample that passes it with a larger \|C\|. When L samples have passed since the current
-peak, the peak is reported if the rise check has passed at any sample since the search started.
-If it has not, the peak is kept and the report waits while the correlation test still passes: a
-sample that passes the rise check then reports the peak unless it drops the search (Tone under a
-signal), a sample with a larger \|C\| becomes the new peak, and a sample that fails the
-correlation test ends the search without a report. After a report the detector waits for a
-sample that fails the correlation test before it searches again. A noise-free STF puts the peak
-on its last sample.
+The first sample that passes the correlation test starts a peak search. The peak moves to any later
+sample that passes it with a larger \|C\|. When L samples have passed since the current peak, the
+peak is reported if the rise check has passed at any sample since the search started. If it has
+not, the peak is kept and the report waits while the correlation test still passes: a sample that
+passes the rise check then reports the peak unless it drops the search (Tone under a signal), a
+sample with a larger \|C\| becomes the new peak, and a sample that fails the correlation test ends
+the search without a report and leaves a floor. After a report the detector waits for a sample that
+fails the correlation test before it searches again. A noise-free STF puts the peak on its last
+sample.
 
 The magnitude of C is the same whether the STF repeats or changes sign after L samples, so
 detection works for both. Public sources leave open which of the two the 1 MHz STF does. The model
@@ -124,15 +124,19 @@ the search without a report in any of these cases:
 
 A late rise after an STF that closely follows a PPDU comes less than 14 blocks after the search
 started and less than W samples after the peak, and the peak's own power passes it, so that STF
-is still reported. After a drop the kept \|C\| is a floor. A sample that passes both checks with
-more than twice that \|C\| starts a new search, in which the rise counts as passed, and a sample
-that fails the rise check ends the drop. The first samples of a signal over the tone lift \|C\|
-by less than the floor, and the STF of the signal passes it long before its end.
+is still reported. After a drop the kept \|C\| is a floor, and so it is after a search that
+ends without a report. A sample that passes both checks with more than twice that \|C\| starts a
+new search, in which the rise counts as passed, and a sample whose \|C\| is less than half of it
+ends the floor. The first samples of a signal over the tone lift \|C\| by less than the floor,
+and the STF of a PPDU 10 dB or more over the tone passes it long before its end. A tone near
+the noise breaks its correlation now and then, and the floor keeps the searches that would
+follow from giving its power fluctuations another chance to pass the rise check.
 
 The tone cases of ``tb_det`` play a tone on a pilot tone of the width (``tone_ppdu``) or at 2.5/L
 cycles per sample (``tone_against``), whose correlation then opposes that of the STF, from the
-first sample. The PPDU starts 60 blocks after the first sample, with its STF at a CFO of 12 kHz.
-Each case runs at 2 and 8 MHz with the rise margin named.
+first sample. The PPDU starts 60 blocks after the first sample, at a CFO of 12 kHz. Each case
+runs at 2 and 8 MHz with the rise margin named, and the measured errors include the station
+instance at 2 MHz.
 
 .. list-table:: Tone cases of ``tb_det`` (``make test``)
    :header-rows: 1
@@ -143,20 +147,20 @@ Each case runs at 2 and 8 MHz with the rise margin named.
      - Measured
    * - ``tone_ppdu12_<width>_margin<1, 2, 3>``
      - Tone 10 dB over the noise, a PPDU 12 dB over the tone
-     - One detection, ``stf_end`` within -L to +L/4
-     - -2 samples at 2 MHz, -9 to -8 at 8 MHz
+     - One detection, ``stf_end`` within -L to +L/4, CFO within 3 kHz
+     - -2 samples at 2 MHz, -9 to -8 at 8 MHz, CFO -1,571 to -960 Hz
    * - ``tone_ppdu24_<width>_margin<1, 2, 3>``
      - The same with the PPDU 24 dB over the tone
-     - One detection, ``stf_end`` within -L to +L/4
-     - -2 to -1 samples at 2 MHz, -9 to -8 at 8 MHz
+     - The same
+     - -2 to -1 samples at 2 MHz, -9 to -8 at 8 MHz, CFO -102 to -64 Hz
    * - ``tone_against_<width>_margin<1, 2, 3>``
      - Tone 10 dB over the noise at 2.5/L cycles per sample, a PPDU 12 dB over it
-     - One detection, ``stf_end`` within -L to +L/4
-     - -2 to -1 samples at 2 MHz, -9 to -7 at 8 MHz
+     - The same
+     - -2 to -1 samples at 2 MHz, -9 to -7 at 8 MHz, CFO 995 to 1,519 Hz
    * - ``tone_noise_<width>_margin<1, 2>``
      - Tone 3 dB over the noise alone, 40,000 samples
      - No detection
-     - One detection at 2 MHz with a margin of 1 dB, none in the other cases
+     - No detection
 
 Gain steps
 ----------
@@ -507,13 +511,16 @@ Known limits
 * A reset of the detector alone, or the receiver switched off, leaves the ring's history untrusted
   until 13 blocks have passed.
 * A tone that passes the correlation test on its own is reported when the fluctuations of its
-  power pass the rise check. With a rise margin of 1 dB this happens to a tone 3 dB over the
-  noise at 2 MHz (``tone_noise_2mhz_margin1``, listed in ``doc/known_issues.rst``).
-* The STF of a PPDU less than about 10 dB over such a tone is reported, if at all, with its
-  coarse CFO pulled by the tone's share of C. In trial cases that were not kept, with the PPDU
-  7 dB over a tone 3 to 20 dB over the noise, the CFO was more than 3 kHz off in every case, and
-  PPDUs 3 and 5 dB over the tone were mostly missed. No kept case plays a PPDU less than 12 dB
-  over a tone.
+  power pass the rise check in a search without a floor, which is the first search after the
+  detector starts or after \|C\| has fallen below half the floor. In trial cases that were not
+  kept, with about 50 blocks of tone after ``ready``, this happened at a rise margin of 1 dB in
+  10 of 120 cases (a tone 3 dB over the noise at 1 and 2 MHz, and 10 dB at 1 MHz on the station
+  instance), and in none of 240 cases at margins of 2 and 3 dB.
+* The STF of a PPDU less than about 7 dB over such a tone is missed, because its \|C\| stays
+  below twice the floor, and at 7 dB it is reported with its coarse CFO pulled by the tone's
+  share of C. In trial cases that were not kept, with a tone 3 to 20 dB over the noise, 1 of 72
+  PPDUs 3 dB over the tone and 2 of 72 at 5 dB were detected, and at 7 dB all 72 were detected
+  with a CFO more than 3 kHz off. No kept case plays a PPDU less than 12 dB over a tone.
 * The gain step is the largest over the chains, so a step of a weak chain costs the whole rise,
   although that chain adds little to P and E. A third run of steps within 31 blocks of the
   older one, and early blocks that reach into both runs, fail the rise check for the samples

@@ -51,13 +51,15 @@ module kd_det_peak
   localparam int unsigned COUNT_W = $clog2(QUOTIENT_W + 1);
   // Blocks from the start of a search after which its early blocks lie wholly inside it
   localparam int unsigned LONG_SEARCH_BLOCKS = 16;
+  localparam int unsigned WINDOW_PERIODS = 9;
+  localparam int unsigned WINDOW_1MHZ_SAMPLES = 152;
 
   typedef enum logic [2:0] {
     PEAK_SEARCH  = 3'd0,
     PEAK_TRACK   = 3'd1,
     PEAK_REPORT  = 3'd2,
     PEAK_BLOCKED = 3'd3,
-    PEAK_RISEN   = 3'd4
+    PEAK_FLOOR   = 3'd4
   } peak_state_e;
 
   // Qualification stage
@@ -78,7 +80,6 @@ module kd_det_peak
   logic                          check_valid;
   logic                          check_correlated;
   logic                          check_risen;
-  logic                          check_above;
   logic        [      MAG_W-1:0] check_magnitude;
   logic        [    INDEX_W-1:0] check_index;
   logic signed [     CORR_W-1:0] check_re;
@@ -111,6 +112,7 @@ module kd_det_peak
   logic                          peak_left_window;
   logic                          above_floor;
   logic                          floor_passed;
+  logic                          below_floor;
   logic        [    INDEX_W-1:0] early_bias;
 
   // Report
@@ -175,12 +177,10 @@ module kd_det_peak
       check_valid <= 1'b0;
       check_correlated <= 1'b0;
       check_risen <= 1'b0;
-      check_above <= 1'b0;
     end else if (enable) begin
       check_valid <= sum_valid && !restart;
       check_correlated <= sum_valid && correlated;
       check_risen <= sum_valid && correlated && risen;
-      check_above <= sum_valid && sum_complete && risen;
     end
   end
 
@@ -216,16 +216,22 @@ module kd_det_peak
   // search, or if the kept peak has left the window or its own power does not pass the rise,
   // because the rise then belongs to a signal that started after the peak. The first samples of
   // a signal over the tone still pass the correlation on the tone alone, so the next peak must
-  // have twice the kept |C|, and the drop holds while the rise check passes.
+  // have twice the kept |C|.
   assign long_samples = (INDEX_W'(LONG_SEARCH_BLOCKS) << lag_log2) << long_window;
   assign since_start = check_index - search_start;
   assign long_now = search_long || ((since_start >= long_samples) && !since_start[INDEX_W-1]);
-  assign window_samples = long_window ? INDEX_W'(152) : INDEX_W'(9) << lag_log2;
+  assign window_samples = long_window ? INDEX_W'(WINDOW_1MHZ_SAMPLES)
+      : INDEX_W'(WINDOW_PERIODS) << lag_log2;
   assign peak_left_window = (since_peak >= window_samples) && !since_peak[INDEX_W-1];
   assign peak_restart = check_valid && !rise_seen && check_risen
       && (long_now || (hold_over && (!peak_risen || peak_left_window)));
   assign above_floor = {1'b0, check_magnitude} > {peak_magnitude, 1'b0};
   assign floor_passed = check_valid && check_risen && above_floor;
+
+  // Keep the floor after a search that ends without a report, until |C| falls below half of it.
+  // A tone near the noise breaks its correlation now and then, and each new search would
+  // otherwise give its power fluctuations another chance to pass the rise check.
+  assign below_floor = check_valid && ({check_magnitude, 1'b0} < {1'b0, peak_magnitude});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,15 +281,15 @@ module kd_det_peak
             if (report_start) begin
               state <= PEAK_REPORT;
             end else if (peak_restart) begin
-              state <= PEAK_RISEN;
+              state <= PEAK_FLOOR;
             end else if (check_valid && hold_over && !check_correlated) begin
-              state <= PEAK_SEARCH;
+              state <= PEAK_FLOOR;
             end
           end
-          PEAK_RISEN: begin
+          PEAK_FLOOR: begin
             if (floor_passed) begin
               state <= PEAK_TRACK;
-            end else if (check_valid && !check_above) begin
+            end else if (below_floor) begin
               state <= PEAK_SEARCH;
             end
           end
@@ -305,7 +311,7 @@ module kd_det_peak
   always_ff @(posedge clk) begin
     if (enable && check_valid && check_correlated
         && ((state == PEAK_SEARCH) || ((state == PEAK_TRACK) && (check_magnitude > peak_magnitude)
-        && !report_start && !peak_restart) || ((state == PEAK_RISEN) && floor_passed))) begin
+        && !report_start && !peak_restart) || ((state == PEAK_FLOOR) && floor_passed))) begin
       peak_magnitude <= check_magnitude;
       peak_index <= check_index;
       peak_re <= check_re;
