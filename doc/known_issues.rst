@@ -392,6 +392,11 @@ Weaknesses found by reasoning or by probes
        still reports it 2 samples late, at the limit of the bench's check
        (L/4), so a 1 MHz STF followed by strong OFDM can be reported later
        than the synchronizer's placement of LTF1 expects.
+       A tone that passes the correlation test on its own can be reported at a
+       rise margin of 1 dB in the first search after the detector starts, and
+       a PPDU less than about 7 dB over such a tone is missed or reported with
+       a CFO more than 3 kHz off (trial cases, not kept, ``doc/det.rst``,
+       Known limits).
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose
