@@ -134,27 +134,36 @@ because a rebuild reads samples that arrived while it was disabled. It keeps:
      - Per chain the lowest and highest index since its first step and the index before it,
        and the ages in blocks of its first and last step.
    * - Older run
-     - Per chain the lowest and highest index of the previous run and of every block before
-       it, and the age of its last step.
+     - Per chain the lowest and highest index of the previous run and the index before it,
+       and the ages in blocks of its first and last step.
+   * - Oldest run
+     - Per chain the lowest and highest index of every run before the older one and of every
+       block before them, and the age of the last step among them.
 
 A sample whose range differs from the steady index is a step. A step belongs to the newest run
 when it comes within 2 blocks of the run's last step, such as the attack and acquisition steps
 of one STF, except that a step down starts a new run unless the newest run began with one. The
 attack of an STF therefore never shares a run with a step up just before it, which would put the
 attacked index into the early blocks of that STF. When a new run starts, the newest run becomes
-the older one. If the older run is still in reach then, it is replaced by a range of any index,
-which fails the rise check of every sample whose blocks reach it. A run leaves reach 31 blocks
-after its last step.
+the older one, and the older one is merged into the oldest, whose range then holds the indices
+of both. A run leaves reach 31 blocks after its last step.
+
+Three runs are kept because the gain loop can make three runs of steps within reach after a PPDU
+ends, and the attack of the next STF adds one. Under a tone at 1 MHz the loop returns at the end
+of the PPDU, steps down with its first window and then up twice in listen. Merged into the
+oldest run, the return and the first window lie beyond the early blocks at the end of an STF
+that starts at SIFS, and the early blocks take the index before the last listen step.
 
 For a summed sample of block b the early blocks are b - 13 to b - 11, and the window is taken as
 b - 10 to b, which holds it at every width. Blocks newer than the newest run carry the steady
-index, blocks between the runs the index before the newest run, and blocks in a run, or at and
-before the older run, any index of its range. Early blocks that reach into both runs take any
-index. G is computed from the block of the sample in the product stage and registered with the
-sums. A sample more than 15 blocks behind the newest arrived sample takes G = 127 dB and fails
-the rise check, so that no query reaches a run that has left reach. ``tb_det`` requires that no
-sample with a complete window of the access-point instance lies more than 15 blocks behind, and
-reports the largest lag of each case. After reset any index is taken up to the first sample.
+index, blocks between two runs the index before the newer of them, and blocks in a run, or at
+and before the oldest run, any index of its range. The early blocks take the lowest index of
+every part of the history that they reach, and the window the highest. G is computed from the
+block of the sample in the product stage and registered with the sums. A sample more than 15
+blocks behind the newest arrived sample takes G = 127 dB and fails the rise check, so that no
+query reaches a run that has left reach. ``tb_det`` requires that no sample with a complete
+window of the access-point instance lies more than 15 blocks behind, and reports the largest lag
+of each case. After reset any index is taken up to the first sample.
 
 The gain loop still returns to its listen index in one step after a PPDU (``doc/agc.rst``,
 Return after a signal), so the step lies where the early blocks hold the end of the PPDU anyway.
@@ -201,15 +210,55 @@ antenna and, where named, a tone on a pilot tone.
 Every STF of these cases was reported with ``stf_end`` within -9 to +2 samples of its end, inside
 the limits of -L to +L/4, and its CFO within 719 Hz.
 
+The ``tail_`` cases play an STF that starts 150 us (1 MHz) or 160 us (2, 4 and 8 MHz) after
+the end of a strong signal, with the steps that the gain loop made between two PPDUs of a
+top-level tone case at 1 MHz. The signal lies 40 dB over the noise of 12 dB, at 16 dB below the
+listen index. At its end the index returns in one step, the next window steps chain 0 down by
+5 dB, and chain 0 steps up by 2 dB 24 us and 146 us after the end. The STF lies 40 dB over the
+noise and is attacked as in ``stf_attack_<width>``, so that four runs of steps lie within reach
+at its end.
+
+.. list-table:: Cases after a signal of ``tb_det`` (``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Measured
+   * - ``tail_stf_1mhz``
+     - Noise, STF 150 us after the end
+     - ``stf_end`` error -2 (station -2), CFO error 59 Hz (station 88 Hz)
+   * - ``tail_tone_1mhz``
+     - As above, with a tone at 21 dB
+     - -2 and -1 samples, 25 and -76 Hz
+   * - ``tail_stf_2mhz``
+     - Noise, STF 160 us after the end
+     - -2 and -2 samples, -145 and -271 Hz
+   * - ``tail_tone_2mhz``
+     - As above, with a tone at 21 dB
+     - -2 and -2 samples, -208 and -484 Hz
+   * - ``tail_stf_4mhz``
+     - Noise, STF 160 us after the end
+     - -4 and -4 samples, 84 and 98 Hz
+   * - ``tail_tone_4mhz``
+     - As above, with a tone at 21 dB
+     - -4 and -4 samples, 78 and 157 Hz
+   * - ``tail_stf_8mhz``
+     - Noise, STF 160 us after the end
+     - -8 samples, 113 Hz
+   * - ``tail_tone_8mhz``
+     - As above, with a tone at 21 dB
+     - -8 samples, -202 Hz
+
 The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
 ``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to 17
 blocks behind the newest one. G must never be lower than the highest index of the window
 blocks, up to the queried sample, less the lowest index of the early blocks, and must be 127
 beyond the lag limit. With a run every 6 blocks (blocks of 16 and 64 samples) and every 60
 blocks (16 samples), none of the 262,751 queries within the limit fell short, and all 32,945
-beyond it gave 127. With a run every 60 blocks, G equalled that bound for 96.5 % of the queries
-within the limit (the bench requires 90 %), and exceeded it by 1.4 dB on average, mostly where
-a third run had left the older one at any index.
+beyond it gave 127. With a run every 60 blocks, G equalled that bound for 98.0 % of the queries
+within the limit (the bench requires 90 %), and exceeded it by 0.61 dB on average. With a run
+every 6 blocks, G equalled the bound for 59.7 % (blocks of 16 samples) and 49.2 % (64 samples)
+of the queries within the limit, and exceeded it by 9.0 and 12.4 dB on average.
 
 Report
 ------
@@ -462,10 +511,12 @@ Known limits
   samples before the STF, with ``stf_end`` 257 samples early. Whether the reset margin of 3 dB
   does either was not checked, and no test of the repository covers this.
 * The gain step is the largest over the chains, so a step of a weak chain costs the whole rise,
-  although that chain adds little to P and E. A third run of steps within 31 blocks of the
-  older one, and early blocks that reach into both runs, fail the rise check for the samples
-  that reach them. No test measures what these rules cost in detections, and how often they
-  cost an STF in listen has not been measured.
+  although that chain adds little to P and E. A fourth run of steps within reach merges the
+  two oldest, and early blocks that reach the merged runs take their lowest index, which can be
+  the index of a PPDU before the loop's return. The ``tail_`` cases hold four runs, and an STF
+  that follows more steps in listen, or a listen step closer to it, was not tested. No test
+  measures what these rules cost in detections, and how often they cost an STF in listen has
+  not been measured.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -357,11 +357,12 @@ Weaknesses found by reasoning or by probes
      - The rise check takes the gain steps out with the index ranges that ``kd_agc`` reports
        (``doc/det.rst``, Gain steps), and counts them on the safe side. A step of any chain
        counts against the whole rise, although a weak chain adds little to the powers. A
-       block that holds part of a step counts with both indices. A third run of steps within
-       31 blocks of the older run, and early blocks that reach into both runs, fail the rise
-       check of the samples that reach them. No test measures what these rules cost, and how
-       often they cost an STF in listen is not known (reasoned). ``unit/det`` checks tone
-       cases and STFs after gain steps at every width.
+       block that holds part of a step counts with both indices. The history keeps three runs
+       of steps, and a fourth run in reach merges the two oldest, whose lowest index then
+       counts for every early block that reaches them. No test measures what these rules cost,
+       and how often they cost an STF in listen is not known (reasoned). ``unit/det`` checks
+       tone cases and STFs after gain steps at every width, and STFs 150 us (1 MHz) or 160 us
+       after a signal with four runs of steps.
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound

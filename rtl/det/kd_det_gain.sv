@@ -36,20 +36,25 @@ module kd_det_gain
 
   typedef logic signed [POSITION_W-1:0] position_t;
 
-  // The index history of each chain is kept as up to two runs of steps. Blocks newer than the
-  // newest run carry the steady index, blocks between the runs the index from before the newest
-  // run, and blocks in a run, or at and before the older run, any index of its range.
+  // The index history of each chain is kept as up to three runs of steps. Blocks newer than the
+  // newest run carry the steady index, blocks between two runs the index from before the newer
+  // one, and blocks in a run, or at and before the oldest run, any index of its range.
   logic        [BLOCK_NUMBER_W-1:0] arrival_block;
   logic        [BLOCK_NUMBER_W-1:0] sample_block;
   logic                             new_block;
   logic        [         AGE_W-1:0] run_start_age;
   logic        [         AGE_W-1:0] run_end_age;
+  logic        [         AGE_W-1:0] old_start_age;
   logic        [         AGE_W-1:0] old_end_age;
+  logic        [         AGE_W-1:0] oldest_end_age;
   logic        [         AGE_W-1:0] run_start_aged;
   logic        [         AGE_W-1:0] run_end_aged;
+  logic        [         AGE_W-1:0] old_start_aged;
   logic        [         AGE_W-1:0] old_end_aged;
+  logic        [         AGE_W-1:0] oldest_end_aged;
   logic                             run_expired;
   logic                             old_expired;
+  logic                             oldest_expired;
   logic                             run_adjacent;
   logic                             sample_step;
   logic                             step_down;
@@ -57,31 +62,42 @@ module kd_det_gain
   logic                             run_fresh;
   logic        [        CHAINS-1:0] chain_step;
   logic        [        CHAINS-1:0] chain_down;
-  logic        [        GAIN_W-1:0] steady         [CHAINS];
-  logic        [        GAIN_W-1:0] prior          [CHAINS];
-  logic        [        GAIN_W-1:0] run_low        [CHAINS];
-  logic        [        GAIN_W-1:0] run_high       [CHAINS];
-  logic        [        GAIN_W-1:0] old_low        [CHAINS];
-  logic        [        GAIN_W-1:0] old_high       [CHAINS];
-  logic        [        GAIN_W-1:0] run_base_low   [CHAINS];
-  logic        [        GAIN_W-1:0] run_base_high  [CHAINS];
+  logic        [        GAIN_W-1:0] steady           [CHAINS];
+  logic        [        GAIN_W-1:0] prior            [CHAINS];
+  logic        [        GAIN_W-1:0] run_low          [CHAINS];
+  logic        [        GAIN_W-1:0] run_high         [CHAINS];
+  logic        [        GAIN_W-1:0] old_prior        [CHAINS];
+  logic        [        GAIN_W-1:0] old_low          [CHAINS];
+  logic        [        GAIN_W-1:0] old_high         [CHAINS];
+  logic        [        GAIN_W-1:0] oldest_low       [CHAINS];
+  logic        [        GAIN_W-1:0] oldest_high      [CHAINS];
+  logic        [        GAIN_W-1:0] run_base_low     [CHAINS];
+  logic        [        GAIN_W-1:0] run_base_high    [CHAINS];
 
   // Query
   logic        [BLOCK_NUMBER_W-1:0] query_block;
   logic        [BLOCK_NUMBER_W-1:0] lag;
   logic                             lag_far;
+  position_t                        oldest_end;
+  position_t                        old_start;
   position_t                        old_end;
   position_t                        run_start;
   position_t                        run_end;
+  logic                             early_oldest;
+  logic                             early_old_prior;
   logic                             early_old;
-  logic                             early_run;
   logic                             early_prior;
+  logic                             early_run;
+  logic                             early_steady;
+  logic                             window_oldest;
+  logic                             window_old_prior;
   logic                             window_old;
-  logic                             window_run;
   logic                             window_prior;
-  logic        [        GAIN_W-1:0] early_low      [CHAINS];
-  logic        [        GAIN_W-1:0] window_high    [CHAINS];
-  logic signed [        STEP_W-1:0] chain_gain_step[CHAINS];
+  logic                             window_run;
+  logic                             window_steady;
+  logic        [        GAIN_W-1:0] early_low        [CHAINS];
+  logic        [        GAIN_W-1:0] window_high      [CHAINS];
+  logic signed [        STEP_W-1:0] chain_gain_step  [CHAINS];
   logic signed [        STEP_W-1:0] largest_step;
 
   // Take the block number from bits 4 to 11 of a sample index
@@ -108,9 +124,12 @@ module kd_det_gain
   assign new_block = sample_valid && (sample_block != arrival_block);
   assign run_start_aged = older(run_start_age, new_block);
   assign run_end_aged = older(run_end_age, new_block);
+  assign old_start_aged = older(old_start_age, new_block);
   assign old_end_aged = older(old_end_age, new_block);
+  assign oldest_end_aged = older(oldest_end_age, new_block);
   assign run_expired = run_end_aged == AGE_OLD;
   assign old_expired = old_end_aged == AGE_OLD;
+  assign oldest_expired = oldest_end_aged == AGE_OLD;
   assign run_adjacent = run_end_aged <= AGE_W'(ADJACENT_BLOCKS);
 
   // Find samples whose index is not the steady one
@@ -139,15 +158,17 @@ module kd_det_gain
     end
   end
 
-  // Extend the newest run, or start a new one and make the previous one the older run. A third
-  // run in reach leaves the older one at any index, which fails the rise check until it ages
-  // out, so that no comparator is spent on a rare case. After reset every index is possible up
-  // to the first sample.
+  // Extend the newest run, or start a new one, make the previous one the older run and merge the
+  // older one into the oldest. The listen loop can step three times within the reach of a return
+  // after a PPDU, and an STF's attack adds a fourth run, so the older run is kept apart. After
+  // reset every index is possible up to the first sample.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run_start_age <= AGE_OLD;
       run_end_age <= '0;
+      old_start_age <= AGE_OLD;
       old_end_age <= AGE_OLD;
+      oldest_end_age <= AGE_OLD;
       run_down <= 1'b0;
     end else if (sample_step) begin
       if (run_fresh) begin
@@ -156,14 +177,20 @@ module kd_det_gain
       run_start_age <= run_fresh ? '0 : run_start_aged;
       run_end_age   <= '0;
       if (run_fresh && !run_expired) begin
-        old_end_age <= run_end_aged;
+        old_start_age  <= run_start_aged;
+        old_end_age    <= run_end_aged;
+        oldest_end_age <= old_expired ? oldest_end_aged : old_end_aged;
       end else begin
-        old_end_age <= old_end_aged;
+        old_start_age  <= old_start_aged;
+        old_end_age    <= old_end_aged;
+        oldest_end_age <= oldest_end_aged;
       end
     end else begin
-      run_start_age <= run_start_aged;
-      run_end_age   <= run_end_aged;
-      old_end_age   <= old_end_aged;
+      run_start_age  <= run_start_aged;
+      run_end_age    <= run_end_aged;
+      old_start_age  <= old_start_aged;
+      old_end_age    <= old_end_aged;
+      oldest_end_age <= oldest_end_aged;
     end
   end
 
@@ -177,8 +204,11 @@ module kd_det_gain
         prior[chain] <= '0;
         run_low[chain] <= '0;
         run_high[chain] <= '1;
+        old_prior[chain] <= '0;
         old_low[chain] <= '0;
         old_high[chain] <= '1;
+        oldest_low[chain] <= '0;
+        oldest_high[chain] <= '1;
       end else if (sample_valid) begin
         steady[chain] <= sample_gain_low[chain];
         if (sample_step) begin
@@ -190,8 +220,15 @@ module kd_det_gain
           run_high[chain] <= (sample_gain_high[chain] > run_base_high[chain])
               ? sample_gain_high[chain] : run_base_high[chain];
           if (run_fresh && !run_expired) begin
-            old_low[chain]  <= old_expired ? run_low[chain] : '0;
-            old_high[chain] <= old_expired ? run_high[chain] : '1;
+            old_prior[chain] <= prior[chain];
+            old_low[chain]   <= run_low[chain];
+            old_high[chain]  <= run_high[chain];
+            if (!old_expired) begin
+              oldest_low[chain] <= (oldest_expired || (old_low[chain] < oldest_low[chain]))
+                  ? old_low[chain] : oldest_low[chain];
+              oldest_high[chain] <= (oldest_expired || (old_high[chain] > oldest_high[chain]))
+                  ? old_high[chain] : oldest_high[chain];
+            end
           end
         end
       end
@@ -202,41 +239,72 @@ module kd_det_gain
   assign query_block = block_number(query_index_bits, block_log2);
   assign lag = arrival_block - query_block;
   assign lag_far = lag > BLOCK_NUMBER_W'(LAG_LIMIT);
+  assign oldest_end = position(oldest_end_age, lag);
+  assign old_start = position(old_start_age, lag);
   assign old_end = position(old_end_age, lag);
   assign run_start = position(run_start_age, lag);
   assign run_end = position(run_end_age, lag);
 
   // Find the parts of the history that the early blocks and the window reach
-  assign early_old = old_end <= position_t'(EARLY_OLDEST);
-  assign early_run = (run_end <= position_t'(EARLY_OLDEST))
-      && (run_start >= position_t'(EARLY_NEWEST));
+  assign early_oldest = oldest_end <= position_t'(EARLY_OLDEST);
+  assign early_old_prior = (old_start < position_t'(EARLY_OLDEST))
+      && (oldest_end > position_t'(EARLY_NEWEST));
+  assign early_old = (old_end <= position_t'(EARLY_OLDEST))
+      && (old_start >= position_t'(EARLY_NEWEST));
   assign early_prior = (run_start < position_t'(EARLY_OLDEST))
       && (old_end > position_t'(EARLY_NEWEST));
-  assign window_old = old_end <= position_t'(WINDOW_OLDEST);
-  assign window_run = (run_end <= position_t'(WINDOW_OLDEST)) && (run_start >= position_t'(0));
+  assign early_run = (run_end <= position_t'(EARLY_OLDEST))
+      && (run_start >= position_t'(EARLY_NEWEST));
+  assign early_steady = run_end > position_t'(EARLY_NEWEST);
+  assign window_oldest = oldest_end <= position_t'(WINDOW_OLDEST);
+  assign window_old_prior = (old_start < position_t'(WINDOW_OLDEST))
+      && (oldest_end > position_t'(0));
+  assign window_old = (old_end <= position_t'(WINDOW_OLDEST)) && (old_start >= position_t'(0));
   assign window_prior = (run_start < position_t'(WINDOW_OLDEST)) && (old_end > position_t'(0));
+  assign window_run = (run_end <= position_t'(WINDOW_OLDEST)) && (run_start >= position_t'(0));
+  assign window_steady = run_end > position_t'(0);
 
-  // Take the lowest index of the early blocks and the highest of the window. Early blocks that
-  // reach into both runs are rare, and take any index.
+  // Take the lowest index of the early blocks and the highest of the window over every part
+  // that they reach
   always_comb begin
     for (int chain = 0; chain < CHAINS; chain++) begin
-      if (early_old) begin
-        early_low[chain] = early_run ? '0 : old_low[chain];
-      end else if (early_run) begin
-        early_low[chain] = run_low[chain];
-      end else if (early_prior) begin
+      early_low[chain] = '1;
+      if (early_oldest && (oldest_low[chain] < early_low[chain])) begin
+        early_low[chain] = oldest_low[chain];
+      end
+      if (early_old_prior && (old_prior[chain] < early_low[chain])) begin
+        early_low[chain] = old_prior[chain];
+      end
+      if (early_old && (old_low[chain] < early_low[chain])) begin
+        early_low[chain] = old_low[chain];
+      end
+      if (early_prior && (prior[chain] < early_low[chain])) begin
         early_low[chain] = prior[chain];
-      end else begin
+      end
+      if (early_run && (run_low[chain] < early_low[chain])) begin
+        early_low[chain] = run_low[chain];
+      end
+      if (early_steady && (steady[chain] < early_low[chain])) begin
         early_low[chain] = steady[chain];
       end
-      if (window_old) begin
-        window_high[chain] = (window_run && (run_high[chain] > old_high[chain]))
-            ? run_high[chain] : old_high[chain];
-      end else if (window_run) begin
-        window_high[chain] = run_high[chain];
-      end else if (window_prior) begin
+
+      window_high[chain] = '0;
+      if (window_oldest && (oldest_high[chain] > window_high[chain])) begin
+        window_high[chain] = oldest_high[chain];
+      end
+      if (window_old_prior && (old_prior[chain] > window_high[chain])) begin
+        window_high[chain] = old_prior[chain];
+      end
+      if (window_old && (old_high[chain] > window_high[chain])) begin
+        window_high[chain] = old_high[chain];
+      end
+      if (window_prior && (prior[chain] > window_high[chain])) begin
         window_high[chain] = prior[chain];
-      end else begin
+      end
+      if (window_run && (run_high[chain] > window_high[chain])) begin
+        window_high[chain] = run_high[chain];
+      end
+      if (window_steady && (steady[chain] > window_high[chain])) begin
         window_high[chain] = steady[chain];
       end
       chain_gain_step[chain] = STEP_W'(window_high[chain]) - STEP_W'(early_low[chain]);

@@ -292,6 +292,55 @@ def stf_gain_case(rng, bw, chains, snr_db, changes_before, attack):
     return samples, expect, gains
 
 
+def tail_stf_case(rng, bw, chains, gap_us, tone):
+    """A strong signal at a low index, the loop's return and listen steps, then an STF.
+
+    The signal lies 40 dB over the noise at 16 dB below the listen index. At its end the loop
+    returns to the listen index in one step, its first window steps 5 dB down, and two steps of
+    +2 dB follow in listen, the second 146 us after the end, as the loop settled under a tone
+    in the top-level tone cases at 1 MHz. The STF starts gap_us after the end and is attacked
+    as in stf_gain_case, so the steps form four runs within the reach of the history.
+    """
+    lag = LAGS[bw]
+    rate = RATES[bw]
+    block = BLOCKS[bw]
+    listen = 81
+    start = 24 * block + int(rng.integers(block))
+    end = start + 40 * block + int(rng.integers(block))
+    lead = end + int(round(gap_us * 1e-6 * rate))
+    stf = stf_field(bw)
+    burst = np.concatenate([stf, unit_power(ofdm_noise_like(rng, bw, 2))])
+    n = lead + burst.size + 20 * block
+    if tone:
+        antenna = tone_and_noise(rng, bw, chains, n, 12, 21)
+    else:
+        antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    filler = unit_power(ofdm_noise_like(rng, bw, (end - start) // (FFT_SIZES[bw] * 5 // 4) + 1))
+    cfo_hz = 10e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / rate)
+    for chain in range(chains):
+        level = 10 ** ((52 - 3 * chain) / 20)
+        signal = np.zeros(n, dtype=complex)
+        signal[start:end] = filler[:end - start] * level * np.exp(2j * np.pi * rng.random())
+        signal[lead:lead + burst.size] = burst * level * np.exp(2j * np.pi * rng.random())
+        antenna[chain] += signal * rotation
+    window = lag // 4 + lag // 2
+    microsecond = int(rate // 1e6)
+    first = lead + lag // 2
+    changes = [(start + lag // 2, None, -16), (end, None, 16), (end + window, 0, -5),
+               (end + 24 * microsecond, 0, 2), (end + 146 * microsecond, 0, 2),
+               (first, 0, -14), (first, 1, -11), (first + 3 * lag // 4, None, -6),
+               (first + 3 * lag // 2, None, 4)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
+    expect = {
+        "detections": 1,
+        "stf_end": lead + stf.size,
+        "cfo": int(round(cfo_hz / rate * 2**24)),
+        "enable_at": -1,
+    }
+    return samples, expect, gains
+
+
 def start_bound_case(rng, bw, chains):
     """The loop's start, its last step at the first bound, and an STF 4 dB over the noise from
     the second bound (doc/agc.rst, Start), which must be detected."""
@@ -624,6 +673,19 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
+
+    # An STF 150 us (1 MHz) or 160 us after the end of a strong signal, with the loop's return
+    # and listen steps between them, on noise and under a tone
+    for bw, gap_us in ((4, 150), (0, 160), (1, 160), (2, 160)):
+        width = WIDTH_NAMES[bw]
+        for tone, label in ((False, "stf"), (True, "tone")):
+            name = f"tail_{label}_{width}"
+            seed = 20261300 + 8 * bw + int(tone)
+            samples, expect, gains = tail_stf_case(np.random.default_rng(seed), bw, chains, gap_us,
+                                                   tone)
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples, {gap_us} us after a signal")
 
     # Noise with the detector's enable dropped for a few cycles again and again by the bench
     rng_toggle = np.random.default_rng(20261227)
