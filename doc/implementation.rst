@@ -3857,6 +3857,979 @@ the section above says.
      - ``8a93e03``
 
 
+Synthesis and blocks on the final RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The next fixes gave the detector's rise check the gain of every sample (``kd_agc``, ``kd_det``),
+dropped a detector search whose first rise belongs to a later signal (``kd_det``), gave every
+PPDU its own drain count (``kd_ctl``), weighed the pilot fit against the strongest pilot of the
+symbol and widened the equalizer's noise scale (``kd_eq``), and took the constant scale field out
+of the equalizer's output (``kd_eq``, ``kd_demap``). ``make synth`` ran on commit ``7e64b07``,
+which holds them. Both builds meet timing at 32 MHz: the worst setup slack is 3,885 ps at a port
+(``pslverr``) and 14,252 ps inside the access-point build, and 4,699 and 14,966 ps in the station
+build. The access-point build has 565,593 cells, 81,497 register bits and 122 macros (97,565 um2,
+16,310 of it in macros), and the station build 432,865 cells, 78,748 register bits and 108 macros
+(75,758 um2, 12,136 in macros). The table compares each unit with the run of ``316a5d7`` above.
+``kd_det`` grew most, by its gain history (three runs of steps per chain with their index
+ranges). ``kd_eq`` and ``kd_demap`` shrank, because the demapper lost its multiplier by the
+scale and the equalizer's output queue its scale field.
+
+.. list-table:: Cells of each unit before and after (``make synth``, ``316a5d7`` and ``7e64b07``)
+   :header-rows: 1
+
+   * - Unit
+     - Access point, before
+     - After
+     - Change
+     - Station, before
+     - After
+     - Change
+   * - ``kd_ldpc``
+     - 263,500
+     - 264,250
+     - +750
+     - 195,157
+     - 195,035
+     - -122
+   * - ``kd_eq``
+     - 60,885
+     - 59,287
+     - -1,598
+     - 57,360
+     - 56,726
+     - -634
+   * - ``kd_fft``
+     - 51,089
+     - 51,431
+     - +342
+     - 36,496
+     - 36,593
+     - +97
+   * - ``kd_chest``
+     - 52,493
+     - 52,351
+     - -142
+     - 41,965
+     - 41,803
+     - -162
+   * - ``kd_vit``
+     - 32,635
+     - 32,741
+     - +106
+     - 20,935
+     - 20,890
+     - -45
+   * - ``kd_sync``
+     - 26,930
+     - 26,992
+     - +62
+     - 17,649
+     - 17,532
+     - -117
+   * - ``kd_det``
+     - 20,701
+     - 22,410
+     - +1,709
+     - 15,762
+     - 16,672
+     - +910
+   * - ``kd_dint``
+     - 11,872
+     - 12,019
+     - +147
+     - 7,806
+     - 7,750
+     - -56
+   * - ``kd_sig``
+     - 10,985
+     - 11,045
+     - +60
+     - 10,988
+     - 10,784
+     - -204
+   * - ``kd_demap``
+     - 8,484
+     - 7,417
+     - -1,067
+     - 8,391
+     - 7,481
+     - -910
+   * - ``kd_ctl``
+     - 8,802
+     - 9,111
+     - +309
+     - 8,651
+     - 9,005
+     - +354
+   * - ``kd_agc``
+     - 6,401
+     - 6,693
+     - +292
+     - 3,403
+     - 3,532
+     - +129
+   * - ``kd_mpdu``
+     - 4,858
+     - 4,859
+     - +1
+     - 4,843
+     - 4,893
+     - +50
+   * - ``kd_ring``
+     - 1,147
+     - 1,147
+     - +0
+     - 635
+     - 643
+     - +8
+
+Every one of the 74 layout blocks was then laid out on its final sources by ``make
+pnr-<block> PNR_CORES=2 SYNTH_THREADS=2``, one or two blocks at a time beside other runs:
+45 blocks whose RTL these fixes left unchanged (``kd_mpdu`` among them) on ``1d8abc8``, the
+``kd_demap``, ``kd_agc`` and ``kd_ctl`` blocks and ten equalizer blocks on the commits of the
+table, and the ``kd_det`` blocks on ``7e64b07``. The 12 blocks of ``kd_sig``, ``kd_chest`` and
+the FFT stages had been laid out on their present sources with the earlier fixes and were not
+run again. ``make pnr-status`` on ``7e64b07`` reports all 74 blocks as laid out on
+the current sources, and ``make pnr-summary`` reports every one as routed with no DRC error and
+no unrouted net, with no negative setup or hold slack at ``WC`` and ``BC``, and proven equivalent
+to its RTL. The first run of ``kd_eq_buffer_ap_pnr`` failed in the final report with 67 shorts,
+because its core at the default size, sized by 248 cells against four register files, left the
+macros to the macro placer. The second run, with the core of ``kd_mpdu_pnr``
+(``CORE_UTILIZATION=22 CORE_ASPECT_RATIO=2``, now in ``syn/block_settings.mk``), placed them in the
+edge columns and met every check. The run time is the wall time of the block's target, and it is
+left out for the blocks of earlier runs. The worst WC setup slack is 1,616 ps (the port-to-port
+paths of ``kd_ldpc_slot``) and the thinnest hold slack 4 ps at ``BC`` (``kd_ldpc_read_sta_pnr``).
+
+.. list-table:: Layout of every block on the final RTL (``make pnr-<block>``, ``make pnr-summary``)
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Cells after layout
+     - Macros
+     - Die area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Run time (min)
+     - Commit
+   * - ``kd_ctl_ap_pnr``
+     - 11,415
+     - 18,749
+     - 2
+     - 8,303
+     - 4,849
+     - 56
+     - 5,419
+     - 13
+     - 2
+     - ``3d48a2b``
+   * - ``kd_ctl_sta_pnr``
+     - 11,447
+     - 18,404
+     - 2
+     - 8,274
+     - 4,819
+     - 60
+     - 5,409
+     - 19
+     - 2
+     - ``3d48a2b``
+   * - ``kd_agc_ap_pnr``
+     - 6,462
+     - 7,630
+     - 0
+     - 3,170
+     - 5,874
+     - 56
+     - 5,915
+     - 15
+     - 1
+     - ``a6fcfa4``
+   * - ``kd_agc_sta_pnr``
+     - 3,505
+     - 4,184
+     - 0
+     - 1,813
+     - 5,873
+     - 47
+     - 5,914
+     - 9
+     - 1
+     - ``a6fcfa4``
+   * - ``kd_ring_ap_pnr``
+     - 1,703
+     - 4,991
+     - 6
+     - 8,514
+     - 5,488
+     - 60
+     - 5,735
+     - 21
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ring_sta_pnr``
+     - 918
+     - 1,982
+     - 2
+     - 3,262
+     - 5,609
+     - 69
+     - 5,784
+     - 16
+     - 1
+     - ``1d8abc8``
+   * - ``kd_det_ap_pnr``
+     - 20,339
+     - 25,145
+     - 0
+     - 10,359
+     - 5,440
+     - 52
+     - 5,710
+     - 13
+     - 1
+     - ``7e64b07``
+   * - ``kd_det_sta_pnr``
+     - 15,494
+     - 18,922
+     - 0
+     - 8,041
+     - 5,602
+     - 50
+     - 5,788
+     - 11
+     - 1
+     - ``7e64b07``
+   * - ``kd_sync_ap_pnr``
+     - 24,555
+     - 31,463
+     - 0
+     - 12,558
+     - 5,432
+     - 50
+     - 5,707
+     - 12
+     - 3
+     - ``1d8abc8``
+   * - ``kd_sync_sta_pnr``
+     - 16,896
+     - 21,419
+     - 0
+     - 8,737
+     - 5,546
+     - 56
+     - 5,754
+     - 15
+     - 2
+     - ``1d8abc8``
+   * - ``kd_fft_frame_ap_pnr``
+     - 1,410
+     - 2,311
+     - 0
+     - 823
+     - 5,669
+     - 33
+     - 5,817
+     - 10
+     - 1
+     - ``1d8abc8``
+   * - ``kd_fft_frame_sta_pnr``
+     - 1,026
+     - 1,648
+     - 0
+     - 632
+     - 5,659
+     - 36
+     - 5,813
+     - 14
+     - 1
+     - ``1d8abc8``
+   * - ``kd_fft_first_stages_ap_pnr``
+     - 7,791
+     - 10,841
+     - 4
+     - 7,625
+     - 14,223
+     - 74
+     - 16,448
+     - 19
+     - -
+     - ``d0f26fd``
+   * - ``kd_fft_first_stages_sta_pnr``
+     - 15,170
+     - 17,653
+     - 0
+     - 7,997
+     - 14,778
+     - 40
+     - 16,694
+     - 10
+     - -
+     - ``d0f26fd``
+   * - ``kd_fft_middle_stages_ap_pnr``
+     - 24,567
+     - 32,539
+     - 0
+     - 12,802
+     - 14,178
+     - 59
+     - 16,414
+     - 16
+     - -
+     - ``0bae69b``
+   * - ``kd_fft_middle_stages_sta_pnr``
+     - 12,330
+     - 14,467
+     - 0
+     - 6,530
+     - 14,529
+     - 41
+     - 16,579
+     - 9
+     - -
+     - ``0bae69b``
+   * - ``kd_fft_last_stages_ap_pnr``
+     - 13,528
+     - 16,422
+     - 0
+     - 6,870
+     - 3,959
+     - 55
+     - 4,980
+     - 14
+     - -
+     - ``0bae69b``
+   * - ``kd_fft_last_stages_sta_pnr``
+     - 6,714
+     - 8,301
+     - 0
+     - 3,493
+     - 3,900
+     - 59
+     - 4,960
+     - 16
+     - -
+     - ``0bae69b``
+   * - ``kd_chest_front_ap_pnr``
+     - 15,665
+     - 20,568
+     - 2
+     - 9,887
+     - 5,845
+     - 58
+     - 5,900
+     - 15
+     - -
+     - ``187392b``
+   * - ``kd_chest_front_sta_pnr``
+     - 24,651
+     - 29,536
+     - 0
+     - 12,724
+     - 5,846
+     - 58
+     - 5,900
+     - 15
+     - -
+     - ``187392b``
+   * - ``kd_chest_weights_ap_pnr``
+     - 35,702
+     - 42,307
+     - 3
+     - 21,616
+     - 5,713
+     - 58
+     - 5,833
+     - 16
+     - -
+     - ``187392b``
+   * - ``kd_chest_weights_sta_pnr``
+     - 16,985
+     - 20,910
+     - 1
+     - 9,930
+     - 5,869
+     - 56
+     - 5,909
+     - 14
+     - -
+     - ``187392b``
+   * - ``kd_eq_combine_ap_pnr``
+     - 5,351
+     - 6,981
+     - 0
+     - 2,839
+     - 5,786
+     - 52
+     - 5,871
+     - 17
+     - 1
+     - ``1d8abc8``
+   * - ``kd_eq_combine_sta_pnr``
+     - 3,436
+     - 4,481
+     - 0
+     - 1,869
+     - 5,788
+     - 40
+     - 5,872
+     - 14
+     - 1
+     - ``1d8abc8``
+   * - ``kd_eq_buffer_ap_pnr``
+     - 248
+     - 2,411
+     - 4
+     - 5,865
+     - 17,939
+     - 84
+     - 18,094
+     - 31
+     - 1
+     - ``173d307``
+   * - ``kd_eq_buffer_sta_pnr``
+     - 132
+     - 1,377
+     - 2
+     - 2,288
+     - 17,942
+     - 106
+     - 18,140
+     - 31
+     - 1
+     - ``173d307``
+   * - ``kd_eq_rotation_ap_pnr``
+     - 3,875
+     - 4,548
+     - 0
+     - 2,162
+     - 13,928
+     - 58
+     - 16,293
+     - 14
+     - 1
+     - ``1d8abc8``
+   * - ``kd_eq_rotation_sta_pnr``
+     - 3,875
+     - 4,548
+     - 0
+     - 2,162
+     - 13,928
+     - 58
+     - 16,293
+     - 14
+     - 2
+     - ``1d8abc8``
+   * - ``kd_eq_schedule_ap_pnr``
+     - 1,955
+     - 3,717
+     - 0
+     - 1,034
+     - 5,433
+     - 44
+     - 5,704
+     - 13
+     - 1
+     - ``173d307``
+   * - ``kd_eq_schedule_sta_pnr``
+     - 1,626
+     - 2,999
+     - 0
+     - 903
+     - 5,456
+     - 43
+     - 5,717
+     - 12
+     - 1
+     - ``173d307``
+   * - ``kd_eq_pilot_ap_pnr``
+     - 29,070
+     - 34,674
+     - 0
+     - 14,570
+     - 5,674
+     - 55
+     - 5,819
+     - 14
+     - 6
+     - ``173d307``
+   * - ``kd_eq_pilot_sta_pnr``
+     - 28,371
+     - 33,705
+     - 0
+     - 14,262
+     - 5,691
+     - 55
+     - 5,829
+     - 14
+     - 6
+     - ``173d307``
+   * - ``kd_eq_reorder_ap_pnr``
+     - 20,244
+     - 24,768
+     - 0
+     - 10,544
+     - 5,634
+     - 54
+     - 5,798
+     - 14
+     - 3
+     - ``173d307``
+   * - ``kd_eq_reorder_sta_pnr``
+     - 19,942
+     - 24,623
+     - 0
+     - 10,420
+     - 5,611
+     - 54
+     - 5,791
+     - 13
+     - 3
+     - ``173d307``
+   * - ``kd_eq_quality_ap_pnr``
+     - 1,428
+     - 1,892
+     - 0
+     - 802
+     - 14,674
+     - 38
+     - 16,642
+     - 16
+     - 1
+     - ``173d307``
+   * - ``kd_eq_quality_sta_pnr``
+     - 1,428
+     - 1,892
+     - 0
+     - 802
+     - 14,674
+     - 38
+     - 16,642
+     - 16
+     - 1
+     - ``173d307``
+   * - ``kd_demap_pnr``
+     - 6,520
+     - 7,983
+     - 0
+     - 3,350
+     - 5,648
+     - 58
+     - 5,809
+     - 22
+     - 1
+     - ``173d307``
+   * - ``kd_dint_ap_pnr``
+     - 11,974
+     - 15,046
+     - 0
+     - 6,334
+     - 5,533
+     - 62
+     - 5,751
+     - 18
+     - 1
+     - ``1d8abc8``
+   * - ``kd_dint_sta_pnr``
+     - 7,799
+     - 9,954
+     - 0
+     - 4,263
+     - 5,595
+     - 58
+     - 5,780
+     - 15
+     - 1
+     - ``1d8abc8``
+   * - ``kd_vit_ap_pnr``
+     - 32,369
+     - 42,266
+     - 24
+     - 22,482
+     - 5,030
+     - 85
+     - 5,513
+     - 29
+     - 2
+     - ``1d8abc8``
+   * - ``kd_vit_sta_pnr``
+     - 20,600
+     - 27,803
+     - 24
+     - 17,833
+     - 5,166
+     - 71
+     - 5,582
+     - 19
+     - 1
+     - ``1d8abc8``
+   * - ``kd_sig_ap_pnr``
+     - 13,780
+     - 16,888
+     - 0
+     - 6,400
+     - 9,312
+     - 60
+     - 14,043
+     - 16
+     - -
+     - ``1e8e950``
+   * - ``kd_sig_sta_pnr``
+     - 13,800
+     - 17,005
+     - 0
+     - 6,401
+     - 9,605
+     - 60
+     - 14,183
+     - 16
+     - -
+     - ``8a93e03``
+   * - ``kd_mpdu_pnr``
+     - 5,133
+     - 9,334
+     - 8
+     - 14,361
+     - 14,711
+     - 69
+     - 16,648
+     - 6
+     - -
+     - ``1d8abc8``
+   * - ``kd_ldpc_handoff_ap_pnr``
+     - 475
+     - 1,223
+     - 0
+     - 363
+     - 5,739
+     - 28
+     - 5,847
+     - 11
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_handoff_sta_pnr``
+     - 475
+     - 1,223
+     - 0
+     - 363
+     - 5,739
+     - 28
+     - 5,847
+     - 11
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_assemble_ap_pnr``
+     - 17,385
+     - 20,978
+     - 0
+     - 8,098
+     - 2,307
+     - 56
+     - 4,193
+     - 15
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_assemble_sta_pnr``
+     - 17,607
+     - 21,543
+     - 0
+     - 8,097
+     - 2,375
+     - 58
+     - 4,218
+     - 16
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_output_ap_pnr``
+     - 1,331
+     - 1,981
+     - 0
+     - 751
+     - 4,565
+     - 38
+     - 5,275
+     - 13
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_output_sta_pnr``
+     - 1,318
+     - 1,960
+     - 0
+     - 741
+     - 4,155
+     - 34
+     - 5,080
+     - 13
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_decode_ap_pnr``
+     - 4,218
+     - 4,836
+     - 0
+     - 1,645
+     - 5,702
+     - 53
+     - 5,829
+     - 23
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_decode_sta_pnr``
+     - 8,172
+     - 8,682
+     - 0
+     - 3,005
+     - 5,731
+     - 68
+     - 5,843
+     - 27
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_line_select_ap_pnr``
+     - 2,951
+     - 13,771
+     - 0
+     - 40,361
+     - 5,116
+     - 107
+     - 5,529
+     - 63
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_line_select_sta_pnr``
+     - 1,476
+     - 7,539
+     - 0
+     - 20,451
+     - 5,277
+     - 92
+     - 5,621
+     - 56
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank0_group0_ap_pnr``
+     - 9,403
+     - 21,208
+     - 0
+     - 6,870
+     - 5,039
+     - 40
+     - 5,502
+     - 16
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank0_group1_ap_pnr``
+     - 9,402
+     - 19,013
+     - 0
+     - 6,870
+     - 5,125
+     - 79
+     - 5,541
+     - 35
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank0_group2_ap_pnr``
+     - 9,402
+     - 19,012
+     - 0
+     - 6,870
+     - 5,148
+     - 82
+     - 5,549
+     - 37
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank0_group3_ap_pnr``
+     - 9,402
+     - 21,587
+     - 0
+     - 6,869
+     - 4,601
+     - 45
+     - 5,294
+     - 16
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank1_group0_ap_pnr``
+     - 9,401
+     - 19,274
+     - 0
+     - 6,870
+     - 5,047
+     - 75
+     - 5,510
+     - 28
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank1_group1_ap_pnr``
+     - 9,401
+     - 19,097
+     - 0
+     - 6,869
+     - 5,079
+     - 87
+     - 5,508
+     - 39
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank1_group2_ap_pnr``
+     - 9,401
+     - 20,753
+     - 0
+     - 6,869
+     - 4,903
+     - 49
+     - 5,440
+     - 21
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank1_group3_ap_pnr``
+     - 9,400
+     - 19,139
+     - 0
+     - 6,869
+     - 5,148
+     - 75
+     - 5,552
+     - 34
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank0_group0_sta_pnr``
+     - 17,277
+     - 30,898
+     - 0
+     - 12,548
+     - 4,883
+     - 91
+     - 5,436
+     - 37
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank0_group1_sta_pnr``
+     - 17,277
+     - 30,074
+     - 0
+     - 12,549
+     - 4,902
+     - 97
+     - 5,422
+     - 36
+     - 1
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank1_group0_sta_pnr``
+     - 17,271
+     - 32,024
+     - 0
+     - 12,553
+     - 4,802
+     - 64
+     - 5,400
+     - 27
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_lines_bank1_group1_sta_pnr``
+     - 17,277
+     - 31,491
+     - 0
+     - 12,548
+     - 4,764
+     - 56
+     - 5,371
+     - 21
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_messages_ap_pnr``
+     - 71
+     - 77,229
+     - 69
+     - 91,706
+     - 17,355
+     - 171
+     - 17,916
+     - 50
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_messages_sta_pnr``
+     - 71
+     - 77,229
+     - 69
+     - 91,706
+     - 17,355
+     - 171
+     - 17,916
+     - 50
+     - 2
+     - ``1d8abc8``
+   * - ``kd_ldpc_read_ap_pnr``
+     - 34,285
+     - 57,184
+     - 0
+     - 15,335
+     - 3,350
+     - 65
+     - 4,683
+     - 21
+     - 3
+     - ``1d8abc8``
+   * - ``kd_ldpc_read_sta_pnr``
+     - 24,824
+     - 45,111
+     - 0
+     - 11,578
+     - 3,833
+     - 22
+     - 4,921
+     - 4
+     - 3
+     - ``1d8abc8``
+   * - ``kd_ldpc_slot_ap_pnr``
+     - 25,294
+     - 46,566
+     - 0
+     - 43,494
+     - 1,616
+     - 160
+     - 3,844
+     - 89
+     - 5
+     - ``1d8abc8``
+   * - ``kd_ldpc_slot_sta_pnr``
+     - 25,294
+     - 46,566
+     - 0
+     - 43,494
+     - 1,616
+     - 160
+     - 3,844
+     - 89
+     - 5
+     - ``1d8abc8``
+   * - ``kd_ldpc_write_ap_pnr``
+     - 19,007
+     - 118,255
+     - 0
+     - 37,300
+     - 17,391
+     - 70
+     - 17,948
+     - 10
+     - 3
+     - ``1d8abc8``
+   * - ``kd_ldpc_write_sta_pnr``
+     - 19,007
+     - 118,255
+     - 0
+     - 37,300
+     - 17,391
+     - 70
+     - 17,948
+     - 10
+     - 3
+     - ``1d8abc8``
+
+
 Blocks after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -5047,6 +6020,5 @@ shared machine.
 
 After release 1.1, ``make gate-sim`` ran the same four tests on the netlists of ``make synth`` at
 commit ``10f889b``, and each passed with no failed check (1,064, 1,001, 1,048 and 985 passed).
-That RTL differs from the final one only in ``kd_eq``, which later read 1 MHz LDPC tones in the
-LDPC order and moved one flag between its stage modules, so the netlists of the synthesis above
-(``5aa2f40``) were not run at gate level. No 1 MHz test ran on a netlist.
+It ran them again on the netlists of ``make synth`` at ``7e64b07``, the final RTL (Synthesis and
+blocks on the final RTL), and each passed with the same counts. No 1 MHz test ran on a netlist.

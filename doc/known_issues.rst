@@ -9,12 +9,8 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
+No test of ``make test`` is known to fail. A test that fails is listed here with its reason,
+in a table of test and reason.
 
 Missed targets and checks not run
 ---------------------------------
@@ -33,7 +29,8 @@ Missed targets and checks not run
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
        clean and impaired, with the gain loop and with manual gain, and 729 and
-       465 clean with the gain loop at the release commit e389405. The stages are still over the plan's
+       465 clean with the gain loop at the release commit e389405, and 732 and 466 clean with the
+       gain loop at ``e3c7504``, whose pilot fit adds 4 cycles at 8 MHz. The stages are still over the plan's
        budgets, whose worst case was about 720 cycles. Before the second
        attempt the FFT's last tone came 236 cycles after the last sample
        (budget 208) and the first column group reached the decoder at 318
@@ -95,12 +92,12 @@ Missed targets and checks not run
        proof tools, slang and the vendor tools come with the machine image and
        are only checked, so a machine without them fails CI at its first step.
    * - Layout
-     - All 74 layout blocks met every check of ``make pnr`` on the RTL of
-       release 1.1 (commit e389405). The runs were made block by block
-       (``make pnr-<block>``), two at a time, and their summary was printed with
-       ``make pnr-summary``. One call of ``make pnr`` over every block was not
-       run. The thinnest hold slack is 4 ps at ``BC`` (``kd_ldpc_read_sta_pnr``)
-       and 5 ps (``kd_ctl_sta_pnr``).
+     - All 74 layout blocks met every check of ``make pnr`` on the final RTL
+       (``doc/implementation.rst``, Synthesis and blocks on the final RTL). The runs were
+       made block by block (``make pnr-<block>``), one or two at a time, and their summary
+       was printed with ``make pnr-summary``. One call of ``make pnr`` over every block was
+       not run. The thinnest hold slack is 4 ps at ``BC`` (``kd_ldpc_read_sta_pnr``) and
+       6 ps (``kd_mpdu_pnr``).
    * - Layout between blocks
      - Each block is timed alone, with 40% of the period at its ports. The
        last range of FFT stages feeds the frame's rounding without a register
