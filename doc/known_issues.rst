@@ -359,7 +359,9 @@ Weaknesses found by reasoning or by probes
        counts for every early block that reaches them. No test measures what these rules cost,
        and how often they cost an STF in listen is not known (reasoned). ``unit/det`` checks
        tone cases and STFs after gain steps at every width, and STFs 150 us (1 MHz) or 160 us
-       after a signal with four runs of steps.
+       after a signal with four runs of steps. The correlation test takes no account of the
+       gain, so a step inside the correlation window can lift the correlation over the window
+       power for a while (reasoned, no test shows it).
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound
@@ -636,6 +638,16 @@ Weaknesses found by reasoning or by probes
        reported to end carrier lost there. Their bring-up has the noise on the air through the
        reset and the boot, and one chain's samples are played into both chains of the access
        point. Only the ``enable_mid_ppdu_`` tests show that floor fault.
+   * - Tone tests across gain steps
+     - The ``tone_decay_`` tests show a climb of the gain loop read as a rise only at 2 MHz;
+       at 1, 4 and 8 MHz they also passed on the RTL before the rise check took the gain
+       out. The tone cases are written only where the detector rule of ``doc/det.rst``, run
+       on the antenna signal, reports nothing but the STFs, so they do not test rise margins
+       of 1 and 2 dB at the tone levels where that rule itself reports the tone. The model's
+       receiver detects at a lower threshold than ``DET_CFG`` and misses a 1 MHz PPDU in a
+       4 MHz channel, so ``gen_listen.py --check`` accepts extra detections of the model that
+       deliver nothing. The 1 MHz tone cases have no RSSI or CFO line, because the interface
+       specification gives no tolerance there.
    * - Overlap tests
      - ``sta_overlap_w4`` and ``overlap_w8`` do not meet the detector's restart race of
        ``a_return_on_time`` on the RTL of ``47a0c61``, which depends on the cycle at which the
