@@ -638,6 +638,12 @@ Weaknesses found by reasoning or by probes
        reported to end carrier lost there. Their bring-up has the noise on the air through the
        reset and the boot, and one chain's samples are played into both chains of the access
        point. Only the ``enable_mid_ppdu_`` tests show that floor fault.
+   * - Tilted channels
+     - Over the four-tap channels of the ``tp_tilt_`` tests, which leave the pilots below DC 10
+       to 20 dB under those above it, the receiver needs up to about 3 dB more SNR than the
+       model's floating-point receiver for BCC MCS 9 with fixed pilots at 8 MHz (``doc/test_plan.rst``).
+       The sensitivity target's two-tap channel is not tilted that far, and the cause of the gap
+       was not looked for.
    * - Tone tests across gain steps
      - The ``tone_decay_`` tests show a climb of the gain loop read as a rise only at 2 MHz;
        at 1, 4 and 8 MHz they also passed on the RTL before the rise check took the gain
