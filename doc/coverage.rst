@@ -104,16 +104,9 @@ written with a result variable and one final ``return`` is counted correctly.
 Results
 -------
 
-The figures below were measured by the coverage step of ``.ci/run`` at commit ``b34353f``, whose
-RTL is the final one, on 8 jobs from a fresh clone. The step took 918 s of wall time and 6,480 s
-of CPU time. Every bench and test of the run passed except ``top/tone_w2``, which fails as
-``doc/known_issues.rst`` lists and leaves no database.
-
-``make coverage JOBS=2`` at commit ``cb2444e``, with six unit benches at ``-O1``, gave the
-same figures, unit for unit and covergroup for covergroup, and closed with ``287 passed, 0
-failed``, with ``top/tone_w2`` failing as listed. It took 3,659 s of wall time and 6,787 s of
-CPU time from an empty compiler cache, on the 8-core machine shared with other work (load
-average 4 to 10).
+The figures below were measured by the coverage step of ``.ci/run`` at commit ``d2623ed``, whose
+RTL is the final one, on 8 jobs from a fresh clone. The step took 935 s of wall time and 5,215 s
+of CPU time, and every bench and test of the run passed (``277 passed, 0 failed``).
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -122,8 +115,8 @@ average 4 to 10).
      - Lines
      - Branches
    * - agc
-     - 243/243 (100 %)
-     - 118/118 (100 %)
+     - 252/252 (100 %)
+     - 128/128 (100 %)
    * - chest
      - 370/375 (98.7 %)
      - 210/216 (97.2 %)
@@ -131,20 +124,20 @@ average 4 to 10).
      - 100/102 (98.0 %)
      - 74/76 (97.4 %)
    * - ctl
-     - 390/397 (98.2 %)
-     - 198/202 (98.0 %)
+     - 388/395 (98.2 %)
+     - 204/208 (98.1 %)
    * - demap
-     - 108/108 (100 %)
+     - 107/107 (100 %)
      - 50/50 (100 %)
    * - det
-     - 217/218 (99.5 %)
-     - 144/148 (97.3 %)
+     - 280/284 (98.6 %)
+     - 218/222 (98.2 %)
    * - dint
      - 121/133 (91.0 %)
      - 95/96 (99.0 %)
    * - eq
-     - 507/532 (95.3 %)
-     - 346/364 (95.1 %)
+     - 517/542 (95.4 %)
+     - 358/376 (95.2 %)
    * - fft
      - 67/67 (100 %)
      - 59/64 (92.2 %)
@@ -167,11 +160,11 @@ average 4 to 10).
      - 218/218 (100 %)
      - 116/116 (100 %)
    * - Total
-     - 3578/3643 (98.2 %)
-     - 2017/2066 (97.6 %)
+     - 3657/3725 (98.2 %)
+     - 2119/2168 (97.7 %)
 
-``verilator_coverage`` counted 1,411 of 1,470 line points (96.0 %) and the same 2,017 of 2,066
-branch points. Both totals meet the 90 % target. Of the missed lines and branches, 53 lines and
+``verilator_coverage`` counted 1,443 of 1,505 line points (95.9 %) and the same 2,119 of 2,168
+branch points. Both totals meet the 90 % target. Of the missed lines and branches, 56 lines and
 18 branches open on a ``return``, which this Verilator never counts as reached.
 
 .. list-table:: Cover points, ``make coverage``
@@ -264,24 +257,29 @@ expected for a partial run, and prints the unit figures.
 Other holes
 ~~~~~~~~~~~
 
-These holes lie in units above 90 %. The first two mark stimulus that no test gives.
+These holes lie in units above 90 %, in the CI run of ``d2623ed``. The first four mark stimulus that no CI test gives.
 
 .. list-table::
    :header-rows: 1
 
    * - Lines
      - What is not reached
-   * - ``kd_det_peak.sv`` 215
+   * - ``kd_det_peak.sv`` 301
      - The blocked peak state (the ``default`` arm), which no run entered
-   * - ``kd_mpdu_deagg.sv`` 180-181
+   * - ``kd_mpdu_deagg.sv`` 203-204
      - An unaggregated PPDU with a zero length
+   * - ``kd_ldpc_assemble_constant.sv`` 56-59
+     - A codeword with punctured bits and no shortened bit, whose range starts at the
+       puncture phase
+   * - ``kd_ldpc_output.sv`` 120
+     - A 648-bit codeword whose hard decisions are drained while a held word waits
    * - ``kd_recip.sv`` 102-103
      - The arm for an input at least as wide as the normalized width, which the instance's
        parameters select. Whether any instance can take it was not checked.
 
 The other missed lines, in ``kd_ctl_ppdu.sv``, ``kd_dint.sv``, ``kd_chest_ltf.sv``,
-``kd_eq_rotation.sv``, ``kd_eq_schedule.sv`` and ``kd_power_db.sv``, are ``return`` arms of
-functions. The missed branches are single arms spread over most units, among them the
+``kd_det_gain.sv``, ``kd_eq_rotation.sv``, ``kd_eq_schedule.sv`` and ``kd_ldpc_assemble.sv``, are
+``return`` arms of functions. The missed branches are single arms spread over most units, among them the
 saturation of the equalized tones, the pilot error, the energy and the SFO estimate.
 ``build/coverage/holes.txt`` lists every hole of a run with its source text.
 

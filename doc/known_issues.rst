@@ -600,23 +600,15 @@ Weaknesses found by reasoning or by probes
        ``unit/ldpc_core`` and ``unit/ldpc``. The handoff proof of ``make formal``
        takes the core's banks but not its decoder.
    * - CPU time of CI
-     - ``.ci/run`` misses its aim of 120 CPU-minutes (7,200 s) on 8 cores. On commit ``b34353f``,
-       from a fresh clone with an empty home folder on 8 cores, it passed in 3,534 s of wall time
-       and 16,811 s of CPU time. The mutant step now plays the killing runs of
-       ``dv/mutants/killers.tsv`` and stops at the first failure, with a 40-symbol ``w1_long``
-       in ``unit/eq``, the self-check step runs 35 of the 87 entries on the coverage step's
-       benches, and six unit benches of the coverage step compile at ``-O1``. Run alone with
-       ``JOBS=2`` on the shared machine, the coverage step took 6,787 s of CPU time (3,659 s of
-       wall time), ``make selftest-ci`` 380 s (197 s) and ``make mutants`` 2,242 s (1,148 s,
-       pinned to two cores with ``taskset -c 0,1``), against 6,480, 1,376 and 7,397 s before.
-       With the other steps as measured at ``b34353f`` (1,552 s), CI comes to about 10,960 s of
-       CPU time, still past the aim, because the coverage step runs every CI test and needs
-       6,500 to 6,800 s by itself. On 2 cores the run is estimated at about 97 minutes, within
-       the 120-minute limit (``doc/test_plan.rst``, Continuous integration). Moving to ``make
-       test`` alone 27 top-level tests of 30 s or more, whose every line, branch and cover bin
-       the other tests also reach, would save about 1,700 s and leave the coverage figures
-       unchanged, but they still run in CI. The whole ``.ci/run`` was not run after the change,
-       on 8 cores or on 2, so its wall time on 8 cores is not known.
+     - ``.ci/run`` misses its aim of about 30 minutes and 120 CPU-minutes (7,200 s) on 8 cores.
+       On commit ``d2623ed`` (the final RTL), from a fresh clone with an empty home folder on 8
+       cores, it passed in 2,249 s (37.5 minutes) of wall time and 8,997 s (150 minutes) of CPU
+       time, of which the coverage step, which runs every CI test, took 5,215 s
+       (``doc/test_plan.rst``, Continuous integration). A run on 2 cores was not made, and is
+       estimated at about 80 to 90 minutes, within the 120-minute limit. To come this far, the
+       mutant step plays the killing run of each row first, the self-check step runs 35 of the
+       87 entries, and 16 long top-level tests run in ``make test`` only (``doc/test_plan.rst``).
+       Reaching the aim needs either fewer top-level tests in CI or a faster coverage build.
    * - Drain limit and a PPDU overtaken in DRAIN
      - Every PPDU that enters its data is ended carrier lost 4,096 cycles after its data if it
        has no terminal event by then, also when the next PPDU has entered its data

@@ -651,6 +651,13 @@ With ``--ed-floor`` the threshold is set 8 dB over the antenna-referred noise of
 as ``doc/interface.rst`` tells a user to set it, and the end check is not run. The manual gain
 was not run.
 
+On the final RTL (``7e64b07``), whose detector takes the gain steps out of its rise check,
+``make sensitivity TARGET_ARGS="--points 2mhz_mcs0 --coding bcc"`` ran the 2 MHz MCS 0 point
+with BCC on both builds. The floating-point 10 % points were 5.85 dB (one chain) and 3.02 dB
+(two chains). At 1 dB above them the station received 191 of 200 PPDUs (PER 0.045) and the
+access point 194 of 200 (PER 0.030), every PPDU was detected and ended good, and ``cca_busy``
+fell -29 to 19 cycles from the true end. The other points and LDPC were not run on this RTL.
+
 Running a selection
 ~~~~~~~~~~~~~~~~~~~
 
@@ -820,6 +827,9 @@ no check of the scoreboard failed. The runs took 118 s (station) and 193 s (acce
 loaded machine. The configuration is that of release 1.0, with ``CTRL.LDPC_EN`` clear, because
 detection comes before the SIG and does not depend on it. Only the one noise level and the 2 MHz width were
 run, and the manual gain was not run.
+
+On the final RTL (``7e64b07``) ``make false-detect`` gave 0 ``rx_start`` and 0 detections on
+both builds again, with the marker PPDU received.
 
 Latency
 -------

@@ -1289,7 +1289,7 @@ Continuous integration
 ``.ci/run`` installs what the checks use and runs each check once, with ``JOBS`` set to
 ``nproc``. The tests run only in the coverage build, which has assertions on and judges a
 failure as ``make test`` does. CI must finish within 120 minutes on a machine that may have
-only two cores, so the run is kept under 120 minutes of CPU time, about an hour on two cores.
+only two cores, so the run aims at about 30 minutes on 8 cores and 120 minutes of CPU time.
 
 .. list-table:: Steps of ``.ci/run``
    :header-rows: 1
@@ -1362,147 +1362,61 @@ unmutated run from 88 s to 98 s (``run_mutants.py --only M01`` at commit ``4b8bc
 reads every register back or toggles the receive enable, because an unknown value shows
 there first, and one test of each group of ``dv/tests/tests.txt`` on each build.
 
-The table below was measured by ``.ci/run`` at commit ``dd1f728``, in one piece from a fresh
-clone with an empty home folder, beside the earlier run at ``f39920e``::
+The table below was measured by ``.ci/run`` at commit ``d2623ed``, whose RTL is the final one,
+in one piece from a fresh clone with an empty home folder::
 
    git clone <repository> ci-clone && cd ci-clone
    time env HOME=$(mktemp -d) CI=true bash .ci/run
 
-The machine has 8 cores and was shared with other work (the one-minute load average was 2 at
-the start and 2 to 6 during the run). The packages were already installed, so the install took
-seconds. The run passed, with ``180 passed, 0 failed`` as the test runner's closing line.
+The machine has 8 cores and was shared with two target runs of two jobs for the first 20
+minutes (the one-minute load average was 1 to 6). The run passed in 2,249 s (37.5 minutes) and
+8,997 s (150 minutes) of CPU time, with ``277 passed, 0 failed`` as the test runner's closing
+line. That is within the 120-minute limit but past the aim of about 30 minutes and 120 minutes
+of CPU time (``doc/known_issues.rst``, CPU time of CI).
 
-.. list-table:: ``.ci/run`` on 8 cores at ``dd1f728`` and at ``f39920e``
+.. list-table:: ``.ci/run`` on 8 cores at ``d2623ed``
    :header-rows: 1
 
    * - Step
      - Wall time (s)
      - CPU time (s)
-     - CPU time at ``f39920e`` (s)
    * - lint
-     - 13
-     - 24
-     - 16
+     - 6
+     - 12
    * - elab
-     - 2
-     - 3
      - 1
+     - 2
    * - formal
-     - 23
-     - 91
-     - 36
+     - 95
+     - 145
    * - test-sim
-     - 127
-     - 626
-     - 365
-   * - mutants
-     - 323
-     - 1,969
-     - 1,265
-   * - targets
-     - 221
-     - 531
-     - 426
+     - 92
+     - 424
    * - coverage
-     - 536
-     - 3,800
-     - 3,507
-   * - Whole run
-     - 1,251 (20.9 min)
-     - 7,050 (117.5 min)
-     - 5,620 (93.7 min)
-
-Since ``f39920e`` the run gained the three LDPC handoff proofs, the eight LDPC and MPDU mutant
-rows with their benches at ``-O1``, the LDPC cover module and the handoff checker in every
-simulation, and the clock gates of the bank lines, which make top-level simulations in Verilator
-up to about a quarter slower (``doc/known_issues.rst``, CPU time of CI). The two LDPC unit
-benches compile at ``-O1`` in the coverage run. The same run at ``0da6ab5``, with the machine
-loaded for its first four steps, took 8,418 s of CPU time.
-
-The same command at ``3965db0``, whose RTL is that of release 1.1 (``e389405``) and whose tests
-add ``top/reset_sens_mcs0_ppdu0``, passed in 824 s (13.7 minutes) and 4,680 s (78 minutes) of
-CPU time, with the load average at 2 to 7 from other runs. Its steps took 17 s of CPU time
-(lint), 2 (elab), 72 (formal), 384 (test-sim), 1,379 (mutants), 322 (targets) and 2,499
-(coverage). Every step took less CPU time than at ``dd1f728`` on the same RTL, the targets and
-mutant steps by a third or more, so the machine of this run was faster, and the two runs do not
-measure a change of the design.
-
-The same command at ``1dd127e``, whose RTL is still that of ``e389405`` and whose tests add 21
-LDPC top-level tests and the ``ldpc_counters`` and ``axis_status`` checks, passed in 890 s
-(14.8 minutes) and 4,651 s (77.5 minutes) of CPU time, with the load average at 1 to 8. Its
-steps took 17 s of CPU time (lint), 3 (elab), 88 (formal), 450 (test-sim), 1,290 (mutants),
-580 (targets) and 2,219 (coverage), and its closing line was ``200 passed, 0 failed``, with
-``top/reset_sens_mcs0_ppdu0`` and ``top/ldpc_rx_en_meet`` failing as listed in
-``doc/known_issues.rst``.
-
-The last whole run, at commit ``b34353f`` (the final RTL), from a fresh clone with an empty
-home folder on 8 cores, passed in 3,534 s of wall time and 16,811 s of CPU time, far past the
-aim. Its steps took 9 s of wall time and 17 s of CPU time (lint), 1 and 2 (elab), 22 and 83
-(formal), 107 and 532 (test-sim), 411 and 1,376 (selftest, then the whole list with both
-benches compiled for it), 1,675 and 7,397 (mutants), 385 and 918 (targets) and 918 and 6,480
-(coverage). Ten mutant rows ran ``unit/eq`` to the end of its 684-symbol case, about 525 s of
-CPU time each.
-
-The coverage, selftest and mutant steps were then changed as described above and run alone,
-each with ``JOBS=2`` and an empty compiler cache, on the same 8-core machine shared with other
-work. CPU time grows with the load, so these figures are on the high side.
-
-.. list-table:: Changed steps, before (``.ci/run`` at ``b34353f``, 8 jobs) and after (alone, 2 jobs)
-   :header-rows: 1
-
-   * - Step
-     - Wall time before (s)
-     - CPU time before (s)
-     - Wall time after (s)
-     - CPU time after (s)
-     - Load average during the run
-   * - coverage
-     - 918
-     - 6,480
-     - 3,659
-     - 6,787
-     - 4 to 10
+     - 935
+     - 5,215
    * - selftest
-     - 411
-     - 1,376
-     - 197
-     - 380
-     - 6 to 8
+     - 48
+     - 282
    * - mutants
-     - 1,675
-     - 7,397
-     - 1,148
-     - 2,242
-     - 3 to 11
+     - 732
+     - 2,113
+   * - targets
+     - 337
+     - 801
+   * - Whole run
+     - 2,249
+     - 8,997
 
-The other steps did not change and were not run again. With their CPU time from the run at
-``b34353f`` (1,552 s in all), CI comes to about 10,960 s of CPU time on 8 cores, against
-16,811 s, and so still misses the aim of 7,200 s (``doc/known_issues.rst``, CPU time of CI).
-The coverage step alone needs 6,500 to 6,800 s, because it runs every CI test in the coverage
-build. In the run above its two top-level builds took 592 s and 503 s, its unit benches and
-the model's self-test 1,580 s (``unit/eq`` 894 s, of which 588 s compiling at ``-O1``) and its
-269 top-level tests 4,622 s, counted as the wall time of each job in
-``build/coverage/run/times.txt``, which the load inflates.
+A run on two cores was not made. At half the CPU time of each step it would take about 75
+minutes, plus the longest serial parts: the two top-level builds at the start of the coverage
+step, which compile side by side with one job each, and the full list of ``unit/eq`` for the
+waived mutant M11 (about 540 s of CPU time), which runs beside the other mutants. The estimate
+is within the 120-minute limit.
 
-A run on two cores was not made. From the figures above it is estimated at about
-97 minutes: the coverage and self-check steps took 3,659 s and 197 s with two jobs, the
-mutant step 1,148 s pinned to two cores, and the other steps are taken at half their CPU
-time at ``b34353f`` (about 780 s), plus the package install. The estimate is within the
-120-minute limit. The longest serial parts are the two top-level builds at the start of the
-coverage step, which compile side by side with one job each, and the full list of ``unit/eq``
-for mutant M11 (540 s of CPU time), which runs beside the other mutants.
-
-With the first LDPC decoder the same run took 21.7 minutes and 114.7 minutes of CPU time. The
-rebuilt decoder at first made every top-level test about three times slower, because the
-simulator evaluated the idle decoder's logic in every cycle: a profile of ``sta_mcs0_clean``
-(``--prof-cfuncs`` read with gprof) put 54% of its time in the idle ``kd_ldpc``, in the line
-read of ``kd_ldpc_lines``, the row logic of ``kd_ldpc_read``, the slots and the shifters. Three
-changes brought it back: a bank line is read by its index and the row signs are merged by edge
-index (the same logic written so that the simulator does not walk every line and edge), each
-slot holds its stages and shifters at zero while it issues nothing, so the simulator skips
-their loops (381 cells a slot in synthesis), and the top-level and target benches compile their
-C++ at ``-O2`` instead of ``-Os``. On ``sta_mcs0_clean`` these took the simulation from 5.6 s
-of CPU to 1.6 s. Besides these, the four-state tests compile once per build and option set,
-each C++ file of a mutant's unit bench compiles apart so that the compiler cache reuses the
-unchanged ones, the two target benches build side by side, and the top-level tests are queued
-longest first.
+The top-level and target benches compile their C++ at ``-O2``. Each bank line of the LDPC
+decoder is read by its index and each slot holds its stages and shifters at zero while it issues
+nothing, so that the simulator skips the idle decoder's logic. The four-state tests compile once
+per build and option set, each C++ file of a mutant's unit bench compiles apart so that the
+compiler cache reuses the unchanged ones, the two target benches build side by side, and the
+top-level tests are queued longest first.
