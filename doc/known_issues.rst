@@ -29,8 +29,9 @@ Missed targets and checks not run
      - ``make latency`` measured 729 cycles at 8 MHz MCS 9 with short GI
        (limit 768) and 466 in the station build for BCC PPDUs on release 1.0,
        clean and impaired, with the gain loop and with manual gain, and 729 and
-       465 clean with the gain loop at the release commit e389405, and 732 and 466 clean with the
-       gain loop at ``e3c7504``, whose pilot fit adds 4 cycles at 8 MHz. The stages are still over the plan's
+       465 clean with the gain loop at the release commit e389405, and 732 and 466 clean and impaired
+       with the gain loop and at the manual gain at ``7e64b07``, whose pilot fit adds 4 cycles at
+       8 MHz. The stages are still over the plan's
        budgets, whose worst case was about 720 cycles. Before the second
        attempt the FFT's last tone came 236 cycles after the last sample
        (budget 208) and the first column group reached the decoder at 318

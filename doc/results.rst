@@ -656,7 +656,11 @@ On the final RTL (``7e64b07``), whose detector takes the gain steps out of its r
 with BCC on both builds. The floating-point 10 % points were 5.85 dB (one chain) and 3.02 dB
 (two chains). At 1 dB above them the station received 191 of 200 PPDUs (PER 0.045) and the
 access point 194 of 200 (PER 0.030), every PPDU was detected and ended good, and ``cca_busy``
-fell -29 to 19 cycles from the true end. The other points and LDPC were not run on this RTL.
+fell -29 to 19 cycles from the true end. ``TARGET_ARGS="--points 2mhz_mcs4 2mhz_mcs7 8mhz_mcs9
+--coding bcc"`` then ran the other BCC points: the station reached PER 0.035 (2 MHz MCS 4,
+16.18 dB) and 0.025 (MCS 7, 22.82 dB), and the access point 0.040 (13.00 dB), 0.045 (19.45 dB)
+and 0.030 (8 MHz MCS 9, 24.21 dB), each 1 dB above the floating-point 10 % point, with every
+PPDU detected and the end check passed. LDPC was not run on this RTL.
 
 Running a selection
 ~~~~~~~~~~~~~~~~~~~
@@ -961,6 +965,11 @@ manual gain (``make latency TARGET_ARGS="--gain manual"``). Both passed with the
 cases as the clean run, 742 and 465 cycles in the station build and 729 and 693 in the
 access-point build. ``top/latency_w8_mcs9_sgi`` runs the worst BCC case in CI, at +50 kHz and
 -50 kHz with 25 ppm SFO and two taps, and its scoreboard fails above 768 cycles.
+
+On the final RTL (``7e64b07``) the clean sweep, the impaired sweep and the manual gain all
+passed with the same worst cases: 740 and 466 cycles in the station build (LDPC and BCC) and
+696 and 732 in the access-point build. The 4 cycles over the release at 8 MHz MCS 9 come from
+the pilot fit, which waits for every pilot's CSI of the symbol (``doc/eq.rst``).
 
 ``make targets-ci`` runs the BCC sweep at 2 MHz only (``--coding bcc``). The 2 MHz LDPC sweep
 files took 54 s (station) and 131 s (access point) of simulation in this run, and the 2 MHz
