@@ -255,6 +255,14 @@ def listen_end_case(rng, bw, chains):
     return samples, no_detection(), gains
 
 
+def stf_attack_changes(lead, lag):
+    """The gain loop's attack on an STF that starts at lead: both chains step down half a period
+    in, and two common steps follow."""
+    first = lead + lag // 2
+    return [(first, 0, -14), (first, 1, -11), (first + 3 * lag // 4, None, -6),
+            (first + 3 * lag // 2, None, 4)]
+
+
 def stf_gain_case(rng, bw, chains, snr_db, changes_before, attack):
     """Noise, index steps before an STF, and with attack the steps of the loop inside the STF.
 
@@ -279,9 +287,7 @@ def stf_gain_case(rng, bw, chains, snr_db, changes_before, attack):
         antenna[chain] += signal * rotation
     changes = [(lead - before, None, step) for before, step in changes_before]
     if attack:
-        first = lead + lag // 2
-        changes += [(first, 0, -14), (first, 1, -11), (first + 3 * lag // 4, None, -6),
-                    (first + 3 * lag // 2, None, 4)]
+        changes += stf_attack_changes(lead, lag)
     samples, gains = through_front_end(antenna, gain_schedule(n, chains, 81, changes), bw)
     expect = {
         "detections": 1,
@@ -326,11 +332,9 @@ def tail_stf_case(rng, bw, chains, gap_us, tone):
         antenna[chain] += signal * rotation
     window = lag // 4 + lag // 2
     microsecond = int(rate // 1e6)
-    first = lead + lag // 2
     changes = [(start + lag // 2, None, -16), (end, None, 16), (end + window, 0, -5),
-               (end + 24 * microsecond, 0, 2), (end + 146 * microsecond, 0, 2),
-               (first, 0, -14), (first, 1, -11), (first + 3 * lag // 4, None, -6),
-               (first + 3 * lag // 2, None, 4)]
+               (end + 24 * microsecond, 0, 2), (end + 146 * microsecond, 0, 2)]
+    changes += stf_attack_changes(lead, lag)
     samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
     expect = {
         "detections": 1,
