@@ -117,7 +117,7 @@ hold the end of the PPDU:
   has ended at its computed end, and the index returns to g_l in that cycle if g_l is higher.
   The window in progress is dropped and the loop skips L/4 samples as after any step. The early
   blocks then hold the PPDU's last samples, which are louder than the noise, and at most the
-  samples of the RF delay and the error of the computed end (two samples) at the old index. The
+  samples of the RF delay and the error of the computed end (three samples) at the old index. The
   first window after the return steps by round(e - 18 dB) if it lies above the listen band
   without a clipped sample, because the noise can have risen during the PPDU and a level within
   2.5 dB of the target would otherwise stay there. Like a start step, it starts no acquisition.

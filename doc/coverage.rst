@@ -212,11 +212,11 @@ than the scatter between runs. The coverage simulation of ``unit/ldpc``, the ben
 most LDPC activity, took 169.9 s and 165.4 s of CPU time with the cover module and 172.1 s and
 167.4 s without it, run in turn on the same stimulus.
 
-Holes of the gain loop
-~~~~~~~~~~~~~~~~~~~~~~
+Gain loop
+~~~~~~~~~
 
-The gain loop (``kd_agc``) was the only unit under 90 % of its lines in the run above (82.9 %).
-Its unit bench now flushes the unit during acquisition, clips one sample of a window below the
+In the run above the gain loop (``kd_agc``) reached every line and branch. Its unit bench
+flushes the unit during acquisition, clips one sample of a window below the
 target in the start and in listen, steps the noise across the whole gain range, and drives the
 RSSI, the noise floor and the symbol power to their limits. The decibel table of
 ``kd_power_db`` and the clamps of the reports return through a result variable, so their arms

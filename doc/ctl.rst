@@ -418,7 +418,7 @@ The duty counters therefore leave W open to a verifier that sees only the
 ports, because it rests on the measured timing of the PPDU, and the flush tail
 of a refused PPDU. The counters of agc, ring, sync, fft, chest, mpdu and ldpc
 follow exactly from the port events for an A-MPDU that enters DATA and ends
-good, and det carries the two samples by which the computed end can differ
+good, and det carries the three samples by which the computed end can differ
 from the true end. For an unaggregated PPDU the end Q of these counters is
 known only to within the decoding of its last data symbol.
 

@@ -314,11 +314,12 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
      - Stream
      - Receiver
    * - LTF1 fails the width check against the configured width's sequence.
-       This ends a 1 MHz PPDU at a wider receiver and a narrower PPDU centred
-       in a wider channel. A 2 MHz PPDU at a receiver set to 1 MHz is ended here
-       in most cases, and otherwise by its SIG CRC. A 2 MHz PPDU in one half of
-       a 4 MHz channel, or a 2 or 4 MHz PPDU in part of an 8 MHz channel,
-       passes the check and is refused at its SIG as another width (fourth row)
+       This ends a 1 MHz PPDU at a wider receiver and a 2 MHz PPDU centred
+       in a 4 or 8 MHz channel. A 2 MHz PPDU at a receiver set to 1 MHz is ended
+       here in most cases, and otherwise by its SIG CRC. A 2 MHz PPDU in one half
+       of a 4 MHz channel or off the centre of an 8 MHz channel, and a 4 MHz PPDU
+       anywhere in an 8 MHz channel, centred or not, pass the check and are
+       refused at their SIG as another width (fourth row)
      - unsupported, with no ``rxv_sig_valid``
      - nothing
      - back in listen at once, before the SIG
@@ -434,7 +435,7 @@ computed end), energy detect is off and ``cca_busy`` is low.
 
 The computed end is counted from the timing that the receiver measures on
 LTF1 and places its FFT windows with. For every PPDU whose data decoded, the
-computed end lies within two samples of the PPDU's true end, which is the
+computed end lies within three samples of the PPDU's true end, which is the
 strobe of the first sample after its last sample. With energy detect idle,
 the PPDU term of ``cca_busy`` falls between 1 and 4 cycles after the strobe of
 the sample at the computed end. For a PPDU whose computed end has passed at its

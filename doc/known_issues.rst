@@ -226,13 +226,14 @@ Weaknesses found by reasoning or by probes
    * - Width check
      - The adjacent-tone coherence of ``kd_chest`` (threshold 3/8, ``doc/chest.rst``) was
        set from a floating-point study of the two-tap channel of the sensitivity runs, not
-       from PER runs of the RTL. It ends a 1 MHz PPDU at a wider receiver and a narrower PPDU
-       centred in a wider channel. A foreign-width PPDU of that kind below about 8 dB SNR can
+       from PER runs of the RTL. It ends a 1 MHz PPDU at a wider receiver and a 2 MHz PPDU
+       centred in a 4 or 8 MHz channel. A foreign-width PPDU of that kind below about 8 dB SNR can
        pass it (its highest score at 0 dB was 0.439 in ``dv/unit/chest/score_study.py``), and
        then only the SIG CRC is left. A 2 MHz PPDU at a receiver set to 1 MHz passed it in
        about one case in ten at 43 dB SNR and then ended with SIG CRC. A 2 MHz PPDU in one half
-       of a 4 MHz channel, and a 2 or 4 MHz PPDU in part of an 8 MHz channel, pass it at any
-       SNR and are refused at their SIG as another width. An own 1 MHz PPDU with one chain at
+       of a 4 MHz channel or off the centre of an 8 MHz channel, and a 4 MHz PPDU anywhere in an
+       8 MHz channel, centred or not, pass it at any SNR and are refused at their SIG as another
+       width. An own 1 MHz PPDU with one chain at
        1 dB SNR, below every sensitivity point, can fail it (lowest score 0.324). A channel
        with strong delay spread lowers the score of an own PPDU as well. The top-level tests
        of a foreign width are ``top/w2_rx_w1_ppdu`` and ``top/sta_w2_rx_w1_ppdu``.
@@ -401,8 +402,8 @@ Weaknesses found by reasoning or by probes
    * - Computed end
      - The end is counted from the STF end plus the timing offset measured on
        LTF1, which includes the channel's delay centroid. A channel whose
-       centroid lies more than two samples late would move the computed end
-       past the limit of ``doc/interface.rst`` (reasoned, not simulated). A PPDU
+       centroid lies later than the bound of ``doc/interface.rst`` would move
+       the computed end past it (reasoned, not simulated). A PPDU
        whose offset never arrives, or arrives later than two cycles before its
        SIG result, keeps the end counted from the STF end alone
        (``doc/sig.rst``). In the 2 MHz MCS 0 runs of ``make sensitivity`` the

@@ -564,9 +564,9 @@ range of ``cca_busy`` falls. In none of the seven LDPC runs did ``kd_ldpc`` hold
 beat.
 
 Energy detect was held idle (threshold 127 dB), so that the fall of ``cca_busy`` shows the
-computed end, and every decoded PPDU was checked against its true end. The window of
-``doc/interface.rst`` is two samples either side plus the 1 to 4 cycles to the fall, -31 to
-36 cycles at 2 MHz and -7 to 12 at 8 MHz.
+computed end, and every decoded PPDU was checked against its true end. The check allows two
+samples either side plus the 1 to 4 cycles to the fall, -31 to 36 cycles at 2 MHz and -7 to 12
+at 8 MHz.
 
 .. list-table:: Fall of ``cca_busy`` against the true end, ``make sensitivity``, commit e389405
    :header-rows: 1
