@@ -32,9 +32,10 @@ module kd_det
   localparam int unsigned CHAIN_BITS = (CHAINS > 1) ? $clog2(CHAINS) : 0;
   localparam int unsigned CORR_W = 2 * ADC_W + 2 + CHAIN_BITS + $clog2(9 * MAX_LAG);
   localparam int unsigned POWER_SUM_W = 2 * ADC_W + 1 + CHAIN_BITS + $clog2(9 * MAX_LAG);
-  localparam int unsigned EARLY_W = 2 * ADC_W + 1 + CHAIN_BITS + $clog2(MAX_LAG) + 2;
+  localparam int unsigned EARLY_W = 2 * ADC_W + 1 + $clog2(MAX_LAG) + 2;
   localparam int unsigned FETCHED_W = $clog2(13 * MAX_LAG / 4 + 1);
-  localparam int unsigned GAIN_STEP_W = 8;
+  localparam int unsigned GAIN_STEP_W = 10;
+  localparam int unsigned RISE_W = 13;
   localparam int unsigned HISTORY_BLOCKS = 13;
   localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
   // One word with all four taps takes ten cycles, one more when a ring write takes the grant
@@ -104,7 +105,7 @@ module kd_det
   logic                             long_window;
   logic         [WORD_NUMBER_W-1:0] rebuild_words;
   logic         [WORD_NUMBER_W-1:0] block_words_mask;
-  logic         [WORD_NUMBER_W-1:0] tap_offset       [TAPS];
+  logic         [WORD_NUMBER_W-1:0] tap_offset       [  TAPS];
   logic         [    FETCHED_W-1:0] add_after;
   logic         [    FETCHED_W-1:0] subtract_after;
   logic                             half_turn;
@@ -130,7 +131,7 @@ module kd_det
   logic         [              1:0] return1_tap;
   logic                             return2_valid;
   logic         [              1:0] return2_tap;
-  logic         [       WORD_W-1:0] tap_word         [TAPS] [CHAINS];
+  logic         [       WORD_W-1:0] tap_word         [  TAPS] [CHAINS];
 
   // Lane processing
   logic                             lane_active;
@@ -138,11 +139,11 @@ module kd_det
   logic         [WORD_NUMBER_W-1:0] lane_word;
   logic                             lane_add;
   logic                             lane_subtract;
-  logic         [     SAMPLE_W-1:0] lane_sample      [TAPS] [CHAINS];
+  logic         [     SAMPLE_W-1:0] lane_sample      [  TAPS] [CHAINS];
   logic                             lane_block_start;
   logic                             lane_block_end;
 
-  // Sums. Only bits 4 to 11 of the product index are used, to find its block.
+  // The product index is used inside the sums only
   // verilator lint_off UNUSEDSIGNAL
   logic         [      INDEX_W-1:0] product_index;
   // verilator lint_on UNUSEDSIGNAL
@@ -152,9 +153,10 @@ module kd_det
   logic signed  [       CORR_W-1:0] corr_re;
   logic signed  [       CORR_W-1:0] corr_im;
   logic         [  POWER_SUM_W-1:0] power;
-  logic         [      EARLY_W-1:0] early_power;
+  logic         [      EARLY_W-1:0] early_power      [CHAINS];
   logic                             early_valid;
-  logic signed  [  GAIN_STEP_W-1:0] gain_step;
+  logic signed  [  GAIN_STEP_W-1:0] gain_step        [CHAINS];
+  logic signed  [       RISE_W-1:0] early_reference;
   logic                             qualify_complete;
   logic                             peak_busy;
   logic                             peak_detect;
@@ -449,7 +451,8 @@ module kd_det
       .early_valid(early_valid)
   );
 
-  // Take the gain step between the early blocks and the window of each summed sample
+  // Take the gain change of each chain between the early blocks and the window, queried in the
+  // lane stage so that it meets the early power in the product stage
   kd_det_gain #(
       .CHAINS(CHAINS),
       .STEP_W(GAIN_STEP_W)
@@ -461,8 +464,23 @@ module kd_det
       .sample_index_bits(samples.index[11:4]),
       .sample_gain_low(agc.sample_gain_low),
       .sample_gain_high(agc.sample_gain_high),
-      .query_index_bits(product_index[11:4]),
+      .query_enable(unit.enable),
+      .query_index_bits(lane_word[9:2]),
       .gain_step(gain_step)
+  );
+
+  // Refer the early power of the chains to the gain of the window
+  kd_det_rise #(
+      .CHAINS (CHAINS),
+      .EARLY_W(EARLY_W),
+      .STEP_W (GAIN_STEP_W),
+      .RISE_W (RISE_W)
+  ) u_rise (
+      .clk(clk),
+      .enable(unit.enable),
+      .early_power(early_power),
+      .gain_step(gain_step),
+      .early_reference(early_reference)
   );
 
   // Qualify only against a complete power history
@@ -472,8 +490,7 @@ module kd_det
   kd_det_peak #(
       .CORR_W(CORR_W),
       .POWER_SUM_W(POWER_SUM_W),
-      .EARLY_W(EARLY_W),
-      .GAIN_STEP_W(GAIN_STEP_W)
+      .RISE_W(RISE_W)
   ) u_peak (
       .clk(clk),
       .rst_n(rst_n),
@@ -490,8 +507,7 @@ module kd_det
       .corr_re(corr_re),
       .corr_im(corr_im),
       .power(power),
-      .early_power(early_power),
-      .gain_step(gain_step),
+      .early_reference(early_reference),
       .detect(peak_detect),
       .stf_end(report.stf_end),
       .coarse_cfo(report.coarse_cfo),

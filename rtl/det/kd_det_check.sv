@@ -14,8 +14,7 @@ module kd_det_check #(
     input logic                     sum_complete,
     input logic                     early_valid,
     input logic                     sums_known,
-    input logic                     early_known,
-    input logic                     gain_step_known,
+    input logic                     rise_known,
     input logic                     request,
     input logic [  WORD_ADDR_W-1:0] word_address,
     input logic                     grant,
@@ -54,11 +53,8 @@ module kd_det_check #(
   a_sums_known :
   assert property (sum_valid |-> sums_known);
 
-  a_early_known :
-  assert property (sum_valid && sum_complete |-> early_known);
-
-  a_gain_step_known :
-  assert property (sum_valid && sum_complete |-> gain_step_known);
+  a_rise_known :
+  assert property (sum_valid && sum_complete |-> rise_known);
 
   // Ring port
   a_request_enabled :

@@ -1,10 +1,10 @@
-// Gain steps between the early blocks and the window
+// Gain change between the early blocks and the window
 
 module kd_det_gain
   import kd_pkg::*;
 #(
     parameter int unsigned CHAINS = 2,
-    parameter int unsigned STEP_W = 8,
+    parameter int unsigned STEP_W = 10,
     localparam int unsigned LAG_LOG2_W = 3,
     localparam int unsigned BLOCK_BITS_W = 8
 ) (
@@ -15,90 +15,46 @@ module kd_det_gain
     input  logic        [BLOCK_BITS_W-1:0] sample_index_bits,
     input  logic        [      GAIN_W-1:0] sample_gain_low  [CHAINS],
     input  logic        [      GAIN_W-1:0] sample_gain_high [CHAINS],
+    input  logic                           query_enable,
     input  logic        [BLOCK_BITS_W-1:0] query_index_bits,
-    output logic signed [      STEP_W-1:0] gain_step
+    output logic signed [      STEP_W-1:0] gain_step        [CHAINS]
 );
 
   localparam int unsigned BLOCK_NUMBER_W = 6;
-  localparam int unsigned AGE_W = 5;
-  localparam logic [AGE_W-1:0] AGE_OLD = '1;
-  localparam int unsigned POSITION_W = BLOCK_NUMBER_W + 1;
-  // A query more blocks than this behind the newest sample fails the rise check, so that every
-  // block a query reaches is younger than AGE_OLD
+  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned QDB_W = GAIN_W + 2;
+  localparam int unsigned HISTORY_INDEX_W = 4;
+  // A query more blocks than this behind the newest sample fails the rise check
   localparam int unsigned LAG_LIMIT = 15;
-  // Steps this close to the latest one belong to the same run, such as the attack and the
-  // acquisition steps of one STF
-  localparam int unsigned ADJACENT_BLOCKS = 2;
-  // Block ages, counted back from the block of the queried sample
-  localparam int signed EARLY_NEWEST = 11;
-  localparam int signed EARLY_OLDEST = 13;
-  localparam int signed WINDOW_OLDEST = 10;
+  // Closed blocks kept per chain, back to the oldest early block of the newest one
+  localparam int unsigned CLOSED_BLOCKS = 13;
+  localparam int unsigned WINDOW_CLOSED = 10;
+  localparam logic [GAIN_W-1:0] GAIN_TOP = '1;
+  localparam logic signed [STEP_W-1:0] STEP_WORST = STEP_W'({GAIN_TOP, 2'b00});
 
-  typedef logic signed [POSITION_W-1:0] position_t;
+  typedef logic [QDB_W-1:0] qdb_t;
+  typedef logic signed [STEP_W-1:0] step_t;
 
-  // The index history of each chain is kept as up to three runs of steps. Blocks newer than the
-  // newest run carry the steady index, blocks between two runs the index from before the newer
-  // one, and blocks in a run, or at and before the oldest run, any index of its range.
-  logic        [BLOCK_NUMBER_W-1:0] arrival_block;
-  logic        [BLOCK_NUMBER_W-1:0] sample_block;
-  logic                             new_block;
-  logic        [         AGE_W-1:0] run_start_age;
-  logic        [         AGE_W-1:0] run_end_age;
-  logic        [         AGE_W-1:0] old_start_age;
-  logic        [         AGE_W-1:0] old_end_age;
-  logic        [         AGE_W-1:0] oldest_end_age;
-  logic        [         AGE_W-1:0] run_start_aged;
-  logic        [         AGE_W-1:0] run_end_aged;
-  logic        [         AGE_W-1:0] old_start_aged;
-  logic        [         AGE_W-1:0] old_end_aged;
-  logic        [         AGE_W-1:0] oldest_end_aged;
-  logic                             run_expired;
-  logic                             old_expired;
-  logic                             oldest_expired;
-  logic                             run_adjacent;
-  logic                             sample_step;
-  logic                             step_down;
-  logic                             run_down;
-  logic                             run_fresh;
-  logic        [        CHAINS-1:0] chain_step;
-  logic        [        CHAINS-1:0] chain_down;
-  logic        [        GAIN_W-1:0] steady           [CHAINS];
-  logic        [        GAIN_W-1:0] prior            [CHAINS];
-  logic        [        GAIN_W-1:0] run_low          [CHAINS];
-  logic        [        GAIN_W-1:0] run_high         [CHAINS];
-  logic        [        GAIN_W-1:0] old_prior        [CHAINS];
-  logic        [        GAIN_W-1:0] old_low          [CHAINS];
-  logic        [        GAIN_W-1:0] old_high         [CHAINS];
-  logic        [        GAIN_W-1:0] oldest_low       [CHAINS];
-  logic        [        GAIN_W-1:0] oldest_high      [CHAINS];
-  logic        [        GAIN_W-1:0] run_base_low     [CHAINS];
-  logic        [        GAIN_W-1:0] run_base_high    [CHAINS];
+  logic  [BLOCK_NUMBER_W-1:0] arrival_block;
+  logic  [BLOCK_NUMBER_W-1:0] sample_block;
+  logic                       new_block;
+  logic  [BLOCK_NUMBER_W-1:0] query_block;
+  logic  [BLOCK_NUMBER_W-1:0] lag;
+  logic                       lag_far;
 
-  // Query
-  logic        [BLOCK_NUMBER_W-1:0] query_block;
-  logic        [BLOCK_NUMBER_W-1:0] lag;
-  logic                             lag_far;
-  position_t                        oldest_end;
-  position_t                        old_start;
-  position_t                        old_end;
-  position_t                        run_start;
-  position_t                        run_end;
-  logic                             early_oldest;
-  logic                             early_old_prior;
-  logic                             early_old;
-  logic                             early_prior;
-  logic                             early_run;
-  logic                             early_steady;
-  logic                             window_oldest;
-  logic                             window_old_prior;
-  logic                             window_old;
-  logic                             window_prior;
-  logic                             window_run;
-  logic                             window_steady;
-  logic        [        GAIN_W-1:0] early_low        [CHAINS];
-  logic        [        GAIN_W-1:0] window_high      [CHAINS];
-  logic signed [        STEP_W-1:0] chain_gain_step  [CHAINS];
-  logic signed [        STEP_W-1:0] largest_step;
+  // Open block, per chain
+  logic  [        GAIN_W-1:0] open_high     [CHAINS];
+  logic  [        GAIN_W-1:0] open_low      [CHAINS];
+  logic  [        GAIN_W-1:0] open_top      [CHAINS];
+  logic  [       COUNT_W-1:0] open_top_count[CHAINS];
+  qdb_t                       open_early    [CHAINS];
+
+  // Closed blocks and the gain change of each, newest first
+  logic  [        GAIN_W-1:0] closed_high   [CHAINS] [CLOSED_BLOCKS];
+  qdb_t                       closed_early  [CHAINS] [CLOSED_BLOCKS];
+  step_t                      step_history  [CHAINS] [    LAG_LIMIT];
+  step_t                      live_step     [CHAINS];
+  step_t                      query_step    [CHAINS];
 
   // Take the block number from bits 4 to 11 of a sample index
   function automatic logic [BLOCK_NUMBER_W-1:0] block_number(logic [BLOCK_BITS_W-1:0] index_bits,
@@ -110,45 +66,50 @@ module kd_det_gain
     endcase
   endfunction
 
-  function automatic logic [AGE_W-1:0] older(logic [AGE_W-1:0] age, logic step);
-    return (step && (age != AGE_OLD)) ? age + 1'b1 : age;
+  // Quarter decibels of k/16, rounded down
+  function automatic logic signed [QDB_W:0] share_qdb(logic [4:0] sixteenths);
+    case (sixteenths)
+      5'd1: return -(QDB_W + 1)'(49);
+      5'd2: return -(QDB_W + 1)'(37);
+      5'd3: return -(QDB_W + 1)'(30);
+      5'd4: return -(QDB_W + 1)'(25);
+      5'd5: return -(QDB_W + 1)'(21);
+      5'd6: return -(QDB_W + 1)'(18);
+      5'd7: return -(QDB_W + 1)'(15);
+      5'd8: return -(QDB_W + 1)'(13);
+      5'd9: return -(QDB_W + 1)'(10);
+      5'd10: return -(QDB_W + 1)'(9);
+      5'd11: return -(QDB_W + 1)'(7);
+      5'd12: return -(QDB_W + 1)'(5);
+      5'd13: return -(QDB_W + 1)'(4);
+      5'd14: return -(QDB_W + 1)'(3);
+      5'd15: return -(QDB_W + 1)'(2);
+      default: return '0;
+    endcase
   endfunction
 
-  function automatic position_t position(logic [AGE_W-1:0] age,
-                                         logic [BLOCK_NUMBER_W-1:0] distance);
-    return position_t'({2'b00, age}) - position_t'({1'b0, distance});
+  // Bound the mean gain of a block from below, in quarter decibels. The samples at the highest
+  // low end weigh by their share of the block, so a block that holds a step counts by its
+  // samples.
+  function automatic qdb_t early_bound(logic [GAIN_W-1:0] lowest, logic [GAIN_W-1:0] top,
+                                       logic [COUNT_W-1:0] top_count, logic [LAG_LOG2_W-1:0] log2);
+    logic [COUNT_W-1:0] scaled;
+    logic [4:0] sixteenths;
+    logic signed [QDB_W+1:0] weighted;
+    logic signed [QDB_W+1:0] floor_qdb;
+    scaled = top_count >> (log2 - LAG_LOG2_W'(4));
+    sixteenths = (scaled > COUNT_W'(16)) ? 5'd16 : 5'(scaled);
+    weighted = $signed({2'b00, top, 2'b00}) + (QDB_W + 2)'(share_qdb(sixteenths));
+    floor_qdb = $signed({2'b00, lowest, 2'b00});
+    if ((sixteenths != '0) && (weighted > floor_qdb)) begin
+      return qdb_t'(weighted);
+    end
+    return qdb_t'(floor_qdb);
   endfunction
 
-  // Age the runs at each new block of arriving samples
+  // Detect the first sample of each block
   assign sample_block = block_number(sample_index_bits, block_log2);
   assign new_block = sample_valid && (sample_block != arrival_block);
-  assign run_start_aged = older(run_start_age, new_block);
-  assign run_end_aged = older(run_end_age, new_block);
-  assign old_start_aged = older(old_start_age, new_block);
-  assign old_end_aged = older(old_end_age, new_block);
-  assign oldest_end_aged = older(oldest_end_age, new_block);
-  assign run_expired = run_end_aged == AGE_OLD;
-  assign old_expired = old_end_aged == AGE_OLD;
-  assign oldest_expired = oldest_end_aged == AGE_OLD;
-  assign run_adjacent = run_end_aged <= AGE_W'(ADJACENT_BLOCKS);
-
-  // Find samples whose index is not the steady one
-  always_comb begin
-    for (int chain = 0; chain < CHAINS; chain++) begin
-      chain_down[chain] = sample_gain_low[chain] < steady[chain];
-      chain_step[chain] = (sample_gain_low[chain] != steady[chain])
-          || (sample_gain_high[chain] != steady[chain]);
-    end
-  end
-
-  assign sample_step = sample_valid && (chain_step != '0);
-  assign step_down   = chain_down != '0;
-
-  // Start a new run at a step down unless the newest run began with one. The steps of an attack
-  // then never share a run with a step up just before the STF, which would put the attacked
-  // index into the early blocks of that STF. The steady index follows the low end of the range,
-  // so a step up never reads as a step down when its range closes.
-  assign run_fresh   = run_expired || !run_adjacent || (step_down && !run_down);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,179 +119,110 @@ module kd_det_gain
     end
   end
 
-  // Extend the newest run, or start a new one, make the previous one the older run and merge the
-  // older one into the oldest. The listen loop can step three times within the reach of a return
-  // after a PPDU, and an STF's attack adds a fourth run, so the older run is kept apart. After
-  // reset every index is possible up to the first sample.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      run_start_age <= AGE_OLD;
-      run_end_age <= '0;
-      old_start_age <= AGE_OLD;
-      old_end_age <= AGE_OLD;
-      oldest_end_age <= AGE_OLD;
-      run_down <= 1'b0;
-    end else if (sample_step) begin
-      if (run_fresh) begin
-        run_down <= step_down;
-      end
-      run_start_age <= run_fresh ? '0 : run_start_aged;
-      run_end_age   <= '0;
-      if (run_fresh && !run_expired) begin
-        old_start_age  <= run_start_aged;
-        old_end_age    <= run_end_aged;
-        oldest_end_age <= old_expired ? oldest_end_aged : old_end_aged;
-      end else begin
-        old_start_age  <= old_start_aged;
-        old_end_age    <= old_end_aged;
-        oldest_end_age <= oldest_end_aged;
-      end
-    end else begin
-      run_start_age  <= run_start_aged;
-      run_end_age    <= run_end_aged;
-      old_start_age  <= old_start_aged;
-      old_end_age    <= old_end_aged;
-      oldest_end_age <= oldest_end_aged;
-    end
-  end
-
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
-    assign run_base_low[chain]  = run_fresh ? steady[chain] : run_low[chain];
-    assign run_base_high[chain] = run_fresh ? steady[chain] : run_high[chain];
+    logic [GAIN_W-1:0] window_high;
+    qdb_t              early_low;
 
+    assign open_early[chain] = early_bound(
+        open_low[chain], open_top[chain], open_top_count[chain], block_log2
+    );
+
+    // Follow the range of the open block. After reset it holds any index until its first
+    // block closes, so nothing from before reset can lower the gain change.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        steady[chain] <= '0;
-        prior[chain] <= '0;
-        run_low[chain] <= '0;
-        run_high[chain] <= '1;
-        old_prior[chain] <= '0;
-        old_low[chain] <= '0;
-        old_high[chain] <= '1;
-        oldest_low[chain] <= '0;
-        oldest_high[chain] <= '1;
+        open_high[chain] <= GAIN_TOP;
+        open_low[chain] <= '0;
+        open_top[chain] <= '0;
+        open_top_count[chain] <= '0;
+      end else if (new_block) begin
+        open_high[chain] <= sample_gain_high[chain];
+        open_low[chain] <= sample_gain_low[chain];
+        open_top[chain] <= sample_gain_low[chain];
+        open_top_count[chain] <= COUNT_W'(1);
       end else if (sample_valid) begin
-        steady[chain] <= sample_gain_low[chain];
-        if (sample_step) begin
-          if (run_fresh) begin
-            prior[chain] <= steady[chain];
-          end
-          run_low[chain] <= (sample_gain_low[chain] < run_base_low[chain])
-              ? sample_gain_low[chain] : run_base_low[chain];
-          run_high[chain] <= (sample_gain_high[chain] > run_base_high[chain])
-              ? sample_gain_high[chain] : run_base_high[chain];
-          if (run_fresh && !run_expired) begin
-            old_prior[chain] <= prior[chain];
-            old_low[chain]   <= run_low[chain];
-            old_high[chain]  <= run_high[chain];
-            if (!old_expired) begin
-              oldest_low[chain] <= (oldest_expired || (old_low[chain] < oldest_low[chain]))
-                  ? old_low[chain] : oldest_low[chain];
-              oldest_high[chain] <= (oldest_expired || (old_high[chain] > oldest_high[chain]))
-                  ? old_high[chain] : oldest_high[chain];
-            end
-          end
+        if (sample_gain_high[chain] > open_high[chain]) begin
+          open_high[chain] <= sample_gain_high[chain];
+        end
+        if (sample_gain_low[chain] < open_low[chain]) begin
+          open_low[chain] <= sample_gain_low[chain];
+        end
+        if (sample_gain_low[chain] > open_top[chain]) begin
+          open_top[chain] <= sample_gain_low[chain];
+          open_top_count[chain] <= COUNT_W'(1);
+        end else if ((sample_gain_low[chain] == open_top[chain])
+                     && (open_top_count[chain] != '1)) begin
+          open_top_count[chain] <= open_top_count[chain] + 1'b1;
         end
       end
     end
+
+    // Take the highest index of the window blocks and the lowest bound of the early blocks
+    always_comb begin
+      window_high = open_high[chain];
+      for (int age = 0; age < WINDOW_CLOSED; age++) begin
+        if (closed_high[chain][age] > window_high) begin
+          window_high = closed_high[chain][age];
+        end
+      end
+      early_low = closed_early[chain][WINDOW_CLOSED];
+      for (int age = WINDOW_CLOSED + 1; age < CLOSED_BLOCKS; age++) begin
+        if (closed_early[chain][age] < early_low) begin
+          early_low = closed_early[chain][age];
+        end
+      end
+    end
+
+    assign live_step[chain] = $signed({1'b0, window_high, 2'b00}) - $signed({1'b0, early_low});
+
+    // Close the open block and keep the gain change of its samples
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int age = 0; age < CLOSED_BLOCKS; age++) begin
+          closed_high[chain][age]  <= GAIN_TOP;
+          closed_early[chain][age] <= '0;
+        end
+        for (int age = 0; age < LAG_LIMIT; age++) begin
+          step_history[chain][age] <= STEP_WORST;
+        end
+      end else if (new_block) begin
+        closed_high[chain][0]  <= open_high[chain];
+        closed_early[chain][0] <= open_early[chain];
+        for (int age = 1; age < CLOSED_BLOCKS; age++) begin
+          closed_high[chain][age]  <= closed_high[chain][age-1];
+          closed_early[chain][age] <= closed_early[chain][age-1];
+        end
+        step_history[chain][0] <= live_step[chain];
+        for (int age = 1; age < LAG_LIMIT; age++) begin
+          step_history[chain][age] <= step_history[chain][age-1];
+        end
+      end
+    end
+
+    // Answer from the open block, from the kept changes, or with the worst case past the limit.
+    // The open block holds every sample up to the queried one, so its change stays a bound.
+    always_comb begin
+      if (lag_far) begin
+        query_step[chain] = STEP_WORST;
+      end else if (lag == '0) begin
+        query_step[chain] = live_step[chain];
+      end else begin
+        query_step[chain] = step_history[chain][HISTORY_INDEX_W'(lag-1'b1)];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gain_step[chain] <= STEP_WORST;
+      end else if (query_enable) begin
+        gain_step[chain] <= query_step[chain];
+      end
+    end
   end
 
-  // Place the runs relative to the queried block
+  // Place the queried block behind the newest one
   assign query_block = block_number(query_index_bits, block_log2);
   assign lag = arrival_block - query_block;
   assign lag_far = lag > BLOCK_NUMBER_W'(LAG_LIMIT);
-  assign oldest_end = position(oldest_end_age, lag);
-  assign old_start = position(old_start_age, lag);
-  assign old_end = position(old_end_age, lag);
-  assign run_start = position(run_start_age, lag);
-  assign run_end = position(run_end_age, lag);
-
-  // Find the parts of the history that the early blocks and the window reach
-  assign early_oldest = oldest_end <= position_t'(EARLY_OLDEST);
-  assign early_old_prior = (old_start < position_t'(EARLY_OLDEST))
-      && (oldest_end > position_t'(EARLY_NEWEST));
-  assign early_old = (old_end <= position_t'(EARLY_OLDEST))
-      && (old_start >= position_t'(EARLY_NEWEST));
-  assign early_prior = (run_start < position_t'(EARLY_OLDEST))
-      && (old_end > position_t'(EARLY_NEWEST));
-  assign early_run = (run_end <= position_t'(EARLY_OLDEST))
-      && (run_start >= position_t'(EARLY_NEWEST));
-  assign early_steady = run_end > position_t'(EARLY_NEWEST);
-  assign window_oldest = oldest_end <= position_t'(WINDOW_OLDEST);
-  assign window_old_prior = (old_start < position_t'(WINDOW_OLDEST))
-      && (oldest_end > position_t'(0));
-  assign window_old = (old_end <= position_t'(WINDOW_OLDEST)) && (old_start >= position_t'(0));
-  assign window_prior = (run_start < position_t'(WINDOW_OLDEST)) && (old_end > position_t'(0));
-  assign window_run = (run_end <= position_t'(WINDOW_OLDEST)) && (run_start >= position_t'(0));
-  assign window_steady = run_end > position_t'(0);
-
-  // Take the lowest index of the early blocks and the highest of the window over every part
-  // that they reach
-  always_comb begin
-    for (int chain = 0; chain < CHAINS; chain++) begin
-      early_low[chain] = '1;
-      if (early_oldest && (oldest_low[chain] < early_low[chain])) begin
-        early_low[chain] = oldest_low[chain];
-      end
-      if (early_old_prior && (old_prior[chain] < early_low[chain])) begin
-        early_low[chain] = old_prior[chain];
-      end
-      if (early_old && (old_low[chain] < early_low[chain])) begin
-        early_low[chain] = old_low[chain];
-      end
-      if (early_prior && (prior[chain] < early_low[chain])) begin
-        early_low[chain] = prior[chain];
-      end
-      if (early_run && (run_low[chain] < early_low[chain])) begin
-        early_low[chain] = run_low[chain];
-      end
-      if (early_steady && (steady[chain] < early_low[chain])) begin
-        early_low[chain] = steady[chain];
-      end
-
-      window_high[chain] = '0;
-      if (window_oldest && (oldest_high[chain] > window_high[chain])) begin
-        window_high[chain] = oldest_high[chain];
-      end
-      if (window_old_prior && (old_prior[chain] > window_high[chain])) begin
-        window_high[chain] = old_prior[chain];
-      end
-      if (window_old && (old_high[chain] > window_high[chain])) begin
-        window_high[chain] = old_high[chain];
-      end
-      if (window_prior && (prior[chain] > window_high[chain])) begin
-        window_high[chain] = prior[chain];
-      end
-      if (window_run && (run_high[chain] > window_high[chain])) begin
-        window_high[chain] = run_high[chain];
-      end
-      if (window_steady && (steady[chain] > window_high[chain])) begin
-        window_high[chain] = steady[chain];
-      end
-      chain_gain_step[chain] = STEP_W'(window_high[chain]) - STEP_W'(early_low[chain]);
-    end
-  end
-
-  // Report the largest step of any chain, and the largest possible one when the history cannot
-  // reach back to the queried block
-  always_comb begin
-    largest_step = chain_gain_step[0];
-    for (int chain = 1; chain < CHAINS; chain++) begin
-      if (chain_gain_step[chain] > largest_step) begin
-        largest_step = chain_gain_step[chain];
-      end
-    end
-    if (lag_far) begin
-      largest_step = {1'b0, {(STEP_W - 1) {1'b1}}};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gain_step <= '0;
-    end else begin
-      gain_step <= largest_step;
-    end
-  end
 
 endmodule

@@ -5,8 +5,7 @@ module kd_det_peak
 #(
     parameter int unsigned CORR_W = 37,
     parameter int unsigned POWER_SUM_W = 35,
-    parameter int unsigned EARLY_W = 33,
-    parameter int unsigned GAIN_STEP_W = 8,
+    parameter int unsigned RISE_W = 13,
     localparam int unsigned LAG_LOG2_W = 3
 ) (
     input  logic                          clk,
@@ -24,8 +23,7 @@ module kd_det_peak
     input  logic signed [     CORR_W-1:0] corr_re,
     input  logic signed [     CORR_W-1:0] corr_im,
     input  logic        [POWER_SUM_W-1:0] power,
-    input  logic        [    EARLY_W-1:0] early_power,
-    input  logic signed [GAIN_STEP_W-1:0] gain_step,
+    input  logic signed [     RISE_W-1:0] early_reference,
     output logic                          detect,
     output logic        [    INDEX_W-1:0] stf_end,
     output logic signed [      CFO_W-1:0] coarse_cfo,
@@ -42,7 +40,6 @@ module kd_det_peak
   localparam int unsigned MAG_W = CORR_W;
   localparam int unsigned SCALED_W = MAG_W + 8;
   localparam int unsigned DB_W = 10;
-  localparam int unsigned RISE_W = DB_W + 3;
   localparam int unsigned CORDIC_W = 16;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned SHIFT_W = $clog2(MAG_W);
@@ -72,7 +69,6 @@ module kd_det_peak
   logic        [   SCALED_W-1:0] scaled_magnitude;
   logic        [   SCALED_W-1:0] threshold_power;
   logic        [       DB_W-1:0] power_qdb;
-  logic        [       DB_W-1:0] early_qdb;
   logic signed [     RISE_W-1:0] rise_needed;
   logic                          correlated;
   logic                          risen;
@@ -157,18 +153,10 @@ module kd_det_peak
       .quarter_db(power_qdb)
   );
 
-  kd_power_db #(
-      .VALUE_W(EARLY_W),
-      .DB_W(DB_W)
-  ) u_early_db (
-      .value(early_power),
-      .quarter_db(early_qdb)
-  );
-
-  // Refer both powers to the antenna. The gain step is the highest index that the window can hold
-  // less the lowest that the early blocks can hold, so a gain change never reads as a rise.
-  assign rise_needed = RISE_W'(early_qdb) + RISE_W'({rise_db, 2'b00})
-      + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB) + (RISE_W'(gain_step) <<< 2);
+  // The early power comes referred to the gain of the window, so a gain change never reads as a
+  // rise
+  assign rise_needed = early_reference + RISE_W'({rise_db, 2'b00})
+      + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB);
   assign correlated = sum_complete && (scaled_magnitude >= threshold_power);
   assign risen = $signed(RISE_W'(power_qdb)) >= rise_needed;
 

@@ -20,7 +20,7 @@ module kd_det_sums
     input  logic                          lane_subtract,
     input  logic                          lane_block_start,
     input  logic                          lane_block_end,
-    input  logic        [   SAMPLE_W-1:0] lane_sample     [TAPS][CHAINS],
+    input  logic        [   SAMPLE_W-1:0] lane_sample     [  TAPS][CHAINS],
     output logic        [    INDEX_W-1:0] product_index,
     output logic                          sum_valid,
     output logic        [    INDEX_W-1:0] sum_index,
@@ -28,13 +28,14 @@ module kd_det_sums
     output logic signed [     CORR_W-1:0] corr_re,
     output logic signed [     CORR_W-1:0] corr_im,
     output logic        [POWER_SUM_W-1:0] power,
-    output logic        [    EARLY_W-1:0] early_power,
+    output logic        [    EARLY_W-1:0] early_power     [CHAINS],
     output logic                          early_valid
 );
 
   localparam int unsigned CHAIN_BITS = (CHAINS > 1) ? $clog2(CHAINS) : 0;
   localparam int unsigned PRODUCT_W = 2 * ADC_W + 2 + CHAIN_BITS;
   localparam int unsigned ENERGY_W = 2 * ADC_W + 1 + CHAIN_BITS;
+  localparam int unsigned CHAIN_ENERGY_W = 2 * ADC_W + 1;
   localparam int unsigned BLOCK_W = EARLY_W - 2;
   localparam int unsigned HISTORY = 13;
   localparam int unsigned FILLED_W = $clog2(HISTORY + 1);
@@ -43,29 +44,31 @@ module kd_det_sums
   localparam int unsigned TAP_OLD = 2;
   localparam int unsigned TAP_OLD_LAG = 3;
 
-  logic signed [PRODUCT_W-1:0] add_re;
-  logic signed [PRODUCT_W-1:0] add_im;
-  logic signed [PRODUCT_W-1:0] drop_re;
-  logic signed [PRODUCT_W-1:0] drop_im;
-  logic        [ ENERGY_W-1:0] add_energy;
-  logic        [ ENERGY_W-1:0] drop_energy;
+  logic signed [     PRODUCT_W-1:0] add_re;
+  logic signed [     PRODUCT_W-1:0] add_im;
+  logic signed [     PRODUCT_W-1:0] drop_re;
+  logic signed [     PRODUCT_W-1:0] drop_im;
+  logic        [      ENERGY_W-1:0] add_energy;
+  logic        [      ENERGY_W-1:0] drop_energy;
 
-  logic                        product_valid;
-  logic                        product_add;
-  logic                        product_subtract;
-  logic                        product_block_start;
-  logic                        product_block_end;
-  logic signed [PRODUCT_W-1:0] product_add_re;
-  logic signed [PRODUCT_W-1:0] product_add_im;
-  logic signed [PRODUCT_W-1:0] product_drop_re;
-  logic signed [PRODUCT_W-1:0] product_drop_im;
-  logic        [ ENERGY_W-1:0] product_add_energy;
-  logic        [ ENERGY_W-1:0] product_drop_energy;
+  logic                             product_valid;
+  logic                             product_add;
+  logic                             product_subtract;
+  logic                             product_block_start;
+  logic                             product_block_end;
+  logic signed [     PRODUCT_W-1:0] product_add_re;
+  logic signed [     PRODUCT_W-1:0] product_add_im;
+  logic signed [     PRODUCT_W-1:0] product_drop_re;
+  logic signed [     PRODUCT_W-1:0] product_drop_im;
+  logic        [      ENERGY_W-1:0] product_add_energy;
+  logic        [      ENERGY_W-1:0] product_drop_energy;
+  logic        [CHAIN_ENERGY_W-1:0] chain_energy        [CHAINS];
+  logic        [CHAIN_ENERGY_W-1:0] product_chain_energy[CHAINS];
 
-  logic        [  BLOCK_W-1:0] block_sum;
-  logic        [  BLOCK_W-1:0] block_history       [HISTORY];
-  logic        [ FILLED_W-1:0] blocks_filled;
-  logic                        history_full;
+  logic        [       BLOCK_W-1:0] block_sum           [CHAINS];
+  logic        [       BLOCK_W-1:0] block_history       [CHAINS] [HISTORY];
+  logic        [      FILLED_W-1:0] blocks_filled;
+  logic                             history_full;
 
   // Multiply the taps of one lane
   always_comb begin
@@ -80,7 +83,8 @@ module kd_det_sums
       add_im += cross_im(lane_sample[TAP_NOW][chain], lane_sample[TAP_LAG][chain]);
       drop_re += cross_re(lane_sample[TAP_OLD][chain], lane_sample[TAP_OLD_LAG][chain]);
       drop_im += cross_im(lane_sample[TAP_OLD][chain], lane_sample[TAP_OLD_LAG][chain]);
-      add_energy += energy(lane_sample[TAP_NOW][chain]);
+      chain_energy[chain] = CHAIN_ENERGY_W'(energy(lane_sample[TAP_NOW][chain]));
+      add_energy += ENERGY_W'(chain_energy[chain]);
       drop_energy += energy(lane_sample[TAP_OLD][chain]);
     end
   end
@@ -106,6 +110,7 @@ module kd_det_sums
       product_drop_im <= drop_im;
       product_add_energy <= add_energy;
       product_drop_energy <= drop_energy;
+      product_chain_energy <= chain_energy;
     end
   end
 
@@ -148,24 +153,33 @@ module kd_det_sums
     end
   end
 
-  // Keep block powers for the rise check
+  // Keep block powers per chain for the rise check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      block_sum <= '0;
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        block_sum[chain] <= '0;
+      end
     end else if (enable) begin
       if (restart) begin
-        block_sum <= '0;
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          block_sum[chain] <= '0;
+        end
       end else if (product_valid) begin
-        block_sum <= product_block_end ? '0 : block_sum + BLOCK_W'(product_add_energy);
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          block_sum[chain] <= product_block_end ? '0
+              : block_sum[chain] + BLOCK_W'(product_chain_energy[chain]);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (enable && product_valid && product_block_end && !restart) begin
-      block_history[0] <= block_sum + BLOCK_W'(product_add_energy);
-      for (int block = 1; block < HISTORY; block++) begin
-        block_history[block] <= block_history[block-1];
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        block_history[chain][0] <= block_sum[chain] + BLOCK_W'(product_chain_energy[chain]);
+        for (int block = 1; block < HISTORY; block++) begin
+          block_history[chain][block] <= block_history[chain][block-1];
+        end
       end
     end
   end
@@ -185,11 +199,15 @@ module kd_det_sums
     end
   end
 
-  // Sum the three oldest blocks at the start of each block
+  // Sum the three oldest blocks in the lane stage of each block's first sample, one stage ahead
+  // of the samples that use them. The history is written in the product stage of the block's
+  // last sample, and the lanes always leave a cycle between two words, so it is complete by then.
   always_ff @(posedge clk) begin
-    if (enable && product_valid && product_block_start && !restart) begin
-      early_power <= EARLY_W'(block_history[HISTORY-1]) + EARLY_W'(block_history[HISTORY-2])
-          + EARLY_W'(block_history[HISTORY-3]);
+    if (enable && lane_valid && lane_block_start && !restart) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        early_power[chain] <= EARLY_W'(block_history[chain][HISTORY-1])
+            + EARLY_W'(block_history[chain][HISTORY-2]) + EARLY_W'(block_history[chain][HISTORY-3]);
+      end
     end
   end
 

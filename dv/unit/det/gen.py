@@ -376,6 +376,172 @@ def start_bound_case(rng, bw, chains):
     return samples, expect, gains
 
 
+def stf_burst(rng, bw):
+    """An STF and two OFDM-like symbols after it."""
+    stf = stf_field(bw)
+    return stf, np.concatenate([stf, unit_power(ofdm_noise_like(rng, bw, 2))])
+
+
+def stf_expect(lead, stf, bw, cfo_hz):
+    return {
+        "detections": 1,
+        "stf_end": lead + stf.size,
+        "cfo": int(round(cfo_hz / RATES[bw] * 2**24)),
+        "enable_at": -1,
+    }
+
+
+def add_signal(rng, antenna, start, signal, level_db, rotation):
+    """Add a signal at level_db on chain 0 and 3 dB lower on chain 1, each with a random phase."""
+    for chain in range(antenna.shape[0]):
+        level = 10 ** ((level_db - 3 * chain) / 20)
+        part = signal * level * np.exp(2j * np.pi * rng.random())
+        antenna[chain, start:start + signal.size] += part * rotation[start:start + signal.size]
+
+
+def ppdu_filler(rng, bw, length):
+    symbol = FFT_SIZES[bw] * 5 // 4
+    return unit_power(ofdm_noise_like(rng, bw, length // symbol + 1))[:length]
+
+
+def return_stf_case(rng, bw, chains):
+    """A PPDU at 55 dB that the loop attacks from the listen index 83 to 64, the loop's return in
+    one step at its end, and an STF at 45 dB four blocks later (32 us, 64 us at 1 MHz).
+
+    The PPDU ends 1/8 block before a block boundary, so the samples that the return leaves
+    uncertain lie at the oldest edge of the early blocks at the end of the STF.
+    """
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    listen = 83
+    start = 24 * block + int(rng.integers(block))
+    end = (start // block + 40) * block + block - block // 8
+    lead = end + 4 * block
+    stf, burst = stf_burst(rng, bw)
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = 10e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
+    add_signal(rng, antenna, start, ppdu_filler(rng, bw, end - start), 55, rotation)
+    add_signal(rng, antenna, lead, burst, 45, rotation)
+    changes = [(start + lag // 2, None, 64 - listen), (end, None, listen - 64)]
+    changes += stf_attack_changes(lead, lag)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def start_climb_case(rng, bw, chains, tone):
+    """Noise at 20 dB from reset, the loop's start, a fall of the noise to 12 dB 160 us after the
+    start begins, the loop's climb of 2 to 3 dB per window and one more step of 2 dB on a dip
+    three blocks later, then an STF at 45 dB, or with tone a tone at 15 dB throughout and no STF.
+
+    The STF starts one to two blocks after the last step, 45 to 60 us after the fall at 2, 4 and
+    8 MHz and 80 to 100 us after it at 1 MHz, whose blocks are twice as long.
+    """
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    rate = RATES[bw]
+    window = lag // 4 + lag // 2
+    fall = int(round(160e-6 * rate))
+    dip = fall + 3 * window + 3 * block + 1
+    lead = dip + block + int(rng.integers(block))
+    stf, burst = stf_burst(rng, bw)
+    n = (fall + 60 * block) if tone else (lead + burst.size + 20 * block)
+    antenna = complex_noise(rng, n, chains)
+    antenna[:, :fall] *= 10 ** (20 / 20)
+    antenna[:, fall:] *= 10 ** (12 / 20)
+    cfo_hz = -15e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / rate)
+    if tone:
+        for chain in range(chains):
+            antenna[chain] += 10 ** (15 / 20) * np.exp(
+                2j * np.pi * (PILOT_TONES[bw] * np.arange(n) + rng.random()))
+    else:
+        add_signal(rng, antenna, lead, burst, 45, rotation)
+    first = 16 + lag // 2
+    changes = [(first, 0, 11), (first, 1, 12), (first + window, 0, 1), (first + window, 1, -1),
+               (first + 3 * window, None, 1), (first + 7 * window, 0, -1),
+               (first + 7 * window, 1, 1)]
+    changes += [(fall + window, 0, 3), (fall + window, 1, 2), (fall + 2 * window, 0, 3),
+                (fall + 3 * window, 0, 2), (dip, 0, 2)]
+    if not tone:
+        changes += stf_attack_changes(lead, lag)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    if tone:
+        return samples, no_detection(), gains
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def backoff_stf_case(rng, bw, chains):
+    """Noise at 25 dB at the listen index 75, the loop's back-off of 1 dB two blocks before an STF
+    at 55 dB, and the loop's attack of 19 dB on that STF."""
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    lead = 50 * block + int(rng.integers(block))
+    stf, burst = stf_burst(rng, bw)
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (25 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = 8e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
+    add_signal(rng, antenna, lead, burst, 55, rotation)
+    attack = lead + lag // 2
+    changes = [(lead - 2 * block + lag // 4, None, -1), (attack, 0, -19), (attack, 1, -16),
+               (attack + 3 * lag // 4, None, -1), (attack + 3 * lag // 2, None, 1)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 75, changes), bw)
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def chain_return_case(rng, bw, chains):
+    """A PPDU at 55 dB attacked from 83 to 61 on both chains. At its end chain 0 returns in one
+    step and chain 1 climbs by 3 dB per window, and an STF at 45 dB starts 62 us after the end."""
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    rate = RATES[bw]
+    window = lag // 4 + lag // 2
+    listen = 83
+    start = 24 * block + int(rng.integers(block))
+    end = start + 40 * block + int(rng.integers(block))
+    lead = end + int(round(62e-6 * rate))
+    stf, burst = stf_burst(rng, bw)
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = 20e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / rate)
+    add_signal(rng, antenna, start, ppdu_filler(rng, bw, end - start), 55, rotation)
+    add_signal(rng, antenna, lead, burst, 45, rotation)
+    changes = [(start + lag // 2, None, 61 - listen), (end, 0, listen - 61)]
+    if chains > 1:
+        changes += [(end + (k + 1) * window, 1, 3) for k in range(7)]
+        changes += [(end + 8 * window, 1, 1)]
+    changes += stf_attack_changes(lead, lag)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def tone_step_edge_case(rng, bw, chains):
+    """A tone at 15 dB and steps of +19, -19 and +19 dB at 7/8, 1/8 and 1/2 of a block, so that
+    the blocks that hold them carry few samples at one of the two indices."""
+    block = BLOCKS[bw]
+    n = 130 * block
+    antenna = tone_and_noise(rng, bw, chains, n, 12, 15)
+    changes = [(30 * block + block - block // 8, None, 19), (60 * block + block // 8, None, -19),
+               (90 * block + block // 2, None, 19)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    return samples, no_detection(), gains
+
+
+def tone_chain_step_case(rng, bw, chains):
+    """A tone at 15 dB on chain 0 only, and a step of +20 dB on that chain alone."""
+    block = BLOCKS[bw]
+    n = 90 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    antenna[0] += 10 ** (15 / 20) * np.exp(2j * np.pi * (PILOT_TONES[bw] * np.arange(n)
+                                                         + rng.random()))
+    changes = [(40 * block + int(rng.integers(block)), 0, 20)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    return samples, no_detection(), gains
+
+
 def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
     """A PPDU, noise, then a second STF: the detector rebuilds its history from the ring."""
     lag = LAGS[bw]
@@ -718,6 +884,30 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, rise_db, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
+
+    # STFs after a return, after the start and a climb, next to a back-off and after a return of
+    # one chain, and tones across steps at the edges of the rule
+    for bw in (4, 0, 1, 2):
+        width = WIDTH_NAMES[bw]
+        seed = 20261400 + 8 * bw
+        step_cases = [
+            (f"return_stf_{width}", return_stf_case(np.random.default_rng(seed), bw, chains)),
+            (f"gain_start_climb_{width}",
+             start_climb_case(np.random.default_rng(seed + 1), bw, chains, False)),
+            (f"backoff_stf_{width}", backoff_stf_case(np.random.default_rng(seed + 2), bw, chains)),
+            (f"chain_return_stf_{width}",
+             chain_return_case(np.random.default_rng(seed + 3), bw, chains)),
+            (f"tone_step_edge_{width}",
+             tone_step_edge_case(np.random.default_rng(seed + 4), bw, chains)),
+            (f"tone_chain_step_{width}",
+             tone_chain_step_case(np.random.default_rng(seed + 5), bw, chains)),
+            (f"gain_start_climb_tone_{width}",
+             start_climb_case(np.random.default_rng(seed + 6), bw, chains, True)),
+        ]
+        for name, (samples, expect, gains) in step_cases:
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
 
     # An STF 150 us (1 MHz) or 160 us after the end of a strong signal, with the loop's return
     # and listen steps between them, on noise and under a tone

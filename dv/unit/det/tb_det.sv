@@ -306,7 +306,7 @@ module tb_det;
   int largest_lag;
 
   always @(posedge clk) begin
-    if (rst_n && det_unit.enable && u_det.sum_valid && u_det.qualify_complete
+    if (rst_n && det_unit.enable && u_det.lane_active && u_det.lane_subtract
         && (int'(u_det.u_gain.lag) > largest_lag)) begin
       largest_lag = int'(u_det.u_gain.lag);
     end
@@ -630,6 +630,7 @@ module tb_det;
   // Standalone gain history, played with random index steps
   localparam int unsigned HISTORY_CHAINS = 2;
   localparam int unsigned HISTORY_LAG_LIMIT = 15;
+  localparam int HISTORY_STEP_WORST = 508;
 
   logic [2:0] history_log2 = 3'd4;
   logic history_valid = 1'b0;
@@ -637,11 +638,11 @@ module tb_det;
   logic [GAIN_W-1:0] history_low[HISTORY_CHAINS];
   logic [GAIN_W-1:0] history_high[HISTORY_CHAINS];
   logic [7:0] history_query_bits = '0;
-  logic signed [7:0] history_step;
+  logic signed [9:0] history_step[HISTORY_CHAINS];
 
   kd_det_gain #(
       .CHAINS(HISTORY_CHAINS),
-      .STEP_W(8)
+      .STEP_W(10)
   ) u_gain_history (
       .clk(clk),
       .rst_n(rst_n),
@@ -650,6 +651,7 @@ module tb_det;
       .sample_index_bits(history_index_bits),
       .sample_gain_low(history_low),
       .sample_gain_high(history_high),
+      .query_enable(1'b1),
       .query_index_bits(history_query_bits),
       .gain_step(history_step)
   );
@@ -657,9 +659,10 @@ module tb_det;
   // Play random runs of index steps, as the gain loop reports them with a range for the quarter
   // block after each change, a run every spacing_blocks on average, and query random blocks up to
   // 17 blocks behind the newest sample.
-  // The reported step must never fall short of the highest index of the window blocks, up to
-  // the queried sample, less the lowest index of the early blocks, and must be 127 beyond the
-  // lag limit. It must equal that bound for at least exact_percent of the queries.
+  // Per chain, the reported change in quarter decibels must never fall short of four times the
+  // highest index of the window blocks, up to the queried sample, less 40 log10 of the mean of
+  // 10^(g/10) over the low ends g of the early blocks' samples, and must be 508 (127 dB) beyond
+  // the lag limit. It must lie within 1 dB of that bound for at least exact_percent of the queries.
   task automatic run_gain_history(input string name, input int log2, input int count,
                                   input int spacing_blocks, input int exact_percent);
     int block_samples;
@@ -678,7 +681,7 @@ module tb_det;
     int exact;
     int short_steps;
     int far_wrong;
-    longint excess;
+    real excess;
     failed_before = failed;
     block_samples = 1 << log2;
     settle = block_samples / 4;
@@ -687,7 +690,7 @@ module tb_det;
     exact = 0;
     short_steps = 0;
     far_wrong = 0;
-    excess = 0;
+    excess = 0.0;
     $display("tb_det: gain history %s, blocks of %0d samples, %0d samples, a run every %0d blocks",
              name, block_samples, count, spacing_blocks);
     history_log2 <= 3'(log2);
@@ -767,7 +770,6 @@ module tb_det;
         int lag = $urandom_range(HISTORY_LAG_LIMIT + 2);
         int block = sample / block_samples - lag;
         int queried;
-        int expected;
         int window_first = (block - 10) * block_samples;
         if (block >= 14) begin
           queried = block * block_samples + $urandom_range(block_samples - 1);
@@ -775,45 +777,46 @@ module tb_det;
           history_query_bits <= 8'(queried >> 4);
           @(posedge clk);
           #1;
-          expected = -128;
           for (int chain = 0; chain < HISTORY_CHAINS; chain++) begin
             int window_high = 0;
-            int early_low = 127;
+            real early_mean = 0.0;
+            real expected;
             for (int at = window_first; at <= queried; at++) begin
               if (highs[chain][at] > window_high) window_high = highs[chain][at];
             end
             for (int at = (block - 13) * block_samples; at < window_first; at++) begin
-              if (lows[chain][at] < early_low) early_low = lows[chain][at];
+              early_mean += 10.0 ** (real'(lows[chain][at]) / 10.0);
             end
-            if (window_high - early_low > expected) expected = window_high - early_low;
-          end
-          queries++;
-          if (lag > HISTORY_LAG_LIMIT) begin
-            if (history_step != 8'sd127) far_wrong++;
-          end else if (int'(history_step) < expected) begin
-            if (short_steps < 5) begin
-              $display("tb_det:   sample %0d, block %0d back: step %0d, expected at least %0d",
-                       sample, lag, history_step, expected);
+            early_mean /= real'(3 * block_samples);
+            expected = 4.0 * real'(window_high) - 40.0 * $log10(early_mean);
+            queries++;
+            if (lag > HISTORY_LAG_LIMIT) begin
+              if (int'(history_step[chain]) != HISTORY_STEP_WORST) far_wrong++;
+            end else if (real'(history_step[chain]) < expected - 1e-6) begin
+              if (short_steps < 5) begin
+                $display("tb_det:   sample %0d, block %0d back, chain %0d: %0d, at least %0.2f",
+                         sample, lag, chain, history_step[chain], expected);
+              end
+              short_steps++;
+            end else begin
+              reached++;
+              if (real'(history_step[chain]) < expected + 4.0) exact++;
+              excess += real'(history_step[chain]) - expected;
             end
-            short_steps++;
-          end else begin
-            reached++;
-            if (int'(history_step) == expected) exact++;
-            excess += longint'(int'(history_step) - expected);
           end
         end
       end
     end
-    $display("tb_det:   %0d queries, %0d within the lag limit, %0d of them exact", queries, reached,
-             exact);
+    $display("tb_det:   %0d chain queries, %0d within the lag limit, %0d of them within 1 dB",
+             queries, reached, exact);
     $display("tb_det:   mean excess within the limit %0.2f dB",
-             real'(excess) / real'((reached > 0) ? reached : 1));
+             excess / 4.0 / real'((reached > 0) ? reached : 1));
     check(queries > 0 && short_steps == 0, $sformatf(
           "%s: %0d steps short of the sample ranges", name, short_steps));
-    check(far_wrong == 0, $sformatf("%s: %0d queries beyond the lag limit not at 127", name,
+    check(far_wrong == 0, $sformatf("%s: %0d queries beyond the lag limit not at 127 dB", name,
                                     far_wrong));
     check(exact * 100 >= reached * exact_percent, $sformatf(
-          "%s: %0d of %0d queries at the bound, at least %0d %%", name, exact, reached,
+          "%s: %0d of %0d queries within 1 dB of the bound, at least %0d %%", name, exact, reached,
           exact_percent));
     $display("check: %s: %s", name, (failed == failed_before) ? "PASS" : "FAIL");
   endtask
