@@ -433,18 +433,19 @@ def return_stf_case(rng, bw, chains):
 def start_climb_case(rng, bw, chains, tone):
     """Noise at 20 dB from reset, the loop's start, a fall of the noise to 12 dB 160 us after the
     start begins, the loop's climb of 2 to 3 dB per window and one more step of 2 dB on a dip
-    three blocks later, then an STF at 45 dB, or with tone a tone at 15 dB throughout and no STF.
+    at the start of the third block after the climb, then an STF at 45 dB within L/4 of that
+    step, or with tone a tone at 15 dB throughout and no STF.
 
-    The STF starts one to two blocks after the last step, 45 to 60 us after the fall at 2, 4 and
-    8 MHz and 80 to 100 us after it at 1 MHz, whose blocks are twice as long.
+    The STF starts about 40 us after the fall at 2, 4 and 8 MHz and about 80 us after it at
+    1 MHz, whose blocks are twice as long. Its early blocks then reach back to the climb.
     """
     lag = LAGS[bw]
     block = BLOCKS[bw]
     rate = RATES[bw]
     window = lag // 4 + lag // 2
     fall = int(round(160e-6 * rate))
-    dip = fall + 3 * window + 3 * block + 1
-    lead = dip + block + int(rng.integers(block))
+    dip = ((fall + 3 * window) // block + 3) * block
+    lead = dip + 1 + int(rng.integers(lag // 4))
     stf, burst = stf_burst(rng, bw)
     n = (fall + 60 * block) if tone else (lead + burst.size + 20 * block)
     antenna = complex_noise(rng, n, chains)
