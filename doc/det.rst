@@ -69,10 +69,10 @@ A sample qualifies when all of these hold:
 
 * the window is complete (``ready``),
 * 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of \|C\|/P,
-* 10 log10(P) - 10 log10(E) - R - G >= ``cfg.det_rise_db``, evaluated in quarter decibels, where
-  R is the ratio of the window to the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz
-  (152 against 48 samples, 5.01 dB), and G is the gain step of the sample in dB (Gain steps
-  below).
+* 10 log10(P) - 10 log10(sum over c of E_c 10^(G_c/10)) - R >= ``cfg.det_rise_db``, evaluated
+  in quarter decibels, where E_c is the early power of chain c, G_c its gain change between the
+  early blocks and the window in dB (Gain steps below), and R the ratio of the window to the
+  early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz (152 against 48 samples, 5.01 dB).
 
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
@@ -120,7 +120,7 @@ the search without a report in any of these cases:
   search.
 * L samples have passed since the peak, and the peak lies W samples or more before that sample.
 * L samples have passed since the peak, and the power of the peak fails the rise check against
-  the early power and the gain step of that sample.
+  the early power of that sample, referred to the gain of its window.
 
 A late rise after an STF that closely follows a PPDU comes less than 14 blocks after the search
 started and less than W samples after the peak, and the peak's own power passes it, so that STF
@@ -168,58 +168,52 @@ Gain steps
 P and E are summed at the ADC, while the gain loop sets the index of each chain. A step up of g
 dB raises the power at the ADC by g dB while the power at the antenna stays, and for the 13
 blocks in which the early blocks still hold samples at the old index a tone on the air would
-pass the rise check. The check therefore compares antenna-referred powers. G is the highest
-index that a sample of the window can carry less the lowest index that a sample of the early
-blocks can carry, in dB, and the largest of these values over the chains. A step up counts in
-full against the rise and a step down in full for it, and a block that holds a step counts with
-both indices, so a gain change never reads as a rise.
+pass the rise check. The check therefore refers the early power of each chain to the gain of the
+window. For input whose power at the antenna is constant on each chain, such as a tone or
+stationary noise, the power of a set of samples of chain c at the ADC is proportional to the sum
+of 10^(g/10) over their indices g. With E_c the early power of chain c and G_c an upper bound, in
+dB, of the mean of 10^(g/10) over the window's samples of that chain against its mean over the
+early samples, the rise check compares 10 log10(P) with 10 log10(sum over c of E_c 10^(G_c/10)),
+and such input never passes it. A step up counts against the rise by the share of the early
+samples that it changed, and a step down counts for it.
 
 The gain loop reports with every sample on the sample bus the lowest and highest index that can
 apply to it (``sample_gain_low`` and ``sample_gain_high`` of ``kd_agc_if``, ``doc/agc.rst``).
 ``kd_det_gain`` follows these ranges on the free clock, whether the detector is enabled or not,
-because a rebuild reads samples that arrived while it was disabled. It keeps:
+because a rebuild reads samples that arrived while it was disabled. It keeps these records per
+chain and block, for the open block and the 13 closed blocks before it:
 
 .. list-table::
    :header-rows: 1
 
-   * - Item
+   * - Record
      - Contents
-   * - Steady index
-     - The low end of the latest sample's range, per chain.
-   * - Newest run
-     - Per chain the lowest and highest index since its first step and the index before it,
-       and the ages in blocks of its first and last step.
-   * - Older run
-     - Per chain the lowest and highest index of the previous run and the index before it,
-       and the ages in blocks of its first and last step.
-   * - Oldest run
-     - Per chain the lowest and highest index of every run before the older one and of every
-       block before them, and the age of the last step among them.
-
-A sample whose range differs from the steady index is a step. A step belongs to the newest run
-when it comes within 2 blocks of the run's last step, such as the attack and acquisition steps
-of one STF, except that a step down starts a new run unless the newest run began with one. The
-attack of an STF therefore never shares a run with a step up just before it, which would put the
-attacked index into the early blocks of that STF. When a new run starts, the newest run becomes
-the older one, and the older one is merged into the oldest, whose range then holds the indices
-of both. A run leaves reach 31 blocks after its last step.
-
-Three runs are kept because the gain loop can make three runs of steps within reach after a PPDU
-ends, and the attack of the next STF adds one. Under a tone at 1 MHz the loop returns at the end
-of the PPDU, steps down with its first window and then up twice in listen. Merged into the
-oldest run, the return and the first window lie beyond the early blocks at the end of an STF
-that starts at SIFS, and the early blocks take the index before the last listen step.
+   * - Highest index
+     - The highest ``sample_gain_high`` of the block's samples.
+   * - Early bound
+     - The larger of the lowest ``sample_gain_low`` of the block and t + 10 log10(n/N), with t
+       the highest ``sample_gain_low``, n the number of samples whose low end is t and N the
+       block length. n/N is taken as floor(16 n/N)/16 and the logarithm is rounded down to a
+       quarter decibel, so the bound never exceeds the block's mean of 10^(g/10) in dB.
 
 For a summed sample of block b the early blocks are b - 13 to b - 11, and the window is taken as
-b - 10 to b, which holds it at every width. Blocks newer than the newest run carry the steady
-index, blocks between two runs the index before the newer of them, and blocks in a run, or at
-and before the oldest run, any index of its range. The early blocks take the lowest index of
-every part of the history that they reach, and the window the highest. G is computed from the
-block of the sample in the product stage and registered with the sums. A sample more than 15
-blocks behind the newest arrived sample takes G = 127 dB and fails the rise check, so that no
-query reaches a run that has left reach. ``tb_det`` requires that no sample with a complete
-window of the access-point instance lies more than 15 blocks behind, and reports the largest lag
-of each case. After reset any index is taken up to the first sample.
+b - 10 to b, which holds it at every width. G_c is the highest index of the window blocks less
+the lowest early bound of the early blocks, in quarter decibels and signed. It is computed for
+each block as the block closes and kept for the 15 newest closed blocks. A sample of the open
+block takes G_c from the records so far, which hold every sample up to it. A sample more than 15
+blocks behind the newest arrived sample takes 127 dB and fails the rise check. ``tb_det``
+requires that no sample with a complete window of the access-point instance lies more than 15
+blocks behind, and reports the largest lag of each case. After reset every record holds 127 as
+its highest index and 0 as its early bound, so that nothing from before the first block after
+reset can lower G_c.
+
+``kd_det_sums`` keeps the block powers per chain. ``kd_det_rise`` takes the early power of each
+chain in quarter decibels, adds its G_c, and adds the chains in the log domain with the
+correction 10 log10(1 + 10^(-d/10)) for a difference of d dB, from a table rounded up to the next
+quarter decibel. The station build has one chain and compares with 10 log10(E_1) + G_1. A step
+of a weak chain therefore costs the rise only that chain's share of the early power. G_c is
+queried in the lane stage and the early power is summed there too, so that each chain's term is
+registered in the product stage and the log-add meets the rise check in the sum stage.
 
 The gain loop still returns to its listen index in one step after a PPDU (``doc/agc.rst``,
 Return after a signal), so the step lies where the early blocks hold the end of the PPDU anyway.
@@ -271,8 +265,7 @@ the end of a strong signal, with the steps that the gain loop made between two P
 top-level tone case at 1 MHz. The signal lies 40 dB over the noise of 12 dB, at 16 dB below the
 listen index. At its end the index returns in one step, the next window steps chain 0 down by
 5 dB, and chain 0 steps up by 2 dB 24 us and 146 us after the end. The STF lies 40 dB over the
-noise and is attacked as in ``stf_attack_<width>``, so that four runs of steps lie within reach
-at its end.
+noise and is attacked as in ``stf_attack_<width>``.
 
 .. list-table:: Cases after a signal of ``tb_det`` (``make test``)
    :header-rows: 1
@@ -305,16 +298,56 @@ at its end.
      - As above, with a tone at 21 dB
      - -8 samples, -202 Hz
 
+The cases below play the loop's steps around an STF at 45 or 55 dB, attacked as in
+``stf_attack_<width>`` (by 19 dB in ``backoff_stf_<width>``), and tones across steps. They run at
+every width on both chains of the access point and on chain 0 in the station instance, with a
+rise margin of 3 dB.
+
+.. list-table:: Cases after the loop's steps of ``tb_det`` (``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Measured
+   * - ``return_stf_<width>``
+     - Noise at 12 dB, a PPDU at 55 dB attacked from index 83 to 64 and the return in one step
+       at its end, 1/8 block before a block boundary, an STF at 45 dB 4 blocks after the end
+     - ``stf_end`` error -2 (1 and 2 MHz), -4 (4 MHz) and -9 samples (8 MHz), the same at the
+       station, CFO errors -71 to 40 Hz
+   * - ``gain_start_climb_<width>``
+     - Noise at 20 dB from reset, the start's steps from index 64, the noise at 12 dB from 160 us,
+       steps of +3, +3 and +2 dB in the next windows and +2 dB three blocks later, and an STF at
+       45 dB within L/4 of that step (about 40 us after the fall, 64 us at 1 MHz)
+     - -2, -2, -4 and -8 samples, the same at the station, -324 to 128 Hz
+   * - ``backoff_stf_<width>``
+     - Noise at 25 dB at index 75, a step of -1 dB two blocks before an STF at 55 dB
+     - -1, -2, -4 and -9 samples, the same at the station, -60 to 160 Hz
+   * - ``chain_return_stf_<width>``
+     - Noise at 12 dB, a PPDU at 55 dB attacked from 83 to 61 on both chains, at its end chain 0
+       returns in one step and chain 1 climbs by 3 dB per window, an STF at 45 dB 62 us after
+       the end
+     - -1 (station -2), -2, -4 and -9 samples, -95 to 60 Hz
+   * - ``tone_step_edge_<width>``
+     - Tone at 15 dB, steps of +19, -19 and +19 dB at 7/8, 1/8 and 1/2 of a block
+     - No detection
+   * - ``tone_chain_step_<width>``
+     - Tone at 15 dB on chain 0 only, a step of +20 dB on chain 0
+     - No detection
+   * - ``gain_start_climb_tone_<width>``
+     - The steps and the fall of ``gain_start_climb_<width>`` under a tone at 15 dB, no STF
+     - No detection
+
 The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
 ``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to 17
-blocks behind the newest one. G must never be lower than the highest index of the window
-blocks, up to the queried sample, less the lowest index of the early blocks, and must be 127
-beyond the lag limit. With a run every 6 blocks (blocks of 16 and 64 samples) and every 60
-blocks (16 samples), none of the 262,751 queries within the limit fell short, and all 32,945
-beyond it gave 127. With a run every 60 blocks, G equalled that bound for 98.0 % of the queries
-within the limit (the bench requires 90 %), and exceeded it by 0.61 dB on average. With a run
-every 6 blocks, G equalled the bound for 59.7 % (blocks of 16 samples) and 49.2 % (64 samples)
-of the queries within the limit, and exceeded it by 9.0 and 12.4 dB on average.
+blocks behind the newest one. G_c must never be lower than the highest index of the window
+blocks, up to the queried sample, less 10 log10 of the mean of 10^(g/10) over the low ends g of
+the early samples, and must be 127 dB beyond the lag limit. With a run every 6 blocks (blocks of
+16 and 64 samples) and every 60 blocks (16 samples), none of the 525,502 chain queries within
+the limit fell short, and all 65,890 beyond it gave 127 dB. With a run every 60 blocks, G_c lay
+within 1 dB of that bound for 97.1 % of the queries within the limit (the bench requires 90 %),
+and exceeded it by 0.56 dB on average. With a run every 6 blocks, it lay within 1 dB for 78.0 %
+(blocks of 16 samples) and 78.3 % (64 samples) of the queries within the limit, and exceeded
+it by 2.09 and 2.86 dB on average.
 
 Report
 ------
@@ -398,7 +431,7 @@ blocks. No detection is allowed. Start steps after the skipped blocks count as g
 steps).
 
 The checker also asserts that no unknown value reaches the correlation, power and early-power
-sums, or the gain step of a complete window. In the four-state simulator a ring word that was
+sums, or the early power referred to the gain of a complete window. In the four-state simulator a ring word that was
 never written since reset reads as unknown, so a rebuild that read one would fail this check, as
 a rebuild with history across a time with the receiver off did before the history was dropped.
 
@@ -570,13 +603,17 @@ Known limits
   share of C. In trial cases that were not kept, with a tone 3 to 20 dB over the noise, 1 of 72
   PPDUs 3 dB over the tone and 2 of 72 at 5 dB were detected, and at 7 dB all 72 were detected
   with a CFO more than 3 kHz off. No kept case plays a PPDU less than 12 dB over a tone.
-* The gain step is the largest over the chains, so a step of a weak chain costs the whole rise,
-  although that chain adds little to P and E. A fourth run of steps within reach merges the
-  two oldest, and early blocks that reach the merged runs take their lowest index, which can be
-  the index of a PPDU before the loop's return. The ``tail_`` cases hold four runs, and an STF
-  that follows more steps in listen, or a listen step closer to it, was not tested. No test
-  measures what these rules cost in detections, and how often they cost an STF in listen has
-  not been measured.
+* G_c takes the highest index of the window blocks for every sample of the window, so a step up
+  inside the window counts in full although only part of the window carries it. An STF whose
+  window holds a step up of g dB needs g dB more rise than without the step.
+* The early bound of a block counts only the samples at its highest low end, in sixteenths of
+  the block rounded down, and the L/4 samples after a change at the low end of their range. A
+  block with a step up in its last sixteenth counts at its old index.
+* The early powers are taken to quarter decibels by the same approximation as P, and the
+  correction of the log-add is rounded up, so with two chains the rise needed can lie a fraction
+  of a decibel above the exact rule.
+* How often the rule costs an STF in listen over long runs of the gain loop has not been
+  measured. The bench cases below play single schedules of steps.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------
