@@ -460,6 +460,7 @@ module kd_det
       .clk(clk),
       .rst_n(rst_n),
       .block_log2(block_log2),
+      .long_window(long_window),
       .sample_valid(samples.valid),
       .sample_index_bits(samples.index[11:4]),
       .sample_gain_low(agc.sample_gain_low),

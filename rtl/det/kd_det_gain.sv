@@ -11,6 +11,7 @@ module kd_det_gain
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic        [  LAG_LOG2_W-1:0] block_log2,
+    input  logic                           long_window,
     input  logic                           sample_valid,
     input  logic        [BLOCK_BITS_W-1:0] sample_index_bits,
     input  logic        [      GAIN_W-1:0] sample_gain_low  [CHAINS],
@@ -28,7 +29,12 @@ module kd_det_gain
   localparam int unsigned LAG_LIMIT = 15;
   // Closed blocks kept per chain, back to the oldest early block of the newest one
   localparam int unsigned CLOSED_BLOCKS = 13;
-  localparam int unsigned WINDOW_CLOSED = 10;
+  // The window reaches 9 blocks back, and 10 at 1 MHz
+  localparam int unsigned WINDOW_CLOSED = 9;
+  localparam int unsigned EARLY_OLDEST = 12;
+  // Quarter decibels of 3/2 and 3, rounded up
+  localparam int unsigned SECOND_SHARE_QDB = 8;
+  localparam int unsigned THIRD_SHARE_QDB = 20;
   localparam logic [GAIN_W-1:0] GAIN_TOP = '1;
   localparam logic signed [STEP_W-1:0] STEP_WORST = STEP_W'({GAIN_TOP, 2'b00});
 
@@ -121,7 +127,11 @@ module kd_det_gain
 
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
     logic [GAIN_W-1:0] window_high;
-    qdb_t              early_low;
+    qdb_t              early_lowest;
+    qdb_t              early_highest;
+    logic [ QDB_W+1:0] early_sum;
+    logic [ QDB_W+1:0] early_middle;
+    logic [ QDB_W+1:0] early_low;
 
     assign open_early[chain] = early_bound(
         open_low[chain], open_top[chain], open_top_count[chain], block_log2
@@ -157,7 +167,7 @@ module kd_det_gain
       end
     end
 
-    // Take the highest index of the window blocks and the lowest bound of the early blocks
+    // Take the highest index of the window blocks
     always_comb begin
       window_high = open_high[chain];
       for (int age = 0; age < WINDOW_CLOSED; age++) begin
@@ -165,15 +175,42 @@ module kd_det_gain
           window_high = closed_high[chain][age];
         end
       end
-      early_low = closed_early[chain][WINDOW_CLOSED];
-      for (int age = WINDOW_CLOSED + 1; age < CLOSED_BLOCKS; age++) begin
-        if (closed_early[chain][age] < early_low) begin
-          early_low = closed_early[chain][age];
-        end
+      if (long_window && (closed_high[chain][WINDOW_CLOSED] > window_high)) begin
+        window_high = closed_high[chain][WINDOW_CLOSED];
       end
     end
 
-    assign live_step[chain] = $signed({1'b0, window_high, 2'b00}) - $signed({1'b0, early_low});
+    // Bound the mean gain of the three early blocks from below. With their bounds sorted, the
+    // mean is at least the lowest, two thirds of the middle and a third of the highest.
+    always_comb begin
+      early_lowest  = closed_early[chain][EARLY_OLDEST];
+      early_highest = closed_early[chain][EARLY_OLDEST];
+      for (int age = EARLY_OLDEST - 2; age < EARLY_OLDEST; age++) begin
+        if (closed_early[chain][age] < early_lowest) begin
+          early_lowest = closed_early[chain][age];
+        end
+        if (closed_early[chain][age] > early_highest) begin
+          early_highest = closed_early[chain][age];
+        end
+      end
+      early_sum = (QDB_W + 2)'(closed_early[chain][EARLY_OLDEST])
+          + (QDB_W + 2)'(closed_early[chain][EARLY_OLDEST-1])
+          + (QDB_W + 2)'(closed_early[chain][EARLY_OLDEST-2]);
+      early_middle = early_sum - (QDB_W + 2)'(early_lowest) - (QDB_W + 2)'(early_highest);
+      early_low = (QDB_W + 2)'(early_lowest);
+      if (early_middle > early_low + (QDB_W + 2)'(SECOND_SHARE_QDB)) begin
+        early_low = early_middle - (QDB_W + 2)'(SECOND_SHARE_QDB);
+      end
+      if ((QDB_W + 2)'(early_highest) > early_low + (QDB_W + 2)'(THIRD_SHARE_QDB)) begin
+        early_low = (QDB_W + 2)'(early_highest) - (QDB_W + 2)'(THIRD_SHARE_QDB);
+      end
+    end
+
+    assign live_step[chain] = $signed(
+        {1'b0, window_high, 2'b00}
+    ) - $signed(
+        {1'b0, qdb_t'(early_low)}
+    );
 
     // Close the open block and keep the gain change of its samples
     always_ff @(posedge clk) begin

@@ -430,6 +430,54 @@ def return_stf_case(rng, bw, chains):
     return samples, stf_expect(lead, stf, bw, cfo_hz), gains
 
 
+def return_edge_case(rng, bw, chains):
+    """A PPDU at 51 dB attacked from index 83 to 64, the loop's return set one block after its end,
+    and an STF at 40 dB that starts 4 blocks and one sample after the end.
+
+    The PPDU ends at 45/64 of a block, so that the oldest early block at the end of the STF holds
+    only a few samples at the listen index and the other two hold it throughout.
+    """
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    listen = 83
+    start = 24 * block + int(rng.integers(block))
+    end = (start // block + 40) * block + 45 * block // 64
+    lead = end + 4 * block + 1
+    stf, burst = stf_burst(rng, bw)
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = -10e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
+    add_signal(rng, antenna, start, ppdu_filler(rng, bw, end - start), 51, rotation)
+    add_signal(rng, antenna, lead, burst, 40, rotation)
+    changes = [(start + lag // 2, None, 64 - listen), (end + block, None, listen - 64)]
+    changes += stf_attack_changes(lead, lag)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def backoff_edge_case(rng, chains):
+    """2 MHz, noise at 12 dB at index 75, the loop's back-off of 1 dB set 4 samples before an STF
+    1.5 dB over the noise that starts at sample 2 of its block.
+
+    The samples that the back-off leaves uncertain lie in the oldest block that the window of
+    the STF's last sample does not reach."""
+    bw = 0
+    block = BLOCKS[bw]
+    lead = 50 * block + 2
+    stf, burst = stf_burst(rng, bw)
+    n = lead + burst.size + 20 * block
+    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
+    cfo_hz = 5e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
+    for chain in range(chains):
+        part = burst * 10 ** (13.5 / 20) * np.exp(2j * np.pi * rng.random())
+        antenna[chain, lead:lead + burst.size] += part * rotation[lead:lead + burst.size]
+    changes = [(lead - 4, None, -1)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 75, changes), bw)
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
 def start_climb_case(rng, bw, chains, tone):
     """Noise at 20 dB from reset, the loop's start, a fall of the noise to 12 dB 160 us after the
     start begins, the loop's climb of 2 to 3 dB per window and one more step of 2 dB on a dip
@@ -893,6 +941,7 @@ def main():
         seed = 20261400 + 8 * bw
         step_cases = [
             (f"return_stf_{width}", return_stf_case(np.random.default_rng(seed), bw, chains)),
+            (f"return_edge_{width}", return_edge_case(np.random.default_rng(seed + 7), bw, chains)),
             (f"gain_start_climb_{width}",
              start_climb_case(np.random.default_rng(seed + 1), bw, chains, False)),
             (f"backoff_stf_{width}", backoff_stf_case(np.random.default_rng(seed + 2), bw, chains)),
@@ -909,6 +958,11 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    samples, expect, gains = backoff_edge_case(np.random.default_rng(20261460), chains)
+    write_case(build / "det_backoff_edge_2mhz.txt", 0, chains, samples, expect, 3, gains)
+    names.append("backoff_edge_2mhz")
+    print(f"gen: det_backoff_edge_2mhz.txt, {samples.shape[1]} samples")
 
     # An STF 150 us (1 MHz) or 160 us after the end of a strong signal, with the loop's return
     # and listen steps between them, on noise and under a tone

@@ -647,6 +647,7 @@ module tb_det;
       .clk(clk),
       .rst_n(rst_n),
       .block_log2(history_log2),
+      .long_window(1'b0),
       .sample_valid(history_valid),
       .sample_index_bits(history_index_bits),
       .sample_gain_low(history_low),
@@ -660,7 +661,7 @@ module tb_det;
   // block after each change, a run every spacing_blocks on average, and query random blocks up to
   // 17 blocks behind the newest sample.
   // Per chain, the reported change in quarter decibels must never fall short of four times the
-  // highest index of the window blocks, up to the queried sample, less 40 log10 of the mean of
+  // highest index of the 9 blocks of samples up to the queried one, less 40 log10 of the mean of
   // 10^(g/10) over the low ends g of the early blocks' samples, and must be 508 (127 dB) beyond
   // the lag limit. It must lie within 1 dB of that bound for at least exact_percent of the queries.
   task automatic run_gain_history(input string name, input int log2, input int count,
@@ -698,6 +699,7 @@ module tb_det;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    #1;
     for (int chain = 0; chain < HISTORY_CHAINS; chain++) begin
       gain_now[chain] = 64;
       range_left[chain] = 0;
@@ -757,24 +759,28 @@ module tb_det;
           lows[chain].push_back(gain_now[chain]);
           highs[chain].push_back(gain_now[chain]);
         end
-        history_low[chain]  <= GAIN_W'(lows[chain][sample]);
-        history_high[chain] <= GAIN_W'(highs[chain][sample]);
+        history_low[chain]  = GAIN_W'(lows[chain][sample]);
+        history_high[chain] = GAIN_W'(highs[chain][sample]);
       end
-      history_valid <= 1'b1;
-      history_index_bits <= 8'(sample >> 4);
+      // Drive between edges with blocking assignments. A nonblocking clear at the edge and the
+      // next sample's set in the same step reached the history as a low valid for most samples.
+      history_valid = 1'b1;
+      history_index_bits = 8'(sample >> 4);
       @(posedge clk);
-      history_valid <= 1'b0;
+      #1;
+      history_valid = 1'b0;
 
       // Query two random samples behind the newest one
       repeat (2) begin
         int lag = $urandom_range(HISTORY_LAG_LIMIT + 2);
         int block = sample / block_samples - lag;
         int queried;
-        int window_first = (block - 10) * block_samples;
+        int window_first;
         if (block >= 14) begin
           queried = block * block_samples + $urandom_range(block_samples - 1);
           if (queried > sample) queried = sample;
-          history_query_bits <= 8'(queried >> 4);
+          window_first = queried - 9 * block_samples + 1;
+          history_query_bits = 8'(queried >> 4);
           @(posedge clk);
           #1;
           for (int chain = 0; chain < HISTORY_CHAINS; chain++) begin
@@ -784,7 +790,8 @@ module tb_det;
             for (int at = window_first; at <= queried; at++) begin
               if (highs[chain][at] > window_high) window_high = highs[chain][at];
             end
-            for (int at = (block - 13) * block_samples; at < window_first; at++) begin
+            for (int at = (block - 13) * block_samples; at < (block - 10) * block_samples;
+                 at++) begin
               early_mean += 10.0 ** (real'(lows[chain][at]) / 10.0);
             end
             early_mean /= real'(3 * block_samples);
