@@ -197,11 +197,15 @@ chain and block, for the open block and the 13 closed blocks before it:
        quarter decibel, so the bound never exceeds the block's mean of 10^(g/10) in dB.
 
 For a summed sample of block b the early blocks are b - 13 to b - 11, and the window is taken as
-b - 10 to b, which holds it at every width. G_c is the highest index of the window blocks less
-the lowest early bound of the early blocks, in quarter decibels and signed. It is computed for
-each block as the block closes and kept for the 15 newest closed blocks. A sample of the open
-block takes G_c from the records so far, which hold every sample up to it. A sample more than 15
-blocks behind the newest arrived sample takes 127 dB and fails the rise check. ``tb_det``
+b - 9 to b at 2, 4 and 8 MHz and b - 10 to b at 1 MHz, which holds it. G_c is the highest index
+of the window blocks less a lower bound of the early blocks' mean gain, in quarter decibels and
+signed. With the three early bounds sorted as e1 <= e2 <= e3, that bound is the largest of e1,
+e2 - 2.0 dB and e3 - 5.0 dB, because the mean of three blocks is at least two thirds of the
+second and a third of the highest (10 log10(3/2) and 10 log10(3) rounded up to a quarter
+decibel). G_c is computed for each block as the block closes and kept for the 15 newest closed
+blocks. A sample of the open block takes G_c from the records so far, which hold every sample up
+to it. A sample more than 15 blocks behind the newest arrived sample takes 127 dB and fails the
+rise check. ``tb_det``
 requires that no sample with a complete window of the access-point instance lies more than 15
 blocks behind, and reports the largest lag of each case. After reset every record holds 127 as
 its highest index and 0 as its early bound, so that nothing from before the first block after
@@ -210,7 +214,7 @@ reset can lower G_c.
 ``kd_det_sums`` keeps the block powers per chain. ``kd_det_rise`` takes the early power of each
 chain in quarter decibels, adds its G_c, and adds the chains in the log domain with the
 correction 10 log10(1 + 10^(-d/10)) for a difference of d dB, from a table rounded up to the next
-quarter decibel. The station build has one chain and compares with 10 log10(E_1) + G_1. A step
+quarter decibel. The station build has one chain and compares with 10 log10(E) + G of that chain. A step
 of a weak chain therefore costs the rise only that chain's share of the early power. G_c is
 queried in the lane stage and the early power is summed there too, so that each chain's term is
 registered in the product stage and the log-add meets the rise check in the sum stage.
@@ -298,10 +302,10 @@ noise and is attacked as in ``stf_attack_<width>``.
      - As above, with a tone at 21 dB
      - -8 samples, -202 Hz
 
-The cases below play the loop's steps around an STF at 45 or 55 dB, attacked as in
+The cases below play the loop's steps around an STF at 40 to 55 dB, attacked as in
 ``stf_attack_<width>`` (by 19 dB in ``backoff_stf_<width>``), and tones across steps. They run at
 every width on both chains of the access point and on chain 0 in the station instance, with a
-rise margin of 3 dB.
+rise margin of 3 dB. ``backoff_edge_2mhz`` runs at 2 MHz only, with a weak STF and no attack.
 
 .. list-table:: Cases after the loop's steps of ``tb_det`` (``make test``)
    :header-rows: 1
@@ -314,6 +318,14 @@ rise margin of 3 dB.
        at its end, 1/8 block before a block boundary, an STF at 45 dB 4 blocks after the end
      - ``stf_end`` error -2 (1 and 2 MHz), -4 (4 MHz) and -9 samples (8 MHz), the same at the
        station, CFO errors -71 to 40 Hz
+   * - ``return_edge_<width>``
+     - Noise at 12 dB, a PPDU at 51 dB attacked from 83 to 64, the return set one block after
+       its end at 45/64 of a block, an STF at 40 dB 4 blocks and one sample after the end
+     - -2, -2, -4 and -8 samples, the same at the station, -98 to 95 Hz
+   * - ``backoff_edge_2mhz``
+     - Noise at 12 dB at index 75, a step of -1 dB set 4 samples before an STF 1.5 dB over the
+       noise that starts at sample 2 of its block, without an attack
+     - Missed at both instances (Known limits)
    * - ``gain_start_climb_<width>``
      - Noise at 20 dB from reset, the start's steps from index 64, the noise at 12 dB from 160 us,
        steps of +3, +3 and +2 dB in the next windows and +2 dB three blocks later, and an STF at
@@ -339,15 +351,15 @@ rise margin of 3 dB.
 
 The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
 ``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to 17
-blocks behind the newest one. G_c must never be lower than the highest index of the window
-blocks, up to the queried sample, less 10 log10 of the mean of 10^(g/10) over the low ends g of
+blocks behind the newest one. G_c must never be lower than the highest index of the 9 blocks
+of samples up to the queried one, less 10 log10 of the mean of 10^(g/10) over the low ends g of
 the early samples, and must be 127 dB beyond the lag limit. With a run every 6 blocks (blocks of
 16 and 64 samples) and every 60 blocks (16 samples), none of the 525,502 chain queries within
 the limit fell short, and all 65,890 beyond it gave 127 dB. With a run every 60 blocks, G_c lay
-within 1 dB of that bound for 97.1 % of the queries within the limit (the bench requires 90 %),
-and exceeded it by 0.56 dB on average. With a run every 6 blocks, it lay within 1 dB for 78.0 %
-(blocks of 16 samples) and 78.3 % (64 samples) of the queries within the limit, and exceeded
-it by 2.09 and 2.86 dB on average.
+within 1 dB of that bound for 97.5 % of the queries within the limit (the bench requires 90 %),
+and exceeded it by 0.10 dB on average. With a run every 6 blocks, it lay within 1 dB for 79.3 %
+(blocks of 16 samples) and 80.0 % (64 samples) of the queries within the limit, and exceeded
+it by 0.71 and 0.68 dB on average.
 
 Report
 ------
@@ -608,7 +620,11 @@ Known limits
   window holds a step up of g dB needs g dB more rise than without the step.
 * The early bound of a block counts only the samples at its highest low end, in sixteenths of
   the block rounded down, and the L/4 samples after a change at the low end of their range. A
-  block with a step up in its last sixteenth counts at its old index.
+  block with a step up in its last sixteenth counts at its old index. With the sorted bounds of
+  the three early blocks, a block that holds a step costs up to about 0.75 dB against the exact
+  mean. In ``backoff_edge_2mhz`` a back-off of 1 dB set 4 samples before an STF 1.5 dB over
+  the noise makes the STF fail the rise check, while the same STF without the back-off is
+  detected in a trial run that was not kept.
 * The early powers are taken to quarter decibels by the same approximation as P, and the
   correction of the log-add is rounded up, so with two chains the rise needed can lie a fraction
   of a decibel above the exact rule.
