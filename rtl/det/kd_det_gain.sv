@@ -24,7 +24,6 @@ module kd_det_gain
   localparam int unsigned BLOCK_NUMBER_W = 6;
   localparam int unsigned COUNT_W = 7;
   localparam int unsigned QDB_W = GAIN_W + 2;
-  localparam int unsigned HISTORY_INDEX_W = 4;
   // A query more blocks than this behind the newest sample fails the rise check
   localparam int unsigned LAG_LIMIT = 15;
   // Closed blocks kept per chain, back to the oldest early block of the newest one
@@ -46,7 +45,6 @@ module kd_det_gain
   logic                       new_block;
   logic  [BLOCK_NUMBER_W-1:0] query_block;
   logic  [BLOCK_NUMBER_W-1:0] lag;
-  logic                       lag_far;
 
   // Open block, per chain
   logic  [        GAIN_W-1:0] open_high     [CHAINS];
@@ -239,12 +237,14 @@ module kd_det_gain
     // Answer from the open block, from the kept changes, or with the worst case past the limit.
     // The open block holds every sample up to the queried one, so its change stays a bound.
     always_comb begin
-      if (lag_far) begin
-        query_step[chain] = STEP_WORST;
-      end else if (lag == '0) begin
+      query_step[chain] = STEP_WORST;
+      if (lag == '0) begin
         query_step[chain] = live_step[chain];
-      end else begin
-        query_step[chain] = step_history[chain][HISTORY_INDEX_W'(lag-1'b1)];
+      end
+      for (int age = 0; age < LAG_LIMIT; age++) begin
+        if (lag == BLOCK_NUMBER_W'(age + 1)) begin
+          query_step[chain] = step_history[chain][age];
+        end
       end
     end
 
@@ -260,6 +260,5 @@ module kd_det_gain
   // Place the queried block behind the newest one
   assign query_block = block_number(query_index_bits, block_log2);
   assign lag = arrival_block - query_block;
-  assign lag_far = lag > BLOCK_NUMBER_W'(LAG_LIMIT);
 
 endmodule
