@@ -107,11 +107,10 @@ below. The loop resumes when ``freeze`` drops.
 Return after a signal
 ---------------------
 
-The detector takes every gain step out of its rise check (``doc/det.rst``, Gain steps). It counts
-every block of a run of steps at any index of the run, so a climb of 3 dB per window from a
-PPDU's frozen index back to the listen index would hold down the rise check of an STF whose early
-blocks reach into the climb. The loop therefore returns in one step, where the early blocks still
-hold the end of the PPDU:
+The detector takes every gain step out of its rise check (``doc/det.rst``, Gain steps). A climb
+of 3 dB per window from a PPDU's frozen index back to the listen index would count in full against
+the rise of an STF whose early blocks lie in the climb and whose window lies above it. The loop
+therefore returns in one step, where the early blocks still hold the end of the PPDU:
 
 * When ``freeze`` falls after a data phase (``data_phase`` was high during the freeze), the PPDU
   has ended at its computed end, and the index returns to g_l in that cycle if g_l is higher.

@@ -205,8 +205,7 @@ second and a third of the highest (10 log10(3/2) and 10 log10(3) rounded up to a
 decibel). G_c is computed for each block as the block closes and kept for the 15 newest closed
 blocks. A sample of the open block takes G_c from the records so far, which hold every sample up
 to it. A sample more than 15 blocks behind the newest arrived sample takes 127 dB and fails the
-rise check. ``tb_det``
-requires that no sample with a complete window of the access-point instance lies more than 15
+rise check. ``tb_det`` requires that no sample with a complete window of the access-point instance lies more than 15
 blocks behind, and reports the largest lag of each case. After reset every record holds 127 as
 its highest index and 0 as its early bound, so that nothing from before the first block after
 reset can lower G_c.
@@ -443,8 +442,8 @@ blocks. No detection is allowed. Start steps after the skipped blocks count as g
 steps).
 
 The checker also asserts that no unknown value reaches the correlation, power and early-power
-sums, or the early power referred to the gain of a complete window. In the four-state simulator a ring word that was
-never written since reset reads as unknown, so a rebuild that read one would fail this check, as
+sums, or the early power referred to the gain of a complete window. In the four-state simulator
+a ring word that was never written since reset reads as unknown, so a rebuild that read one would fail this check, as
 a rebuild with history across a time with the receiver off did before the history was dropped.
 
 The block powers of the rise check are kept in registers that are not reset. Each rebuild counts
@@ -629,7 +628,7 @@ Known limits
   correction of the log-add is rounded up, so with two chains the rise needed can lie a fraction
   of a decibel above the exact rule.
 * How often the rule costs an STF in listen over long runs of the gain loop has not been
-  measured. The bench cases below play single schedules of steps.
+  measured. The bench cases above play single schedules of steps.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------
