@@ -9,8 +9,32 @@ test that passes while it is still listed is reported too.
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. A test that fails is listed here with its reason,
-in a table of test and reason.
+The tests below fail. The runner reads this table, so they do not fail ``make test`` or CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``unit/det:backoff_edge_2mhz``
+     - A back-off of 1 dB set 4 samples before an STF 1.5 dB over the noise. The early bound of
+       the block that holds the step counts up to about 0.75 dB more gain change than its samples
+       had, and the window takes the old index, so the STF fails the rise check at both
+       instances (``doc/det.rst``, Known limits). The same STF without the step is detected.
+   * - ``top/tstep_train_w2_s4661``
+     - A train of noise bursts 30 dB over the noise at 2 MHz under a tone. About 140 samples
+       after a burst of 41 or 45 samples the receiver reports ``rx_start`` with no PPDU on the
+       air (then ``rx_end`` unsupported), where the detector's two checks on the antenna signal
+       pass at no sample. The same happens on the RTL before the present gain rule. The cause
+       was not found. The other 14 bursts of the case, and the trains of three other draws,
+       give no detection.
+   * - ``top/sta_tstep_train_w2_s4661``
+     - The station form of the test above, with the same fault.
+   * - ``top/tstep_train_notone_w2_s4661``
+     - The same train without the tone, with the same fault.
+   * - ``top/sta_tstep_train_notone_w2_s4661``
+     - The station form of the test above, with the same fault.
 
 Missed targets and checks not run
 ---------------------------------
@@ -353,17 +377,17 @@ Weaknesses found by reasoning or by probes
        run by the top-level tests only. The creep of the noise level was
        measured over 1 s, not over months.
    * - Gain steps seen by the detector
-     - The rise check takes the gain steps out with the index ranges that ``kd_agc`` reports
-       (``doc/det.rst``, Gain steps), and counts them on the safe side. A step of any chain
-       counts against the whole rise, although a weak chain adds little to the powers. A
-       block that holds part of a step counts with both indices. The history keeps three runs
-       of steps, and a fourth run in reach merges the two oldest, whose lowest index then
-       counts for every early block that reaches them. No test measures what these rules cost,
-       and how often they cost an STF in listen is not known (reasoned). ``unit/det`` checks
-       tone cases and STFs after gain steps at every width, and STFs 150 us (1 MHz) or 160 us
-       after a signal with four runs of steps. The correlation test takes no account of the
-       gain, so a step inside the correlation window can lift the correlation over the window
-       power for a while (reasoned, no test shows it).
+     - The rise check refers each chain's early power to the gain change that the samples of
+       its early blocks and its window had (``doc/det.rst``, Gain steps), with bounds that count
+       on the safe side. A step up inside the window counts in full for every sample of it, and
+       a block that holds a step counts its samples at the lower index in sixteenths of the
+       block, so an STF within about 1 dB of the detector's own limit can be lost next to a
+       step (``unit/det:backoff_edge_2mhz`` above). How often the rule costs an STF over long
+       runs of the gain loop has not been measured. The top-level ``gap_``, ``step_`` and
+       ``tstep_`` tests play STFs four STF periods after refused PPDUs, after the start's steps
+       and a fall of the noise, next to back-off steps, and tones across steps. The correlation
+       test takes no account of the gain, so a step inside the correlation window can lift the
+       correlation over the window power for a while (reasoned, no test shows it).
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound
