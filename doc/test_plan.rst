@@ -613,6 +613,20 @@ of the first PPDU.
        may lose either, but every detection ends with its ``rx_end``, the receiver returns to
        listen and the clean PPDU 400 us later is received, with no assertion of the receiver.
      - ``sta_overlap_w4``, ``overlap_w8``
+   * - Noise of 20 dB from before the reset falls to 12 dB 160 us after ``CTRL.AGC_EN`` and
+       ``CTRL.RX_EN`` are set, so the loop climbs soon after its start. An MCS 2 PPDU at 55 dB
+       whose STF starts 30 to 60 us after the fall is received, in 16 placements per width with
+       their own noise, and at 8 MHz also with the STF 1,585 samples after the write. The same
+       PPDU 45 us after a fall 460 us and 1.5 ms after the write is received too.
+     - ``step_fall_w<width>_p00`` to ``step_fall_w<width>_p15`` at every width and their
+       ``step_sta_`` forms at 1, 2 and 4 MHz, ``step_fall_w8_s1585``, ``step_fall460_w<width>``,
+       ``step_fall1500_w<width>`` and their ``step_sta_`` forms
+   * - After the noise falls by 8 dB 40 us into the start, a PPDU whose STF starts at the start's
+       second bound (100 us after the write, 140 us at 1 MHz) is received, and so are two PPDUs
+       whose STFs start exactly four STF periods (32 us, 64 us at 1 MHz) after the end of the
+       PPDU before them, at which the loop returns from that PPDU's index
+     - ``step_bound_w1``, ``step_bound_w2``, ``step_bound_w4`` and their ``step_sta_`` forms,
+       ``step_bound_w8``
 
 The tone cases with names of the form ``tone_<kind>_w<width>`` carry for each PPDU the LDPC
 codewords it decodes, none failing, and at 2, 4 and 8 MHz, for each PPDU that ends good, the RSSI

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+# Gain step case generator
+
+import argparse
+import os
+import sys
+import tempfile
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen_cases  # noqa: E402
+import gen_listen  # noqa: E402
+from gen_listen import ListenCase, NoiseStep, good  # noqa: E402
+
+from kdmodel import cases, tables, tx  # noqa: E402
+
+# Sample line of the CTRL write that sets CTRL.RX_EN with CTRL.AGC_EN, in microseconds
+ENABLE_US = 100
+
+# Start bound from which an STF is detected as in listen, in samples (gain-loop guide, Start)
+SECOND_BOUND = {1: 140, 2: 200, 4: 400, 8: 800}
+
+FALL_PLACEMENTS = 16
+FALL_LENGTHS = (40, 56, 72, 48, 64, 80)
+
+
+def builds_of(width):
+    return ("ap",) if width == 8 else ("ap", "sta")
+
+
+def four_periods(width):
+    """Four STF periods of noise in samples: 32 us, 64 us at 1 MHz."""
+    return 64 if width == 1 else 32 * width
+
+
+def fall_case(width, index, fall_us, stf_us, seed):
+    us = width
+    enable = ENABLE_US * us
+    fall = enable + fall_us * us
+    stf = fall + round(stf_us * us)
+    length = FALL_LENGTHS[index % len(FALL_LENGTHS)]
+    bursts = [NoiseStep(12.0, fall),
+              good(width, 2, length, 60 + index, 55.0, stf - fall)]
+    return ListenCase(
+        "", seed,
+        f"{width} MHz: noise of 20 dB from before reset, CTRL.AGC_EN and CTRL.RX_EN set "
+        f"{ENABLE_US} us after the first sample, the noise falling to 12 dB {fall_us} us after "
+        f"that, and an MCS 2 PPDU of {length} bytes at 55 dB whose STF starts "
+        f"{(stf - fall) / us:g} us after the fall",
+        width, bursts, builds=builds_of(width), noise_db=20.0, tail=100 * us,
+        enable_us=ENABLE_US)
+
+
+def fall_cases():
+    out = []
+    for slot, width in enumerate((1, 2, 4, 8)):
+        us = width
+        for index in range(FALL_PLACEMENTS):
+            # Spread the STFs over 30 to 60 us after the fall in whole samples
+            offset = 30 * us + index * 30 * us // FALL_PLACEMENTS
+            case = fall_case(width, index, 160, offset / us, 600 + 40 * slot + index)
+            case.name = f"step_fall_w{width}_p{index:02d}"
+            out.append(case)
+        if width == 8:
+            # Place the STF at sample 1,585 after the write, where a miss was seen
+            case = fall_case(width, FALL_PLACEMENTS + 2, 160, 305 / us, 600 + 40 * slot + 18)
+            case.name = "step_fall_w8_s1585"
+            out.append(case)
+        for fall_us, index in ((460, FALL_PLACEMENTS), (1500, FALL_PLACEMENTS + 1)):
+            case = fall_case(width, index, fall_us, 45.0, 600 + 40 * slot + index)
+            case.name = f"step_fall{fall_us}_w{width}"
+            out.append(case)
+    return out
+
+
+def bound_cases():
+    """STF at the second bound after a noise fall in the start, then two at four periods."""
+    out = []
+    for slot, width in enumerate((1, 2, 4, 8)):
+        us = width
+        enable = ENABLE_US * us
+        change = enable + 40 * us
+        first = enable + SECOND_BOUND[width]
+        gap = four_periods(width)
+        bursts = [NoiseStep(12.0, change),
+                  good(width, 2, 60, 80, 55.0, first - change),
+                  good(width, 1, 60, 81, 44.0, gap),
+                  good(width, 3, 60, 82, 58.0, gap)]
+        out.append(ListenCase(
+            f"step_bound_w{width}", 700 + slot,
+            f"{width} MHz: noise of 20 dB from before reset, CTRL.AGC_EN and CTRL.RX_EN set "
+            f"{ENABLE_US} us after the first sample, the noise falling to 12 dB 40 us after that, "
+            f"an MCS 2 PPDU at 55 dB whose STF starts {SECOND_BOUND[width]} samples after the "
+            f"write, then MCS 1 at 44 dB and MCS 3 at 58 dB, each {gap} samples after the end "
+            "of the one before",
+            width, bursts, builds=builds_of(width), noise_db=20.0, tail=100 * us,
+            enable_us=ENABLE_US))
+    return out
+
+
+# STF of each PPDU after the latest rise of the noise, in microseconds, and the first rise
+BACKOFF_FIRST_RISE_US = {2: 1000, 8: 1000}
+BACKOFF_STF_US = {2: (12000, 1030, 1046, 1062, 1078, 1094),
+                  8: (1030, 1046, 1062, 1078, 1094)}
+# Noise after each PPDU: the fall, and the rise that follows it
+BACKOFF_FALL_US = 40
+BACKOFF_RISE_US = 300
+
+
+def backoff_cases():
+    """PPDUs next to a listen back-off step, each after a rise of the noise from 15 to 25 dB.
+
+    A PPDU ends the back-off, because the loop returns from its index and its first window
+    steps into the listen band. The noise therefore falls after each PPDU, so that the loop
+    climbs, and rises again to bring the next back-off.
+    """
+    out = []
+    for width, seed in ((2, 720), (8, 721)):
+        us = width
+        bursts = [NoiseStep(25.0, ENABLE_US * us + BACKOFF_FIRST_RISE_US[width] * us)]
+        for index, stf_us in enumerate(BACKOFF_STF_US[width]):
+            if index:
+                bursts += [NoiseStep(15.0, BACKOFF_FALL_US * us),
+                           NoiseStep(25.0, BACKOFF_RISE_US * us)]
+            bursts.append(good(width, 1, 300, 90 + index, 55.0, stf_us * us))
+        stfs = ", ".join(f"{stf_us:g}" for stf_us in BACKOFF_STF_US[width])
+        out.append(ListenCase(
+            f"step_backoff_w{width}", seed,
+            f"{width} MHz: noise of 15 dB, CTRL.AGC_EN and CTRL.RX_EN set {ENABLE_US} us after "
+            f"the first sample, the noise rising to 25 dB {BACKOFF_FIRST_RISE_US[width]} us after "
+            f"that, then MCS 1 PPDUs of 300 bytes at 55 dB whose STFs start {stfs} us after the "
+            f"latest rise, the noise falling to 15 dB {BACKOFF_FALL_US} us after each PPDU and "
+            f"rising to 25 dB {BACKOFF_RISE_US} us later",
+            width, bursts, builds=("ap", "sta") if width == 2 else ("ap",), noise_db=15.0,
+            tail=100 * us, enable_us=ENABLE_US))
+    return out
+
+
+def case_list():
+    return fall_cases() + bound_cases() + backoff_cases()
+
+
+def describe(case):
+    lines = [f"case {case.name}: {case.summary}",
+             "generated by dv/model/gen_steps.py, do not edit",
+             f"seed {case.seed}, width {case.width} MHz, {case.width} Msps, 1 chain",
+             f"impairments: AWGN of {case.noise_db:g} dB at the antenna at first, stepped as the "
+             "summary says, each PPDU at its own level"]
+    if "sta" not in case.builds:
+        lines.append("the expected results hold for the ap build")
+    return lines
+
+
+def write_case(case, table, directory):
+    i_values, q_values, expected, placed = gen_listen.build(case, table)
+    line = gen_listen.enable_line(case, placed)
+    header = describe(case) + [
+        "one line per sample: I Q, in 1/16 ADC LSB at gain index 64",
+        "levels in dB re 1 LSB squared at gain index 64, to be played with the gain loop on",
+        f"{len(i_values)} sample lines follow"]
+    base = os.path.join(directory, case.name)
+    cases.write_samples(base + ".smp", header, i_values, q_values)
+    cases.write_writes(base + ".cfg", describe(case)[:2], gen_listen.config_writes(case))
+    notes = ["start and end count sample lines from 0, comment lines excluded",
+             "end is the first sample line after the PPDU as computed from its SIG",
+             f"to be played with CTRL.AGC_EN and CTRL.RX_EN set together at sample line {line}"]
+    cases.write_expected(base + ".exp", describe(case)[:2] + notes, expected)
+    return len(i_values), expected, line
+
+
+def check_all(selected, table, directory):
+    """Regenerate cases into a scratch folder, compare them and decode the committed ones."""
+    with tempfile.TemporaryDirectory() as scratch:
+        for case in selected:
+            write_case(case, table, scratch)
+            gen_cases.assert_regenerated(case.name, scratch, directory)
+            gen_listen.check_case(case, table, directory)
+            print(f"checked {case.name}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the gain step test cases")
+    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
+    parser.add_argument("--out", default=gen_cases.CASES_DIR)
+    parser.add_argument("--check", action="store_true",
+                        help="regenerate into a scratch folder, compare with the committed cases "
+                             "and decode them with the floating-point receiver")
+    args = parser.parse_args()
+    table = tables.load()
+    selected = [c for c in case_list() if not args.names or c.name in args.names]
+    if args.names and len(selected) != len(args.names):
+        parser.error("unknown case name")
+    if args.check:
+        check_all(selected, table, args.out)
+        return
+    os.makedirs(args.out, exist_ok=True)
+    for case in selected:
+        count, expected, line = write_case(case, table, args.out)
+        print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs, +start_line={line}")
+        for record in expected:
+            print(f"  PPDU {record.index} lines {record.start} to {record.end}, {record.fmt} "
+                  f"MCS {record.mcs} LENGTH {record.length}")
+
+
+if __name__ == "__main__":
+    main()
