@@ -627,6 +627,15 @@ of the first PPDU.
        PPDU before them, at which the loop returns from that PPDU's index
      - ``step_bound_w1``, ``step_bound_w2``, ``step_bound_w4`` and their ``step_sta_`` forms,
        ``step_bound_w8``
+   * - Noise of 15 dB rises to 25 dB 1 ms after the start, so the loop backs off by 1 dB about
+       every millisecond. MCS 1 PPDUs of 300 bytes at 55 dB are received whose STFs start 0 to 4
+       blocks after a back-off step: at 2 MHz the first one 2 blocks after the step from index 77
+       to 76, about 9.4 ms after the rise, and five more after a fall of the noise to 15 dB and a
+       new rise, and at 8 MHz five after such rises. The placements were taken from the gain
+       index of a run of the access-point receiver, which put the STFs 2, 0.75, 1.25, 2.25,
+       2.75 and 4.25 blocks after a step at 2 MHz and 0.1, 0.6, 1.1, 2.1 and 3.1 blocks after
+       one at 8 MHz.
+     - ``step_backoff_w2``, ``step_sta_backoff_w2``, ``step_backoff_w8``
 
 The tone cases with names of the form ``tone_<kind>_w<width>`` carry for each PPDU the LDPC
 codewords it decodes, none failing, and at 2, 4 and 8 MHz, for each PPDU that ends good, the RSSI

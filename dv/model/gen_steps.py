@@ -98,13 +98,20 @@ def bound_cases():
     return out
 
 
-# STF of each PPDU after the latest rise of the noise, in microseconds, and the first rise
+# STF of each PPDU after the latest rise of the noise, in microseconds, and the first rise. The
+# 2 MHz case starts its first STF two blocks after the back-off at line 20,879 (index 77 to 76),
+# and the later STFs 0 to 4 blocks after the first back-off of their rise, which came 1,018 to
+# 1,033 us after it in the runs of both widths. The first fall of the 2 MHz case comes later,
+# so that the later rises keep the lines at which they were placed.
 BACKOFF_FIRST_RISE_US = {2: 1000, 8: 1000}
-BACKOFF_STF_US = {2: (12000, 1030, 1046, 1062, 1078, 1094),
-                  8: (1030, 1046, 1062, 1078, 1094)}
+BACKOFF_STF_US = {2: (9355.5, 1024, 1030, 1038, 1046, 1054),
+                  8: (1023, 1027, 1031, 1039, 1047)}
 # Noise after each PPDU: the fall, and the rise that follows it
 BACKOFF_FALL_US = 40
+BACKOFF_FIRST_FALL_US = {2: 1034, 8: 40}
 BACKOFF_RISE_US = 300
+# Sample lines of each case, fixed so that the noise at a line does not move with the placements
+BACKOFF_LINES = {2: 67000, 8: 92000}
 
 
 def backoff_cases():
@@ -120,20 +127,35 @@ def backoff_cases():
         bursts = [NoiseStep(25.0, ENABLE_US * us + BACKOFF_FIRST_RISE_US[width] * us)]
         for index, stf_us in enumerate(BACKOFF_STF_US[width]):
             if index:
-                bursts += [NoiseStep(15.0, BACKOFF_FALL_US * us),
+                fall = BACKOFF_FIRST_FALL_US[width] if index == 1 else BACKOFF_FALL_US
+                bursts += [NoiseStep(15.0, fall * us),
                            NoiseStep(25.0, BACKOFF_RISE_US * us)]
-            bursts.append(good(width, 1, 300, 90 + index, 55.0, stf_us * us))
+            bursts.append(good(width, 1, 300, 90 + index, 55.0, round(stf_us * us)))
         stfs = ", ".join(f"{stf_us:g}" for stf_us in BACKOFF_STF_US[width])
-        out.append(ListenCase(
+        case = ListenCase(
             f"step_backoff_w{width}", seed,
             f"{width} MHz: noise of 15 dB, CTRL.AGC_EN and CTRL.RX_EN set {ENABLE_US} us after "
             f"the first sample, the noise rising to 25 dB {BACKOFF_FIRST_RISE_US[width]} us after "
             f"that, then MCS 1 PPDUs of 300 bytes at 55 dB whose STFs start {stfs} us after the "
-            f"latest rise, the noise falling to 15 dB {BACKOFF_FALL_US} us after each PPDU and "
-            f"rising to 25 dB {BACKOFF_RISE_US} us later",
+            f"latest rise, the noise falling to 15 dB {BACKOFF_FIRST_FALL_US[width]} us after the "
+            f"first PPDU and {BACKOFF_FALL_US} us after each later one, and rising to 25 dB "
+            f"{BACKOFF_RISE_US} us after each fall",
             width, bursts, builds=("ap", "sta") if width == 2 else ("ap",), noise_db=15.0,
-            tail=100 * us, enable_us=ENABLE_US))
+            tail=0, enable_us=ENABLE_US)
+        case.tail = BACKOFF_LINES[width] - last_line(case)
+        out.append(case)
     return out
+
+
+def last_line(case):
+    """First sample line after the case's last burst."""
+    position = 0
+    for burst in case.bursts:
+        if isinstance(burst, NoiseStep):
+            position += burst.gap
+        else:
+            position += burst.gap + len(tx.transmit(burst.ppdu).samples)
+    return position
 
 
 def case_list():
