@@ -621,6 +621,10 @@ of the first PPDU.
      - ``step_fall_w<width>_p00`` to ``step_fall_w<width>_p15`` at every width and their
        ``step_sta_`` forms at 1, 2 and 4 MHz, ``step_fall_w8_s1585``, ``step_fall460_w<width>``,
        ``step_fall1500_w<width>`` and their ``step_sta_`` forms
+   * - The same fall with noise of its own on each chain, ``CTRL`` written 60 us after the first
+       sample, right after the boot, and the STF 30 to 60 us after the fall in 24 placements per
+       width at 1, 2 and 4 MHz. The station build plays chain 0 alone.
+     - ``step_fall2c_w<width>_p00`` to ``step_fall2c_w<width>_p23`` and their ``step_sta_`` forms
    * - After the noise falls by 8 dB 40 us into the start, a PPDU whose STF starts at the start's
        second bound (100 us after the write, 140 us at 1 MHz) is received, and so are two PPDUs
        whose STFs start exactly four STF periods (32 us, 64 us at 1 MHz) after the end of the
