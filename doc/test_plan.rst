@@ -649,6 +649,12 @@ lie 33 dB or more over the noise, and 256-QAM PPDUs at 51 dB or more. No quality
 because the tone is not part of the SNR that ``rxv_snr`` estimates, and the interface
 specification gives no RSSI or CFO tolerance at 1 MHz.
 
+The ``step_`` cases come from ``dv/model/gen_steps.py``, whose ``--check`` regenerates and decodes
+them as ``gen_listen.py --check`` does. The model's receiver misses the second PPDU of
+``step_bound_w2``, ``step_bound_w4`` and ``step_bound_w8``, which starts four STF periods after
+the end of a PPDU 11 dB stronger, so ``--check`` fails on these three cases. Their expected
+outcome is the interface specification's, which requires that PPDU to be detected.
+
 A tone that passes the correlation test keeps the detector's peak search open, so the detection
 rule itself can report it when the power rises by the margin for another reason than the gain: the
 tone's own noise at small margins, or the onset of a signal over a tone far above the noise.
