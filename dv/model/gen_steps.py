@@ -69,7 +69,7 @@ def fall_cases():
             case.name = f"step_fall_w{width}_p{index:02d}"
             out.append(case)
         if width == 8:
-            # Place the STF at sample 1,585 after the write, where a miss was seen
+            # Add one STF 1,585 samples after the write
             case = fall_case(width, FALL_PLACEMENTS + 2, 160, 305 / us, 600 + 40 * slot + 18)
             case.name = "step_fall_w8_s1585"
             out.append(case)
@@ -123,7 +123,7 @@ def bound_cases():
 # STF of each PPDU after the latest rise of the noise, in microseconds, and the first rise. The
 # 2 MHz case starts its first STF two blocks after the back-off at line 20,879 (index 77 to 76),
 # and the later STFs 0 to 4 blocks after the first back-off of their rise, which came 1,018 to
-# 1,033 us after it in the runs of both widths. The first fall of the 2 MHz case comes later,
+# 1,033 us after it in a run of the access-point receiver at both widths. The first fall of the 2 MHz case comes later,
 # so that the later rises keep the lines at which they were placed.
 BACKOFF_FIRST_RISE_US = {2: 1000, 8: 1000}
 BACKOFF_STF_US = {2: (9355.5, 1024, 1030, 1038, 1046, 1054),
