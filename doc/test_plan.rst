@@ -613,6 +613,33 @@ of the first PPDU.
        may lose either, but every detection ends with its ``rx_end``, the receiver returns to
        listen and the clean PPDU 400 us later is received, with no assertion of the receiver.
      - ``sta_overlap_w4``, ``overlap_w8``
+   * - Noise of 20 dB from before the reset falls to 12 dB 160 us after ``CTRL.AGC_EN`` and
+       ``CTRL.RX_EN`` are set, so the loop climbs soon after its start. An MCS 2 PPDU at 55 dB
+       whose STF starts 30 to 60 us after the fall is received, in 16 placements per width with
+       their own noise, and at 8 MHz also with the STF 1,585 samples after the write. The same
+       PPDU 45 us after a fall 460 us and 1.5 ms after the write is received too.
+     - ``step_fall_w<width>_p00`` to ``step_fall_w<width>_p15`` at every width and their
+       ``step_sta_`` forms at 1, 2 and 4 MHz, ``step_fall_w8_s1585``, ``step_fall460_w<width>``,
+       ``step_fall1500_w<width>`` and their ``step_sta_`` forms
+   * - The same fall with noise of its own on each chain, ``CTRL`` written 60 us after the first
+       sample, right after the boot, and the STF 30 to 60 us after the fall in 24 placements per
+       width at 1, 2 and 4 MHz. The station build plays chain 0 alone.
+     - ``step_fall2c_w<width>_p00`` to ``step_fall2c_w<width>_p23`` and their ``step_sta_`` forms
+   * - After the noise falls by 8 dB 40 us into the start, a PPDU whose STF starts at the start's
+       second bound (100 us after the write, 140 us at 1 MHz) is received, and so are two PPDUs
+       whose STFs start exactly four STF periods (32 us, 64 us at 1 MHz) after the end of the
+       PPDU before them, at which the loop returns from that PPDU's index
+     - ``step_bound_w1``, ``step_bound_w2``, ``step_bound_w4`` and their ``step_sta_`` forms,
+       ``step_bound_w8``
+   * - Noise of 15 dB rises to 25 dB 1 ms after the start, so the loop backs off by 1 dB about
+       every millisecond. MCS 1 PPDUs of 300 bytes at 55 dB are received whose STFs start 0 to 4
+       blocks after a back-off step: at 2 MHz the first one 2 blocks after the step from index 77
+       to 76, about 9.4 ms after the rise, and five more after a fall of the noise to 15 dB and a
+       new rise, and at 8 MHz five after such rises. The placements were taken from the gain
+       index of a run of the access-point receiver, which put the STFs 2, 0.75, 1.25, 2.25,
+       2.75 and 4.25 blocks after a step at 2 MHz and 0.1, 0.6, 1.1, 2.1 and 3.1 blocks after
+       one at 8 MHz.
+     - ``step_backoff_w2``, ``step_sta_backoff_w2``, ``step_backoff_w8``
 
 The tone cases with names of the form ``tone_<kind>_w<width>`` carry for each PPDU the LDPC
 codewords it decodes, none failing, and at 2, 4 and 8 MHz, for each PPDU that ends good, the RSSI
@@ -621,6 +648,12 @@ the tone's power with the PPDU's, and the CFO tolerance comes from the PPDU alon
 lie 33 dB or more over the noise, and 256-QAM PPDUs at 51 dB or more. No quality line is given,
 because the tone is not part of the SNR that ``rxv_snr`` estimates, and the interface
 specification gives no RSSI or CFO tolerance at 1 MHz.
+
+The ``step_`` cases come from ``dv/model/gen_steps.py``, whose ``--check`` regenerates and decodes
+them as ``gen_listen.py --check`` does. The model's receiver misses the second PPDU of
+``step_bound_w2``, ``step_bound_w4`` and ``step_bound_w8``, which starts four STF periods after
+the end of a PPDU 11 dB stronger, so ``--check`` fails on these three cases. Their expected
+outcome is the interface specification's, which requires that PPDU to be detected.
 
 A tone that passes the correlation test keeps the detector's peak search open, so the detection
 rule itself can report it when the power rises by the margin for another reason than the gain: the
