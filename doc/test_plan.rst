@@ -649,6 +649,49 @@ its MPDUs only when their FCS is good. Detections outside the case's PPDUs are a
 the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``
 outside a PPDU as an error, as the other tests do.
 
+Tone across gain steps
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests play the two-chain cases of ``dv/model/gen_tone_steps.py`` in the ``bring_up``
+scenario with the gain loop on and ``CTRL`` written at 250 us (``+start_line``). The station
+build plays chain 0. A tone on a pilot or a data tone is on the air while the loop steps, and
+every PPDU of the case must be detected once with its expected reason, and nothing else. The
+generator writes a case only when the detection rule of ``doc/det.rst``, run on the sum of the
+chains at the antenna with the rise margin less 0.5 dB, passes both checks nowhere while the
+receiver listens, so any other ``rx_start`` comes from the way the gain steps enter the rise
+check. That rule itself passes at a rise of non-periodic power under a tone more than about
+9 dB over the noise, so the noise in these cases rises only where the tone is buried by the new
+noise or hardly changes the total power. ``python3 dv/model/gen_tone_steps.py --check``
+regenerates the cases, compares them and their test lines with the committed ones, and decodes
+them with the model's floating-point receiver, which may also detect the onset of a burst
+where it delivers nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - A tone 12 to 27 dB over the noise on chain 1 alone, while chain 0, with no tone, climbs
+       after its noise falls by 14 dB and backs off after its noise rises by 6 or 12 dB, with a
+       PPDU refused at its SIG CRC and five PPDUs received
+     - ``tstep_split_w1``, ``tstep_split_w2``, ``tstep_split_w4``, ``tstep_split_w8``
+   * - A tone at different levels on the two chains, under noise that rises by 6 dB and then
+       falls to 3 to 9 dB, leaving the tone 3 to 18 dB over it, then an STBC PPDU (unsupported)
+       and a filtered PPDU, or two SIG CRC failures at 1 MHz, each followed by 600 us of tone and
+       noise alone
+     - ``tstep_both_w1``, ``tstep_both_w2``, ``tstep_both_w4`` and their ``sta_`` forms,
+       ``tstep_both_w8``
+   * - A tone 3 to 9 dB over the noise, noise bursts 30 dB over the noise of 100 to 300 us,
+       which the loop attacks and returns from, a SIG CRC failure and a filtered PPDU (a second
+       SIG CRC failure at 1 MHz), each followed by 600 us of tone and noise alone and a PPDU
+     - ``tstep_burst_w1``, ``tstep_burst_w2``, ``tstep_burst_w4`` and their ``sta_`` forms,
+       ``tstep_burst_w8``
+   * - A tone 3 to 30 dB over the noise that switches on 16 samples and two and a half windows
+       after the gain loop's start, before the start's eighth window, then three PPDUs from
+       300 us after the start
+     - ``tstep_onset3_w1``, ``tstep_onset30_w2``, ``tstep_onset15_data_w2``,
+       ``tstep_onset9_w4`` and their ``sta_`` forms, ``tstep_onset21_data_w8``
+
 Targets
 -------
 
