@@ -691,6 +691,13 @@ where it delivers nothing.
        300 us after the start
      - ``tstep_onset3_w1``, ``tstep_onset30_w2``, ``tstep_onset15_data_w2``,
        ``tstep_onset9_w4`` and their ``sta_`` forms, ``tstep_onset21_data_w8``
+   * - A tone on chain 0 while chain 1 gives I = Q = 0, so that its early power is 0, with a
+       fall of the noise by 18 dB, a SIG CRC failure and a noise burst 30 dB over the noise
+     - ``tstep_dead_w2``, ``tstep_dead_w4`` and their ``sta_`` forms, ``tstep_dead_w8``
+   * - A tone on both chains with ``CTRL.RX_EN`` cleared for 300 us: the noise falls 100 us
+       into that time at 2 MHz, so that the loop climbs after the enable, and 7 us before it at
+       8 MHz, in the loop's climb
+     - ``tstep_again_w2``, ``sta_tstep_again_w2``, ``tstep_again_w8``
 
 Targets
 -------

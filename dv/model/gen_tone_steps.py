@@ -51,6 +51,8 @@ class Case:
     tone_db: tuple
     tone_index: int = None
     tone_on_us: float = None
+    off_us: float = None
+    on_us: float = None
     builds: tuple = ("ap", "sta")
     ctrl: int = gen_cases.CTRL_RX_ENABLE
     tail_us: int = 400
@@ -252,8 +254,60 @@ def onset_cases():
     return out
 
 
+def dead_cases():
+    """Tone on chain 0 while chain 1 gives zeros, so its early power is 0."""
+    out = []
+    for width, index, seed in ((2, None, 641), (4, "data", 642), (8, None, 643)):
+        us = per_us(width)
+        items = [good(width, 1, 60, 40, 52.0, (START_US + 1000) * us),
+                 Step({0: 6.0}, 400 * us),
+                 good(width, 2, 60, 41, 50.0, 500 * us),
+                 sig_crc(width, 42, 52.0, 400 * us),
+                 good(width, 3, 60, 43, 48.0, 600 * us),
+                 NoiseBurst(36.0, 150 * us, 400 * us),
+                 good(width, 1, 60, 44, 54.0, 600 * us)]
+        case = Case(f"tstep_dead_w{width}", seed, "", width, items, (24.0, None), (12.0, None),
+                    gen_listen.DATA_TONE[width] if index else None, builds=builds_of(width))
+        case.summary = (
+            f"{width} MHz: a tone at 12 dB on {tone_text(case)} over noise of 24 dB on chain 0, "
+            "chain 1 at I = Q = 0. After 1 ms of listening and a PPDU the noise falls to 6 dB, "
+            "then a PPDU, a PPDU refused by its SIG CRC, a PPDU, 150 us of noise at 36 dB and a "
+            "PPDU, each refused PPDU and burst followed by 600 us of tone and noise alone, PPDUs "
+            "at 48 to 54 dB")
+        out.append(case)
+    return out
+
+
+def again_cases():
+    """The receiver switched off and on again around a fall of the noise under the tone."""
+    out = []
+    for width, across, seed in ((2, True, 651), (8, False, 652)):
+        us = per_us(width)
+        fall_us = 1100 if across else 1000
+        off_us = 1000 if across else fall_us + 7
+        on_us = 1300 + 3 / us
+        items = [Step({0: 6.0, 1: 9.0}, fall_us * us),
+                 good(width, 1, 60, 50, 52.0, (1700 - fall_us) * us),
+                 sig_crc(width, 51, 54.0, 400 * us),
+                 good(width, 2, 60, 52, 50.0, 600 * us),
+                 good(width, 3, 60, 53, 55.0, 400 * us)]
+        case = Case(f"tstep_again_w{width}", seed, "", width, items, (24.0, 28.0), (12.0, 18.0),
+                    builds=builds_of(width), off_us=off_us, on_us=on_us)
+        when = ("100 us after CTRL.RX_EN is cleared, so that the loop climbs once it is set "
+                "again" if across else "7 us before CTRL.RX_EN is cleared, in the loop's climb")
+        case.summary = (
+            f"{width} MHz: a tone on {tone_text(case)} at 12 dB on chain 0 and 18 dB on chain 1, "
+            f"under noise of 24 and 28 dB, the receiver on from the boot. CTRL.RX_EN is cleared "
+            f"at {off_us:g} us and set again at {on_us:g} us, and the noise falls to 6 and 9 dB "
+            f"{when}. Then a PPDU 400 us after the enable, a PPDU refused by its SIG CRC and two "
+            "PPDUs, PPDUs at 50 to 55 dB")
+        out.append(case)
+    return out
+
+
 def case_list():
-    return split_cases() + both_cases() + burst_cases() + onset_cases()
+    return (split_cases() + both_cases() + burst_cases() + onset_cases() + dead_cases()
+            + again_cases())
 
 
 # Samples
@@ -293,6 +347,8 @@ def build(case, table):
                                 phy.PLANS[case.width].n_fft, rng.uniform(0, 2 * np.pi))
             wave[:tone_from] = 0
             air[:, chain] += wave
+        if case.noise_db[chain] is None:
+            continue
         profile = np.full(total, 10 ** (case.noise_db[chain] / 10))
         for line, levels in steps:
             if chain in levels:
@@ -301,8 +357,10 @@ def build(case, table):
         for item, start in bursts:
             air[start:start + item.length, chain] += channel.noise(
                 rng, item.length, 10 ** (item.level_db / 10))
+    live = [chain for chain in range(chains) if case.noise_db[chain] is not None]
     for item, _, start, samples in placed:
-        air[start:start + len(samples), :] += (samples * np.sqrt(10 ** (item.level_db / 10)))[:, None]
+        signal = samples * np.sqrt(10 ** (item.level_db / 10))
+        air[start:start + len(samples), live] += signal[:, None]
 
     values = np.round(FILE_UNITS_PER_LSB * air)
     expected = [expected_record(case, item, result, start, samples, index)
@@ -368,6 +426,12 @@ def screen(case, air, placed):
     # Start once the early blocks lie after the start's skipped blocks
     first = start_line(case) + EARLY_BLOCKS_AFTER_START[case.width] * block
     valid = (lines // block - 13 >= -(-first // block)) & (lines >= window + lag)
+
+    # Keep the early blocks after the receiver is on again, because the ring takes no sample
+    # while it is off
+    if case.off_us is not None:
+        off, on = (int(case.off_us * per_us(case.width)), int(case.on_us * per_us(case.width)))
+        valid &= (lines < off) | (lines // block - 13 >= -(-on // block))
     early_power = np.where(valid, early[np.maximum(index, 0)], 1.0)
 
     high = np.maximum(np.abs(correlation.real), np.abs(correlation.imag))
@@ -392,10 +456,16 @@ def screen(case, air, placed):
 def chain_text(case):
     parts = []
     for chain, (noise, tone) in enumerate(zip(case.noise_db, case.tone_db)):
-        text = f"chain {chain}: AWGN of {noise:g} dB"
+        text = f"chain {chain}: " + ("I = Q = 0" if noise is None else f"AWGN of {noise:g} dB")
         text += f", a tone at {tone:g} dB on {tone_text(case)}" if tone is not None else ", no tone"
         parts.append(text)
     return "; ".join(parts)
+
+
+def live_text(case):
+    if None in case.noise_db:
+        return "the chains that are not at I = Q = 0"
+    return "both chains"
 
 
 def describe(case):
@@ -406,7 +476,7 @@ def describe(case):
              "impairments at first: " + chain_text(case)
              + (", the tone from the first sample" if case.tone_on_us is None else
                 f", the tone from sample line {round(case.tone_on_us * per_us(case.width))}")
-             + ", each PPDU at its own level on both chains"]
+             + f", each PPDU at its own level on {live_text(case)}"]
     if "sta" not in case.builds:
         lines.append("the expected results hold for the ap build")
     else:
@@ -421,7 +491,7 @@ def event_notes(case, steps, bursts):
             f"chain {chain} to {level:g} dB" for chain, level in sorted(levels.items())))
     for item, start in bursts:
         notes.append(f"lines {start} to {start + item.length}: noise burst at {item.level_db:g} dB "
-                     "on every chain")
+                     f"on {live_text(case)}")
     return notes
 
 
@@ -450,7 +520,10 @@ def write_case(case, table, directory):
     notes = ["start and end count sample lines from 0, comment lines excluded",
              "end is the first sample line after the PPDU as computed from its SIG",
              f"to be played with CTRL.AGC_EN and CTRL.RX_EN set together at sample line "
-             f"{start_line(case)}",
+             f"{start_line(case)}" if case.off_us is None else
+             f"to be played with CTRL.RX_EN and CTRL.AGC_EN set at the boot, CTRL.RX_EN cleared "
+             f"at sample line {int(case.off_us * per_us(case.width))} and set again at line "
+             f"{int(case.on_us * per_us(case.width))}",
              "no rx_start is expected outside the PPDUs listed"]
     cases.write_expected(base + ".exp", describe(case)[:2] + notes, expected)
     return len(values), expected, rises
@@ -462,8 +535,12 @@ def test_lines(case, count):
     lines = []
     for build_name in case.builds:
         test = case.name if build_name == "ap" else f"sta_{case.name}"
-        arguments = (f"+scenario=bring_up +gain_loop +start_line={start_line(case)} "
-                     f"+max_cycles={budget}")
+        if case.off_us is None:
+            control = f"+start_line={start_line(case)}"
+        else:
+            control = (f"+disable_line={int(case.off_us * per_us(case.width))} "
+                       f"+enable_line={int(case.on_us * per_us(case.width))}")
+        arguments = f"+scenario=bring_up +gain_loop {control} +max_cycles={budget}"
         if not (case.ci and build_name == "ap"):
             arguments += " +make_test_only"
         lines.append(f"{test:<28} {build_name:<3} {case.name:<24} {arguments}")
