@@ -698,6 +698,10 @@ where it delivers nothing.
        into that time at 2 MHz, so that the loop climbs after the enable, and 7 us before it at
        8 MHz, in the loop's climb
      - ``tstep_again_w2``, ``sta_tstep_again_w2``, ``tstep_again_w8``
+   * - A tone 3 to 6 dB over the noise through 16 noise bursts 30 dB over the noise, of 20 to
+       60 us at random and 150 to 250 us apart, so that the loop's attack and return fall at
+       many phases of the detector's blocks
+     - ``tstep_train_w2``, ``tstep_train_w4`` and their ``sta_`` forms, ``tstep_train_w8``
 
 Targets
 -------

@@ -32,6 +32,8 @@ RISE_MARGIN_DB = 3.0
 SCREEN_HEADROOM_DB = 0.5
 EARLY_BLOCKS_AFTER_START = {1: 3, 2: 7, 4: 7, 8: 7}
 
+BURSTS_PER_TRAIN = 16
+
 
 @dataclass
 class Step:
@@ -305,9 +307,37 @@ def again_cases():
     return out
 
 
+def train_cases():
+    """Short noise bursts at random lengths and gaps, so that the loop's attack and return meet
+    the detector's blocks at many phases under the tone."""
+    out = []
+    for width, noise, tone, seed in ((2, (12.0, 9.0), (15.0, 14.0), 661),
+                                     (4, (12.0, 15.0), (15.0, 21.0), 662),
+                                     (8, (12.0, 9.0), (15.0, 12.0), 663)):
+        us = per_us(width)
+        draw = np.random.default_rng(seed)
+        loud = max(noise) + 30.0
+        items = [good(width, 2, 60, 60, 55.0, (START_US + 1000) * us)]
+        for _ in range(BURSTS_PER_TRAIN):
+            length = int(draw.integers(20 * us, 60 * us))
+            gap = int(draw.integers(150 * us, 250 * us))
+            items.append(NoiseBurst(loud, length, gap))
+        items.append(good(width, 1, 60, 61, 53.0, 400 * us))
+        case = Case(f"tstep_train_w{width}", seed, "", width, items, noise, tone,
+                    builds=builds_of(width))
+        case.summary = (
+            f"{width} MHz: a tone on {tone_text(case)} at {tone[0]:g} dB on chain 0 and "
+            f"{tone[1]:g} dB on chain 1, over noise of {noise[0]:g} and {noise[1]:g} dB. After "
+            f"1 ms of listening and a PPDU, {BURSTS_PER_TRAIN} noise bursts at {loud:g} dB of 20 "
+            "to 60 us, 150 to 250 us apart, then a PPDU 400 us after the last burst, PPDUs at "
+            "53 and 55 dB")
+        out.append(case)
+    return out
+
+
 def case_list():
     return (split_cases() + both_cases() + burst_cases() + onset_cases() + dead_cases()
-            + again_cases())
+            + again_cases() + train_cases())
 
 
 # Samples
