@@ -702,6 +702,10 @@ where it delivers nothing.
        60 us at random and 150 to 250 us apart, so that the loop's attack and return fall at
        many phases of the detector's blocks
      - ``tstep_train_w2``, ``tstep_train_w4`` and their ``sta_`` forms, ``tstep_train_w8``
+   * - A tone 3 dB over the noise while the noise rises by 24 or 25 dB, which the loop attacks,
+       and falls back, which it climbs from in two or three steps, ten times at random spacings
+       of 150 to 300 us
+     - ``tstep_toggle_w2``, ``tstep_toggle_w4`` and their ``sta_`` forms, ``tstep_toggle_w8``
 
 Targets
 -------

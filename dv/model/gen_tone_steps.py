@@ -33,6 +33,7 @@ SCREEN_HEADROOM_DB = 0.5
 EARLY_BLOCKS_AFTER_START = {1: 3, 2: 7, 4: 7, 8: 7}
 
 BURSTS_PER_TRAIN = 16
+TOGGLES = 10
 
 
 @dataclass
@@ -335,9 +336,35 @@ def train_cases():
     return out
 
 
+def toggle_cases():
+    """Noise that rises far enough for an attack and falls back, at random times, so that the
+    loop's attack and its climb of two or three steps meet the detector's blocks at many
+    phases under the tone."""
+    out = []
+    for width, seed in ((2, 671), (4, 672), (8, 673)):
+        us = per_us(width)
+        draw = np.random.default_rng(seed)
+        low, high = (12.0, 9.0), (37.0, 33.0)
+        items = [good(width, 2, 60, 70, 55.0, (START_US + 1000) * us)]
+        for toggle in range(2 * TOGGLES):
+            levels = high if toggle % 2 == 0 else low
+            gap = int(draw.integers(150 * us, 300 * us)) if toggle else 200 * us
+            items.append(Step({0: levels[0], 1: levels[1]}, gap))
+        items.append(good(width, 1, 60, 71, 52.0, 400 * us))
+        case = Case(f"tstep_toggle_w{width}", seed, "", width, items, low, (15.0, 12.0),
+                    gen_listen.DATA_TONE[width] if width == 4 else None, builds=builds_of(width))
+        case.summary = (
+            f"{width} MHz: a tone on {tone_text(case)} at 15 and 12 dB on chains 0 and 1 over noise of "
+            f"{low[0]:g} and {low[1]:g} dB. After 1 ms of listening and a PPDU the noise rises to "
+            f"{high[0]:g} and {high[1]:g} dB and falls back {TOGGLES} times, 150 to 300 us "
+            "apart, then a PPDU 400 us after the last fall, PPDUs at 52 and 55 dB")
+        out.append(case)
+    return out
+
+
 def case_list():
     return (split_cases() + both_cases() + burst_cases() + onset_cases() + dead_cases()
-            + again_cases() + train_cases())
+            + again_cases() + train_cases() + toggle_cases())
 
 
 # Samples
