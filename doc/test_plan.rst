@@ -653,8 +653,8 @@ Tone across gain steps
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests play the two-chain cases of ``dv/model/gen_tone_steps.py`` in the ``bring_up``
-scenario with the gain loop on and ``CTRL`` written at 250 us (``+start_line``). The station
-build plays chain 0. A tone on a pilot or a data tone is on the air while the loop steps, and
+scenario with the gain loop on and ``CTRL`` written at 250 us (``+start_line``), or, in the
+``tstep_again_`` tests, with the receiver on from the boot. The station build plays chain 0. A tone on a pilot or a data tone is on the air while the loop steps, and
 every PPDU of the case must be detected once with its expected reason, and nothing else. The
 generator writes a case only when the detection rule of ``doc/det.rst``, run on the sum of the
 chains at the antenna with the rise margin less 0.5 dB, passes both checks nowhere while the
@@ -663,8 +663,8 @@ check. That rule itself passes at a rise of non-periodic power under a tone more
 9 dB over the noise, so the noise in these cases rises only where the tone is buried by the new
 noise or hardly changes the total power. ``python3 dv/model/gen_tone_steps.py --check``
 regenerates the cases, compares them and their test lines with the committed ones, and decodes
-them with the model's floating-point receiver, which may also detect the onset of a burst
-where it delivers nothing.
+them with the model's floating-point receiver, which may also detect at the onset of a burst
+or a rise of the noise, where it delivers nothing.
 
 .. list-table::
    :header-rows: 1
