@@ -310,11 +310,18 @@ def again_cases():
 
 def train_cases():
     """Short noise bursts at random lengths and gaps, so that the loop's attack and return meet
-    the detector's blocks at many phases under the tone."""
+    the detector's blocks at many phases under the tone.
+
+    Seed 4661 draws a train in which one burst of 41 samples is followed by an rx_start. It is
+    also played without the tone, where the detection stays.
+    """
     out = []
-    for width, noise, tone, seed in ((2, (12.0, 9.0), (15.0, 14.0), 661),
-                                     (4, (12.0, 15.0), (15.0, 21.0), 662),
-                                     (8, (12.0, 9.0), (15.0, 12.0), 663)):
+    for width, noise, tone, seed, suffix in (
+            (2, (12.0, 9.0), (15.0, 14.0), 661, ""),
+            (4, (12.0, 15.0), (15.0, 21.0), 662, ""),
+            (8, (12.0, 9.0), (15.0, 12.0), 663, ""),
+            (2, (12.0, 9.0), (15.0, 14.0), 4661, "_s4661"),
+            (2, (12.0, 9.0), (None, None), 4661, "_notone_s4661")):
         us = per_us(width)
         draw = np.random.default_rng(seed)
         loud = max(noise) + 30.0
@@ -324,14 +331,17 @@ def train_cases():
             gap = int(draw.integers(150 * us, 250 * us))
             items.append(NoiseBurst(loud, length, gap))
         items.append(good(width, 1, 60, 61, 53.0, 400 * us))
-        case = Case(f"tstep_train_w{width}", seed, "", width, items, noise, tone,
-                    builds=builds_of(width))
+        name = f"tstep_train{suffix.split('_s')[0]}_w{width}" + ("_s" + suffix.split("_s")[1]
+                                                                 if "_s" in suffix else "")
+        case = Case(name, seed, "", width, items, noise, tone, builds=builds_of(width))
+        heard = ("no tone" if tone[0] is None else
+                 f"a tone on {tone_text(case)} at {tone[0]:g} dB on chain 0 and {tone[1]:g} dB "
+                 "on chain 1")
         case.summary = (
-            f"{width} MHz: a tone on {tone_text(case)} at {tone[0]:g} dB on chain 0 and "
-            f"{tone[1]:g} dB on chain 1, over noise of {noise[0]:g} and {noise[1]:g} dB. After "
-            f"1 ms of listening and a PPDU, {BURSTS_PER_TRAIN} noise bursts at {loud:g} dB of 20 "
-            "to 60 us, 150 to 250 us apart, then a PPDU 400 us after the last burst, PPDUs at "
-            "53 and 55 dB")
+            f"{width} MHz: {heard}, noise of {noise[0]:g} and {noise[1]:g} dB. After 1 ms of "
+            f"listening and a PPDU, {BURSTS_PER_TRAIN} noise bursts at {loud:g} dB of 20 to "
+            "60 us, 150 to 250 us apart, then a PPDU 400 us after the last burst, PPDUs at 53 "
+            "and 55 dB")
         out.append(case)
     return out
 
