@@ -703,8 +703,9 @@ or a rise of the noise, where it delivers nothing.
        many phases of the detector's blocks
      - ``tstep_train_w2``, ``tstep_train_w4`` and their ``sta_`` forms, ``tstep_train_w8``
    * - The 2 MHz train drawn with seed 4661, with the tone and without it. Its bursts of 41
-       and 45 samples are each followed by an ``rx_start`` about 140 samples after their end,
-       with or without the tone (a known issue).
+       and 45 samples are followed by an ``rx_start`` about 140 samples after their end, in the
+       station build after both and in the access point after the first, with or without the
+       tone (a known issue).
      - ``tstep_train_w2_s4661``, ``tstep_train_notone_w2_s4661`` and their ``sta_`` forms
    * - A tone 3 dB over the noise while the noise rises by 24 or 25 dB, which the loop attacks,
        and falls back, which it climbs from in two or three steps, ten times at random spacings
