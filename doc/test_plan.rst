@@ -682,6 +682,69 @@ its MPDUs only when their FCS is good. Detections outside the case's PPDUs are a
 the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``
 outside a PPDU as an error, as the other tests do.
 
+Tone across gain steps
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests play the two-chain cases of ``dv/model/gen_tone_steps.py`` in the ``bring_up``
+scenario with the gain loop on and ``CTRL`` written at 250 us (``+start_line``), or, in the
+``tstep_again_`` tests, with the receiver on from the boot. The station build plays chain 0. A tone on a pilot or a data tone is on the air while the loop steps, and
+every PPDU of the case must be detected once with its expected reason, and nothing else. The
+generator writes a case only when the detection rule of ``doc/det.rst``, run on the sum of the
+chains at the antenna with the rise margin less 0.5 dB, passes both checks nowhere while the
+receiver listens, so any other ``rx_start`` comes from the way the gain steps enter the rise
+check. That rule itself passes at a rise of non-periodic power under a tone more than about
+9 dB over the noise, so the noise in these cases rises only where the tone is buried by the new
+noise or hardly changes the total power. ``python3 dv/model/gen_tone_steps.py --check``
+regenerates the cases, compares them and their test lines with the committed ones, and decodes
+them with the model's floating-point receiver, which may also detect at the onset of a burst
+or a rise of the noise, where it delivers nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - A tone 12 to 27 dB over the noise on chain 1 alone, while chain 0, with no tone, climbs
+       after its noise falls by 14 dB and backs off after its noise rises by 6 or 12 dB, with a
+       PPDU refused at its SIG CRC and five PPDUs received
+     - ``tstep_split_w1``, ``tstep_split_w2``, ``tstep_split_w4``, ``tstep_split_w8``
+   * - A tone at different levels on the two chains, under noise that rises by 6 dB and then
+       falls to 3 to 9 dB, leaving the tone 3 to 18 dB over it, then an STBC PPDU (unsupported)
+       and a filtered PPDU, or two SIG CRC failures at 1 MHz, each followed by 600 us of tone and
+       noise alone
+     - ``tstep_both_w1``, ``tstep_both_w2``, ``tstep_both_w4`` and their ``sta_`` forms,
+       ``tstep_both_w8``
+   * - A tone 3 to 9 dB over the noise, noise bursts 30 dB over the noise of 100 to 300 us,
+       which the loop attacks and returns from, a SIG CRC failure and a filtered PPDU (a second
+       SIG CRC failure at 1 MHz), each followed by 600 us of tone and noise alone and a PPDU
+     - ``tstep_burst_w1``, ``tstep_burst_w2``, ``tstep_burst_w4`` and their ``sta_`` forms,
+       ``tstep_burst_w8``
+   * - A tone 3 to 30 dB over the noise that switches on 16 samples and two and a half windows
+       after the gain loop's start, before the start's eighth window, then three PPDUs from
+       300 us after the start
+     - ``tstep_onset3_w1``, ``tstep_onset30_w2``, ``tstep_onset15_data_w2``,
+       ``tstep_onset9_w4`` and their ``sta_`` forms, ``tstep_onset21_data_w8``
+   * - A tone on chain 0 while chain 1 gives I = Q = 0, so that its early power is 0, with a
+       fall of the noise by 18 dB, a SIG CRC failure and a noise burst 30 dB over the noise
+     - ``tstep_dead_w2``, ``tstep_dead_w4`` and their ``sta_`` forms, ``tstep_dead_w8``
+   * - A tone on both chains with ``CTRL.RX_EN`` cleared for 300 us: the noise falls 100 us
+       into that time at 2 MHz, so that the loop climbs after the enable, and 7 us before it at
+       8 MHz, in the loop's climb
+     - ``tstep_again_w2``, ``sta_tstep_again_w2``, ``tstep_again_w8``
+   * - A tone 3 to 6 dB over the noise through 16 noise bursts 30 dB over the noise, of 20 to
+       60 us at random and 150 to 250 us apart, so that the loop's attack and return fall at
+       many phases of the detector's blocks
+     - ``tstep_train_w2``, ``tstep_train_w4`` and their ``sta_`` forms, ``tstep_train_w8``
+   * - The 2 MHz train drawn with seed 4661, with the tone and without it. Its bursts of 41
+       and 45 samples are followed by an ``rx_start`` about 140 samples after their end, in the
+       station build after both and in the access point after the first, with or without the
+       tone (a known issue).
+     - ``tstep_train_w2_s4661``, ``tstep_train_notone_w2_s4661`` and their ``sta_`` forms
+   * - A tone 3 dB over the noise while the noise rises by 24 or 25 dB, which the loop attacks,
+       and falls back, which it climbs from in two or three steps, ten times at random spacings
+       of 150 to 300 us
+     - ``tstep_toggle_w2``, ``tstep_toggle_w4`` and their ``sta_`` forms, ``tstep_toggle_w8``
+
 Targets
 -------
 
