@@ -243,6 +243,8 @@ cases:
 	$(PYTHON) dv/model/gen_decode.py
 	$(PYTHON) dv/model/gen_listen.py
 	$(PYTHON) dv/model/gen_stress.py
+	$(PYTHON) dv/model/gen_steps.py
+	$(PYTHON) dv/model/gen_tone_steps.py
 
 clean:
 	rm -rf $(BUILD)
