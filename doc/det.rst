@@ -174,8 +174,9 @@ stationary noise, the power of a set of samples of chain c at the ADC is proport
 of 10^(g/10) over their indices g. With E_c the early power of chain c and G_c an upper bound, in
 dB, of the mean of 10^(g/10) over the window's samples of that chain against its mean over the
 early samples, the rise check compares 10 log10(P) with 10 log10(sum over c of E_c 10^(G_c/10)),
-and such input never passes it. A step up counts against the rise by the share of the early
-samples that it changed, and a step down counts for it.
+and the expected rise of such input never exceeds 0 dB, so the margin covers only its
+fluctuation. A step up counts against the rise by at least the share of the early samples that
+it changed (Known limits give the excess), and a step down counts for it.
 
 The gain loop reports with every sample on the sample bus the lowest and highest index that can
 apply to it (``sample_gain_low`` and ``sample_gain_high`` of ``kd_agc_if``, ``doc/agc.rst``).
@@ -193,27 +194,28 @@ chain and block, for the open block and the 13 closed blocks before it:
    * - Early bound
      - The larger of the lowest ``sample_gain_low`` of the block and t + 10 log10(n/N), with t
        the highest ``sample_gain_low``, n the number of samples whose low end is t and N the
-       block length. n/N is taken as floor(16 n/N)/16 and the logarithm is rounded down to a
-       quarter decibel, so the bound never exceeds the block's mean of 10^(g/10) in dB.
+       block length, and only the lowest low end when n < N/16. n/N is taken as floor(16 n/N)/16
+       and the logarithm is rounded down to a quarter decibel, so the bound never exceeds the
+       block's mean of 10^(g/10) in dB.
 
 For a summed sample of block b the early blocks are b - 13 to b - 11, and the window is taken as
-b - 9 to b at 2, 4 and 8 MHz and b - 10 to b at 1 MHz, which holds it. G_c is the highest index
-of the window blocks less a lower bound of the early blocks' mean gain, in quarter decibels and
+b - 9 to b at 2, 4 and 8 MHz and b - 10 to b at 1 MHz, which holds it. G_c is the highest index of
+the window blocks less a lower bound of the early blocks' mean gain, in quarter decibels and
 signed. With the three early bounds sorted as e1 <= e2 <= e3, that bound is the largest of e1,
-e2 - 2.0 dB and e3 - 5.0 dB, because the mean of three blocks is at least two thirds of the
-second and a third of the highest (10 log10(3/2) and 10 log10(3) rounded up to a quarter
-decibel). G_c is computed for each block as the block closes and kept for the 15 newest closed
-blocks. A sample of the open block takes G_c from the records so far, which hold every sample up
-to it. A sample more than 15 blocks behind the newest arrived sample takes 127 dB and fails the
-rise check. ``tb_det`` requires that no sample with a complete window of the access-point instance lies more than 15
-blocks behind, and reports the largest lag of each case. After reset every record holds 127 as
+e2 - 2.0 dB and e3 - 5.0 dB, because the mean of three blocks is at least two thirds of the second
+and a third of the highest (10 log10(3/2) and 10 log10(3) rounded up to a quarter decibel). G_c is
+computed for each block as the block closes and kept for the 15 newest closed blocks. A sample of
+the open block takes G_c from the records so far, which hold every sample up to it. A sample more
+than 15 blocks behind the newest arrived sample takes 127 dB and fails the rise check. ``tb_det``
+requires that no sample with a complete window of the access-point instance lies more than
+15 blocks behind, and reports the largest lag of each case. After reset every record holds 127 as
 its highest index and 0 as its early bound, so that nothing from before the first block after
 reset can lower G_c.
 
 ``kd_det_sums`` keeps the block powers per chain. ``kd_det_rise`` takes the early power of each
-chain in quarter decibels, adds its G_c, and adds the chains in the log domain with the
-correction 10 log10(1 + 10^(-d/10)) for a difference of d dB, from a table rounded up to the next
-quarter decibel. The station build has one chain and compares with 10 log10(E) + G of that chain. A step
+chain in quarter decibels, adds its G_c, and adds the chains in the log domain with the correction
+10 log10(1 + 10^(-d/10)) for a difference of d dB, from a table rounded up to the next quarter
+decibel. The station build has one chain and compares with 10 log10(E) + G of that chain. A step
 of a weak chain therefore costs the rise only that chain's share of the early power. G_c is
 queried in the lane stage and the early power is summed there too, so that each chain's term is
 registered in the product stage and the log-add meets the rise check in the sum stage.
@@ -349,16 +351,16 @@ rise margin of 3 dB. ``backoff_edge_2mhz`` runs at 2 MHz only, with a weak STF a
      - No detection
 
 The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
-``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to 17
-blocks behind the newest one. G_c must never be lower than the highest index of the 9 blocks
-of samples up to the queried one, less 10 log10 of the mean of 10^(g/10) over the low ends g of
-the early samples, and must be 127 dB beyond the lag limit. With a run every 6 blocks (blocks of
-16 and 64 samples) and every 60 blocks (16 samples), none of the 525,502 chain queries within
-the limit fell short, and all 65,890 beyond it gave 127 dB. With a run every 60 blocks, G_c lay
-within 1 dB of that bound for 97.5 % of the queries within the limit (the bench requires 90 %),
-and exceeded it by 0.10 dB on average. With a run every 6 blocks, it lay within 1 dB for 79.3 %
-(blocks of 16 samples) and 80.0 % (64 samples) of the queries within the limit, and exceeded
-it by 0.71 and 0.68 dB on average.
+``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to
+17 blocks behind the newest one. G_c must never be lower than the highest index of the blocks that
+hold the window's samples up to the queried one, less 10 log10 of the mean of 10^(g/10) over the
+low ends g of the early samples, and must be 127 dB beyond the lag limit. With a run every
+6 blocks (blocks of 16 and 64 samples) and every 60 blocks (16 samples), none of the 525,502 chain
+queries within the limit fell short, and all 65,890 beyond it gave 127 dB. With a run every
+60 blocks, G_c lay within 1 dB of that bound for 97.5 % of the queries within the limit (the bench
+requires 90 %), and exceeded it by 0.10 dB on average. With a run every 6 blocks, it lay within
+1 dB for 79.3 % (blocks of 16 samples) and 80.0 % (64 samples) of the queries within the limit,
+and exceeded it by 0.71 and 0.68 dB on average.
 
 Report
 ------
@@ -442,9 +444,10 @@ blocks. No detection is allowed. Start steps after the skipped blocks count as g
 steps).
 
 The checker also asserts that no unknown value reaches the correlation, power and early-power
-sums, or the early power referred to the gain of a complete window. In the four-state simulator
-a ring word that was never written since reset reads as unknown, so a rebuild that read one would fail this check, as
-a rebuild with history across a time with the receiver off did before the history was dropped.
+sums, or the early power referred to the gain of a complete window. In the four-state simulator a
+ring word that was never written since reset reads as unknown, so a rebuild that read one would
+fail this check, as a rebuild with history across a time with the receiver off did before the
+history was dropped.
 
 The block powers of the rise check are kept in registers that are not reset. Each rebuild counts
 the blocks it has written, and the early power counts as valid only when all 13 blocks have been
@@ -617,16 +620,20 @@ Known limits
 * G_c takes the highest index of the window blocks for every sample of the window, so a step up
   inside the window counts in full although only part of the window carries it. An STF whose
   window holds a step up of g dB needs g dB more rise than without the step.
-* The early bound of a block counts only the samples at its highest low end, in sixteenths of
-  the block rounded down, and the L/4 samples after a change at the low end of their range. A
-  block with a step up in its last sixteenth counts at its old index. With the sorted bounds of
-  the three early blocks, a block that holds a step costs up to about 0.75 dB against the exact
-  mean. In ``backoff_edge_2mhz`` a back-off of 1 dB set 4 samples before an STF 1.5 dB over
-  the noise makes the STF fail the rise check, while the same STF without the back-off is
-  detected in a trial run that was not kept.
-* The early powers are taken to quarter decibels by the same approximation as P, and the
-  correction of the log-add is rounded up, so with two chains the rise needed can lie a fraction
-  of a decibel above the exact rule.
+* The early bound of a block counts only the samples at its highest low end, in sixteenths of the
+  block rounded down, and the L/4 samples after a change at the low end of their range. A block
+  with a step up in its last sixteenth counts at its old index. A block that holds a single step
+  costs up to about 0.75 dB against the exact mean. The sorted bounds of the three early blocks
+  take the two lower ones at most 2.0 and 5.0 dB below the highest, so after a climb of +3, +3 and
+  +2 dB over the early blocks G_c can exceed the exact ratio by about 2 dB, and a weak STF there
+  needs about 1.75 dB more SNR than with the exact ratio (reasoned with an expected-power model,
+  not a bench case). In ``backoff_edge_2mhz`` a back-off of 1 dB set 4 samples before an STF
+  1.5 dB over the noise makes the STF fail the rise check, while the same STF without the back-off
+  is detected in a trial run that was not kept.
+* P and every E_c are taken to quarter decibels with an error of at most 0.3 dB either way
+  (``doc/agc.rst``), as P and E were with one early power, so the check can lie up to about
+  0.6 dB either side of the exact rule. The correction of the log-add is rounded up, which with
+  two chains adds up to a quarter decibel to the rise needed.
 * How often the rule costs an STF in listen over long runs of the gain loop has not been
   measured. The bench cases above play single schedules of steps.
 
