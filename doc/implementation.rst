@@ -3857,8 +3857,8 @@ the section above says.
      - ``8a93e03``
 
 
-Synthesis and blocks on the final RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Synthesis and blocks after the tone fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The next fixes gave the detector's rise check the gain of every sample (``kd_agc``, ``kd_det``),
 dropped a detector search whose first rise belongs to a later signal (``kd_det``), gave every
@@ -3987,9 +3987,10 @@ Every one of the 74 layout blocks was then laid out on its final sources by ``ma
 pnr-<block> PNR_CORES=2 SYNTH_THREADS=2``, one or two blocks at a time beside other runs:
 45 blocks whose RTL these fixes left unchanged (``kd_mpdu`` among them) on ``1d8abc8``, the
 ``kd_demap``, ``kd_agc`` and ``kd_ctl`` blocks and ten equalizer blocks on the commits of the
-table, and the ``kd_det`` blocks on ``7e64b07``. The 12 blocks of ``kd_sig``, ``kd_chest`` and
+table, and the ``kd_det`` blocks on ``7e64b07`` and again on the per-block gain rule (Detector
+gain rule below, whose rows the table shows). The 12 blocks of ``kd_sig``, ``kd_chest`` and
 the FFT stages had been laid out on their present sources with the earlier fixes and were not
-run again. ``make pnr-status`` on ``7e64b07`` reports all 74 blocks as laid out on
+run again. ``make pnr-status`` on ``7e64b07`` reported all 74 blocks as laid out on
 the current sources, and ``make pnr-summary`` reports every one as routed with no DRC error and
 no unrouted net, with no negative setup or hold slack at ``WC`` and ``BC``, and proven equivalent
 to its RTL. The first run of ``kd_eq_buffer_ap_pnr`` failed in the final report with 67 shorts,
@@ -4000,7 +4001,7 @@ edge columns and met every check. The run time is the wall time of the block's t
 left out for the blocks of earlier runs. The worst WC setup slack is 1,616 ps (the port-to-port
 paths of ``kd_ldpc_slot``) and the thinnest hold slack 4 ps at ``BC`` (``kd_ldpc_read_sta_pnr``).
 
-.. list-table:: Layout of every block on the final RTL (``make pnr-<block>``, ``make pnr-summary``)
+.. list-table:: Layout of every block on its present sources (``make pnr-<block>``, ``make pnr-summary``)
    :header-rows: 1
 
    * - Block
@@ -4081,27 +4082,27 @@ paths of ``kd_ldpc_slot``) and the thinnest hold slack 4 ps at ``BC`` (``kd_ldpc
      - 1
      - ``1d8abc8``
    * - ``kd_det_ap_pnr``
-     - 20,339
-     - 25,145
+     - 24,546
+     - 30,331
      - 0
-     - 10,359
-     - 5,440
-     - 52
-     - 5,710
-     - 13
-     - 1
-     - ``7e64b07``
+     - 12,602
+     - 5,355
+     - 48
+     - 5,671
+     - 10
+     - 2
+     - ``ca6a3b4``
    * - ``kd_det_sta_pnr``
-     - 15,494
-     - 18,922
+     - 16,614
+     - 20,180
      - 0
-     - 8,041
-     - 5,602
-     - 50
-     - 5,788
-     - 11
+     - 8,610
+     - 5,463
+     - 44
+     - 5,723
+     - 10
      - 1
-     - ``7e64b07``
+     - ``6e06a68``
    * - ``kd_sync_ap_pnr``
      - 24,555
      - 31,463
@@ -4828,6 +4829,137 @@ paths of ``kd_ldpc_slot``) and the thinnest hold slack 4 ps at ``BC`` (``kd_ldpc
      - 10
      - 3
      - ``1d8abc8``
+
+
+Detector gain rule
+~~~~~~~~~~~~~~~~~~
+
+The detector's rise check then took the gain change of each block's own samples and the early
+power of each chain (``doc/det.rst``, Gain steps), which changed only ``kd_det``. ``make synth``
+ran on commit ``8f68595``. Both builds meet timing at 32 MHz: the worst setup slack is 4,009 ps at
+a port (``pslverr``) and 14,781 ps inside the access-point build, and 4,608 and 14,775 ps in the
+station build. The access-point build has 570,192 cells, 82,628 register bits and 122 macros
+(98,251 um2, 16,310 of it in macros), and the station build 434,027 cells, 79,063 register bits
+and 108 macros (75,943 um2, 12,136 in macros). ``kd_det`` grew by its records per block and
+chain, by a second chain's block powers and by the log-domain sum of the chains. The other units
+moved by less than 1,400 cells with unchanged RTL, which is the spread of synthesis runs.
+
+.. list-table:: Cells of each unit before and after (``make synth``, ``7e64b07`` and ``8f68595``)
+   :header-rows: 1
+
+   * - Unit
+     - Access point, before
+     - After
+     - Change
+     - Station, before
+     - After
+     - Change
+   * - ``kd_ldpc``
+     - 264,250
+     - 262,949
+     - -1,301
+     - 195,035
+     - 195,294
+     - +259
+   * - ``kd_eq``
+     - 59,287
+     - 59,595
+     - +308
+     - 56,726
+     - 56,233
+     - -493
+   * - ``kd_fft``
+     - 51,431
+     - 52,378
+     - +947
+     - 36,593
+     - 36,627
+     - +34
+   * - ``kd_chest``
+     - 52,351
+     - 52,727
+     - +376
+     - 41,803
+     - 41,847
+     - +44
+   * - ``kd_vit``
+     - 32,741
+     - 32,713
+     - -28
+     - 20,890
+     - 20,896
+     - +6
+   * - ``kd_sync``
+     - 26,992
+     - 27,018
+     - +26
+     - 17,532
+     - 17,617
+     - +85
+   * - ``kd_det``
+     - 22,410
+     - 26,796
+     - +4,386
+     - 16,672
+     - 17,860
+     - +1,188
+   * - ``kd_dint``
+     - 12,019
+     - 12,002
+     - -17
+     - 7,750
+     - 7,721
+     - -29
+   * - ``kd_sig``
+     - 11,045
+     - 11,004
+     - -41
+     - 10,784
+     - 10,911
+     - +127
+   * - ``kd_demap``
+     - 7,417
+     - 7,424
+     - +7
+     - 7,481
+     - 7,395
+     - -86
+   * - ``kd_ctl``
+     - 9,111
+     - 9,087
+     - -24
+     - 9,005
+     - 9,005
+     - +0
+   * - ``kd_agc``
+     - 6,693
+     - 6,661
+     - -32
+     - 3,532
+     - 3,506
+     - -26
+   * - ``kd_mpdu``
+     - 4,859
+     - 4,835
+     - -24
+     - 4,893
+     - 4,926
+     - +33
+   * - ``kd_ring``
+     - 1,147
+     - 1,140
+     - -7
+     - 643
+     - 641
+     - -2
+
+``make pnr-kd_det_ap_pnr`` and ``make pnr-kd_det_sta_pnr`` laid the two detector blocks out again,
+on ``ca6a3b4`` and ``6e06a68``, whose ``rtl/det`` is the final one. Both met every check (routed,
+no DRC error, no unrouted net, no negative setup or hold slack at ``WC`` and ``BC``, proven
+equivalent), with the figures of the table above. No ECO or metal change was used, and no other
+block's sources changed, so the other 72 rows stand. ``make gate-sim`` ran its four tests on the
+netlists of ``8f68595``, and each passed with the same counts as before (1,064, 1,001, 1,048 and
+985 passed).
 
 
 Blocks after release 1.0
@@ -6020,5 +6152,5 @@ shared machine.
 
 After release 1.1, ``make gate-sim`` ran the same four tests on the netlists of ``make synth`` at
 commit ``10f889b``, and each passed with no failed check (1,064, 1,001, 1,048 and 985 passed).
-It ran them again on the netlists of ``make synth`` at ``7e64b07``, the final RTL (Synthesis and
-blocks on the final RTL), and each passed with the same counts. No 1 MHz test ran on a netlist.
+It ran them again on the netlists of ``make synth`` at ``7e64b07`` (Synthesis and blocks after
+the tone fixes) and at ``8f68595`` (Detector gain rule), and each passed with the same counts. No 1 MHz test ran on a netlist.
