@@ -649,6 +649,63 @@ its MPDUs only when their FCS is good. Detections outside the case's PPDUs are a
 the ``det_noise_`` tests (``+false_detections``). The tone tests count every ``rx_start``
 outside a PPDU as an error, as the other tests do.
 
+Gaps after refused PPDUs
+------------------------
+
+These tests play the cases of ``dv/model/gen_gaps.py`` in the ``bring_up`` scenario with the gain
+loop on. Each case has two chains, each with its own noise of 12 dB at the antenna and the same
+PPDUs, and the station build plays chain 0. ``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for
+ID 0x0C3 downlink, and the first PPDU follows 1 ms of listening. The expected results come from the
+interface specification: an STF that follows at least four STF periods of noise (32 us, 64 us at
+1 MHz) is detected, and a PPDU refused at its SIG ends with the reason and front state of its row of
+the PPDU outcomes table. ``+front_after_end`` reads that state from ``STATUS`` after each refusal:
+asleep (``S``) after the ID filter, STBC and an empty LDPC SIG, and back in listen (``L``) after a
+SIG CRC failure. An STBC PPDU and an empty LDPC PPDU are sent up to the end that their SIG gives,
+so the gap to the next PPDU counts from the computed end.
+
+``python3 dv/model/gen_gaps.py --check`` regenerates the cases and compares them with the committed
+files. It then runs the detection rule of the detector guide on the antenna signal of each chain,
+with the gain steps taken out, and requires every STF of a case to pass it with a rise of 3.5 dB,
+the reset rise margin plus the headroom of ``gen_listen.py``. The STFs rise by 27 to 47 dB there.
+Last, the model's floating-point receiver decodes every second PPDU with the others taken out of
+the air, then the rest, and must find each PPDU with its reason and bytes. It cannot decode a case
+whole, because its own detector asks for a rise over the symbol before the peak, which a PPDU four
+periods behind a stronger one does not give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - Six pairs 600 us apart of a BCC PPDU A at MCS 1 to 3, 60 to 120 bytes and 50 to 59 dB,
+       refused at its SIG by turns for ID 0x1AA (filtered), STBC over two streams (unsupported)
+       and one flipped SIG CRC bit, and a PPDU B of 60 bytes at MCS 1 to 3 and 40 to 49 dB whose
+       STF starts exactly four STF periods after the last sample of A. The 1 MHz SIG has no ID,
+       so A is refused there for STBC and SIG CRC only. Every A ends with its reason and front
+       state, and every B is received.
+     - ``gap_four_w1``, ``gap_four_w2``, ``gap_four_w4``, their ``_sta`` forms, and
+       ``gap_four_w8``
+     - ``gap_four_w2_sta``, ``gap_four_w8``
+   * - The same pairs with B 100 us after A in the first pair of each kind and 160 us after it
+       in the next
+     - ``gap_late_w1``, ``gap_late_w2``, ``gap_late_w4``, their ``_sta`` forms, and
+       ``gap_late_w8``
+     - no
+   * - 8 MHz: 22 PPDUs at 50 dB, MCS 3 to 5 and 10 to 40 bytes, each 264 samples (33 us) after
+       the one before, every seventh with one SIG CRC bit flipped. Every other PPDU is received.
+     - ``gap_sigcrc_w8``
+     - no
+   * - 8 MHz with ``CTRL.LDPC_EN`` set, three times: an S1G_LONG LDPC SIG with LENGTH 0 at 55 dB,
+       unsupported and asleep to its computed end, an STBC PPDU 497 samples (62 us) after that
+       end, which gives ``rx_start`` and ends unsupported, and a PPDU 600 us later, received
+     - ``gap_ldpc_empty_w8``
+     - no
+   * - 2 MHz: twelve pairs of 60-byte PPDUs at MCS 1 to 3, the second 11 dB stronger than the
+       first and 67 samples (4.2 STF periods) after its end. Both are received.
+     - ``gap_stronger_w2``, ``gap_stronger_w2_sta``
+     - no
+
 Targets
 -------
 
