@@ -653,8 +653,8 @@ Gaps after refused PPDUs
 ------------------------
 
 These tests play the cases of ``dv/model/gen_gaps.py`` in the ``bring_up`` scenario with the gain
-loop on. Each case has two chains, each with its own noise of 12 dB at the antenna and the same
-PPDUs, and the station build plays chain 0. ``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for
+loop on. Each case has two chains with the same PPDUs, each under its own noise of 12 dB at the
+antenna (27 dB on chain 1 of ``gap_ldpc_noisy_w8``), and the station build plays chain 0. ``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for
 ID 0x0C3 downlink, and the first PPDU follows 1 ms of listening. The expected results come from the
 interface specification: an STF that follows at least four STF periods of noise (32 us, 64 us at
 1 MHz) is detected, and a PPDU refused at its SIG ends with the reason and front state of its row of
@@ -666,11 +666,12 @@ so the gap to the next PPDU counts from the computed end.
 ``python3 dv/model/gen_gaps.py --check`` regenerates the cases and compares them with the committed
 files. It then runs the detection rule of the detector guide on the antenna signal of each chain,
 with the gain steps taken out, and requires every STF of a case to pass it with a rise of 3.5 dB,
-the reset rise margin plus the headroom of ``gen_listen.py``. The STFs rise by 27 to 47 dB there.
-Last, the model's floating-point receiver decodes every second PPDU with the others taken out of
-the air, then the rest, and must find each PPDU with its reason and bytes. It cannot decode a case
-whole, because its own detector asks for a rise over the symbol before the peak, which a PPDU four
-periods behind a stronger one does not give.
+the reset rise margin plus the headroom of ``gen_listen.py``. The STFs rise by 22 to 47 dB there,
+and by 8 dB or more on the noisier chain of ``gap_ldpc_noisy_w8``. Last, the model's floating-point
+receiver decodes every second PPDU with the others taken out of the air, then the rest, and must
+find each PPDU with its reason and bytes. It cannot decode a case whole, because its own detector
+asks for a rise over the symbol before the peak, which a PPDU four periods behind a stronger one
+does not give.
 
 .. list-table::
    :header-rows: 1
@@ -696,10 +697,15 @@ periods behind a stronger one does not give.
        the one before, every seventh with one SIG CRC bit flipped. Every other PPDU is received.
      - ``gap_sigcrc_w8``
      - no
-   * - 8 MHz with ``CTRL.LDPC_EN`` set, three times: an S1G_LONG LDPC SIG with LENGTH 0 at 55 dB,
-       unsupported and asleep to its computed end, an STBC PPDU 497 samples (62 us) after that
-       end, which gives ``rx_start`` and ends unsupported, and a PPDU 600 us later, received
-     - ``gap_ldpc_empty_w8``
+   * - 8 MHz with ``CTRL.LDPC_EN`` set, six times: an S1G_LONG LDPC SIG with LENGTH 0 at 55 dB,
+       unsupported and asleep to its computed end, an STBC PPDU at 34 to 45 dB whose STF starts
+       497 samples (62 us) after the last sample of the first, which gives ``rx_start`` and ends
+       unsupported, and a PPDU 300 us later, received. The last three LDPC PPDUs stay on the air
+       for 2, 4 and 6 symbols past the end that their SIG gives, so the receiver listens to
+       their rest, and their expected end is the air end. ``gap_ldpc_noisy_w8`` has noise of
+       27 dB on chain 1, which leaves that chain 5 to 10 dB under the listen band when the LDPC
+       PPDU ends, so that it climbs back by 3 dB a window while chain 0 returns in one step.
+     - ``gap_ldpc_empty_w8``, ``gap_ldpc_noisy_w8``
      - no
    * - 2 MHz: twelve pairs of 60-byte PPDUs at MCS 1 to 3, the second 11 dB stronger than the
        first and 67 samples (4.2 STF periods) after its end. Both are received.

@@ -24,6 +24,7 @@ GAP_FOREIGN_ID = 0x1AA
 NOISE_DB = 12.0
 LISTEN_US = 1000
 PAIR_SPACING_US = 600
+SET_SPACING_US = 300
 GAP_CTRL = gen_cases.CTRL_RX_ENABLE | gen_cases.CTRL_ID_FILTER
 REG_ID_MATCH0 = 0x00C
 
@@ -50,6 +51,7 @@ class Air:
     front: str = "-"
     label: str = ""
     to_sig_end: bool = False
+    run_on: int = 0
 
 
 @dataclass
@@ -63,6 +65,7 @@ class GapCase:
     ctrl: int = GAP_CTRL
     tail: int = 300
     ci: tuple = ()
+    noise_db: tuple = (NOISE_DB, NOISE_DB)
 
 
 def samples(width, micro):
@@ -153,12 +156,15 @@ def air_of(burst, result, width):
     """The PPDU's samples, continued or cut to the end that its SIG gives where asked.
 
     A PPDU that sleeps to the end of its SIG must not leave noise before that end, because the
-    gap to the next PPDU counts from it. The samples added repeat the PPDU's own data symbols.
+    gap to the next PPDU counts from it. The samples added repeat the PPDU's own data symbols,
+    also for the symbols that run on past that end.
     """
     air = result.samples
     n_sym = result.n_sym
     if burst.to_sig_end:
         end, n_sym = sig_end_offset(burst.ppdu, result, width)
+        plan = phy.PLANS[width]
+        end += burst.run_on * (plan.n_fft + plan.guard)
         if end > len(air):
             data = air[result.data_start:]
             repeats = -(-(end - len(air)) // len(data))
@@ -192,8 +198,7 @@ def build(case, table, kept=None):
         if kept is None or index in kept:
             clean[start:start + len(air)] += air * np.sqrt(10 ** (burst.level_db / 10))
     rng = np.random.default_rng(case.seed)
-    noise_power = 10 ** (NOISE_DB / 10)
-    chains = [clean + channel.noise(rng, total, noise_power) for _ in range(2)]
+    chains = [clean + channel.noise(rng, total, 10 ** (level / 10)) for level in case.noise_db]
     i_values = np.stack([np.round(FILE_UNITS_PER_LSB * x.real) for x in chains], axis=1)
     q_values = np.stack([np.round(FILE_UNITS_PER_LSB * x.imag) for x in chains], axis=1)
     expected = [expected_record(case, index, burst, result, start, air, n_sym)
@@ -295,33 +300,46 @@ def sig_failure_case():
         width, bursts, builds=("ap",))
 
 
-def ldpc_empty(width, mcs, sequence, level_db, gap):
-    """An S1G_LONG LDPC SIG with LENGTH 0, unsupported, whose end its SIG gives."""
+def ldpc_empty(width, mcs, sequence, level_db, gap, run_on=0):
+    """An S1G_LONG LDPC SIG with LENGTH 0, unsupported, whose end its SIG gives.
+
+    With run_on, the air goes on for that many symbols after that end, so that the receiver
+    listens to the rest of it, and the expected end is the air end, as for a SIG CRC failure.
+    """
     ppdu = tx.Ppdu(fmt="long", width=width, mcs=mcs, id=GAP_OWN_ID, psdu=bytes(1),
                    seed=scrambler_seed(sequence), ldpc=True, ldpc_extra=False,
                    extra={"LENGTH": 0, "LDPC_EXTRA": 0})
+    label = f"S1G_LONG LDPC MCS {mcs} LENGTH 0 at {level_db:g} dB"
+    if run_on:
+        label += f", on the air {run_on} symbols past the end of its SIG"
     return Air(ppdu, level_db, gap, reason="unsupported", front="S", to_sig_end=True,
-               label=f"S1G_LONG LDPC MCS {mcs} LENGTH 0 at {level_db:g} dB")
+               run_on=run_on, label=label)
 
 
-def ldpc_empty_case():
+def ldpc_empty_case(name, seed, noise_db):
     """After an empty LDPC SIG, an STBC PPDU 497 samples after its end, then a PPDU to receive."""
     width = 8
     bursts = []
-    for index, (mcs, stbc_mcs, level) in enumerate(((0, 1, 45.0), (1, 2, 48.0), (2, 3, 42.0))):
-        lead = LISTEN_US if index == 0 else PAIR_SPACING_US
-        bursts.append(ldpc_empty(width, mcs, 400 + 3 * index, 55.0, samples(width, lead)))
+    for index, (mcs, run_on, stbc_mcs, level) in enumerate((
+            (0, 0, 1, 45.0), (1, 0, 2, 40.0), (2, 0, 3, 34.0),
+            (0, 2, 2, 44.0), (1, 4, 3, 38.0), (2, 6, 1, 36.0))):
+        lead = LISTEN_US if index == 0 else SET_SPACING_US
+        bursts.append(ldpc_empty(width, mcs, 400 + 3 * index, 55.0, samples(width, lead), run_on))
         bursts.append(refused(width, "stbc", stbc_mcs, 80, 401 + 3 * index, level, 497))
         bursts.append(received(width, 2, 60, 402 + 3 * index, 45.0,
-                               samples(width, PAIR_SPACING_US)))
+                               samples(width, SET_SPACING_US)))
+    noise = (f"noise of {noise_db[0]:g} dB on each chain" if noise_db[0] == noise_db[1] else
+             f"noise of {noise_db[0]:g} dB on chain 0 and {noise_db[1]:g} dB on chain 1")
     return GapCase(
-        "gap_ldpc_empty_w8", 912,
-        f"8 MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink and LDPC on, noise of {NOISE_DB:g} dB on "
-        "each chain, 1 ms of listening, then three times an S1G_LONG LDPC SIG with LENGTH 0 at "
-        "55 dB (MCS 0 to 2), an S1G_SHORT STBC PPDU of 80 bytes at 42 to 48 dB whose first STF "
-        "sample follows 497 samples (62 us) of noise after the first one's end, and 600 us later "
-        "a PPDU of 60 bytes at 45 dB",
-        width, bursts, builds=("ap",), ctrl=GAP_CTRL | gen_cases.CTRL_LDPC_ENABLE)
+        name, seed,
+        f"8 MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink and LDPC on, {noise}, "
+        "1 ms of listening, then six times an S1G_LONG LDPC SIG with LENGTH 0 at "
+        "55 dB (MCS 0 to 2), on the air up to the end that its SIG gives in the first three and "
+        "2, 4 and 6 symbols past it in the last three, an S1G_SHORT STBC PPDU of 80 bytes at 34 "
+        "to 45 dB whose first STF sample follows 497 samples (62 us) of noise after the first "
+        f"one's last sample, and {SET_SPACING_US} us later a PPDU of 60 bytes at 45 dB",
+        width, bursts, builds=("ap",), ctrl=GAP_CTRL | gen_cases.CTRL_LDPC_ENABLE,
+        noise_db=noise_db)
 
 
 def stronger_case():
@@ -346,7 +364,13 @@ def stronger_case():
 
 
 def case_list():
-    return case_a_cases() + [sig_failure_case(), ldpc_empty_case(), stronger_case()]
+    # Chain 1 noise of 27 dB leaves that chain, attacked to about index 60 by the LDPC SIG, 5 to
+    # 10 dB under the listen band when the SIG's end has passed, so it climbs back 3 dB a window
+    # while chain 0 returns in one step
+    return case_a_cases() + [sig_failure_case(),
+                             ldpc_empty_case("gap_ldpc_empty_w8", 912, (NOISE_DB, NOISE_DB)),
+                             ldpc_empty_case("gap_ldpc_noisy_w8", 914, (NOISE_DB, 27.0)),
+                             stronger_case()]
 
 
 # Case files
@@ -361,10 +385,12 @@ def config_writes(case):
 
 
 def describe(case):
+    noise = (f"{case.noise_db[0]:g} dB" if case.noise_db[0] == case.noise_db[1] else
+             " and ".join(f"{level:g} dB on chain {chain}" for chain, level in enumerate(case.noise_db)))
     lines = [f"case {case.name}: {case.summary}",
              "generated by dv/model/gen_gaps.py, do not edit",
              f"seed {case.seed}, width {case.width} MHz, {case.width} Msps, 2 chains",
-             f"impairments: AWGN of {NOISE_DB:g} dB at the antenna, independent on each chain, "
+             f"impairments: AWGN of {noise} at the antenna, independent on each chain, "
              "each PPDU at its own level on both chains"]
     if "sta" not in case.builds:
         lines.append("the expected results hold for the ap build")
@@ -411,7 +437,8 @@ def write_case(case, table, directory):
              "end is the first sample line after the PPDU as computed from its SIG",
              "a sig_crc PPDU lists its transmitted fields and air end, which the receiver cannot "
              "know",
-             "an STBC or LENGTH 0 PPDU is sent up to the end that its SIG gives"]
+             "an STBC or LENGTH 0 PPDU is sent up to the end that its SIG gives, and its end "
+             "here is that end unless the summary says that its air goes on past it"]
     cases.write_expected(base + ".exp", describe(case)[:2] + notes, expected)
     return len(i_values), expected
 
