@@ -243,6 +243,7 @@ cases:
 	$(PYTHON) dv/model/gen_decode.py
 	$(PYTHON) dv/model/gen_listen.py
 	$(PYTHON) dv/model/gen_stress.py
+	$(PYTHON) dv/model/gen_gaps.py
 
 clean:
 	rm -rf $(BUILD)

@@ -82,7 +82,11 @@ def fmt_of(width, fmt="short"):
 
 
 def frame(length, sequence):
-    """An MPDU of exactly length bytes with a good FCS, a QoS data frame where it fits."""
+    """An MPDU of exactly length bytes with a good FCS, a QoS data frame where it fits.
+
+    The capture check dissects every MPDU, so none is shorter than an ACK (14 bytes).
+    """
+    assert length >= 14
     if length >= 30:
         return gen_cases.own_frame(length, sequence, 0x40 + sequence % 64)
 
@@ -285,7 +289,7 @@ def sig_failure_case():
     for index in range(22):
         gap = samples(width, LISTEN_US) if index == 0 else 264
         mcs = int(rng.integers(3, 6))
-        length = int(rng.integers(10, 41))
+        length = int(rng.integers(14, 41))
         if index % 7 == 6:
             burst = refused(width, "crc", mcs, length, 300 + index, 50.0, gap)
         else:
@@ -294,7 +298,7 @@ def sig_failure_case():
     return GapCase(
         "gap_sigcrc_w8", 911,
         f"8 MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink, noise of {NOISE_DB:g} dB on each chain, "
-        "1 ms of listening, then 22 S1G_SHORT PPDUs at 50 dB, MCS 3 to 5 and 10 to 40 bytes, each "
+        "1 ms of listening, then 22 S1G_SHORT PPDUs at 50 dB, MCS 3 to 5 and 14 to 40 bytes, each "
         "264 samples (33 us) after the last sample of the one before, every seventh with one SIG "
         "CRC bit flipped",
         width, bursts, builds=("ap",))
