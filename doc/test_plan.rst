@@ -654,14 +654,15 @@ Gaps after refused PPDUs
 
 These tests play the cases of ``dv/model/gen_gaps.py`` in the ``bring_up`` scenario with the gain
 loop on. Each case has two chains with the same PPDUs, each under its own noise of 12 dB at the
-antenna (27 dB on chain 1 of ``gap_ldpc_noisy_w8``), and the station build plays chain 0. ``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for
-ID 0x0C3 downlink, and the first PPDU follows 1 ms of listening. The expected results come from the
-interface specification: an STF that follows at least four STF periods of noise (32 us, 64 us at
-1 MHz) is detected, and a PPDU refused at its SIG ends with the reason and front state of its row of
-the PPDU outcomes table. ``+front_after_end`` reads that state from ``STATUS`` after each refusal:
-asleep (``S``) after the ID filter, STBC and an empty LDPC SIG, and back in listen (``L``) after a
-SIG CRC failure. An STBC PPDU and an empty LDPC PPDU are sent up to the end that their SIG gives,
-so the gap to the next PPDU counts from the computed end.
+antenna (27 dB on chain 1 of ``gap_ldpc_noisy_w8``), and the station build plays chain 0.
+``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for ID 0x0C3 downlink. The first PPDU follows
+1 ms of noise, which the receiver listens to from about 50 us on. The expected results come from
+the interface specification: an STF that follows at least four STF periods of noise (32 us, 64 us
+at 1 MHz) is detected, and a PPDU refused at its SIG ends with the reason and front state of its
+row of the PPDU outcomes table. ``+front_after_end`` reads that state from ``STATUS`` after each
+refusal: asleep (``S``) after the ID filter, STBC and an empty LDPC SIG, and back in listen
+(``L``) after a SIG CRC failure. An STBC PPDU and an empty LDPC PPDU are sent up to the end that
+their SIG gives, so the gap to the next PPDU counts from the computed end.
 
 ``python3 dv/model/gen_gaps.py --check`` regenerates the cases and compares them with the committed
 files. It then runs the detection rule of the detector guide on the antenna signal of each chain,

@@ -249,7 +249,7 @@ def pair_summary(width, gap_text):
     kinds = "STBC and SIG CRC" if width == 1 else "ID, STBC and SIG CRC"
     fmt = "S1G_1M" if width == 1 else "S1G_SHORT"
     return (f"{width} MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink, noise of {NOISE_DB:g} dB on "
-            f"each chain, 1 ms of listening, then six pairs {PAIR_SPACING_US} us apart: BCC "
+            f"each chain, 1 ms of noise, then six pairs {PAIR_SPACING_US} us apart: BCC "
             f"{fmt} PPDU A at MCS 1 to 3, 60 to 120 bytes and 50 to 59 dB, refused by turns for "
             f"its {kinds}, then PPDU B at MCS 1 to 3, 60 bytes and 40 to 49 dB {gap_text}")
 
@@ -298,7 +298,7 @@ def sig_failure_case():
     return GapCase(
         "gap_sigcrc_w8", 911,
         f"8 MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink, noise of {NOISE_DB:g} dB on each chain, "
-        "1 ms of listening, then 22 S1G_SHORT PPDUs at 50 dB, MCS 3 to 5 and 14 to 40 bytes, each "
+        "1 ms of noise, then 22 S1G_SHORT PPDUs at 50 dB, MCS 3 to 5 and 14 to 40 bytes, each "
         "264 samples (33 us) after the last sample of the one before, every seventh with one SIG "
         "CRC bit flipped",
         width, bursts, builds=("ap",))
@@ -337,7 +337,7 @@ def ldpc_empty_case(name, seed, noise_db):
     return GapCase(
         name, seed,
         f"8 MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink and LDPC on, {noise}, "
-        "1 ms of listening, then six times an S1G_LONG LDPC SIG with LENGTH 0 at "
+        "1 ms of noise, then six times an S1G_LONG LDPC SIG with LENGTH 0 at "
         "55 dB (MCS 0 to 2), on the air up to the end that its SIG gives in the first three and "
         "2, 4 and 6 symbols past it in the last three, an S1G_SHORT STBC PPDU of 80 bytes at 34 "
         "to 45 dB whose first STF sample follows 497 samples (62 us) of noise after the first "
@@ -361,7 +361,7 @@ def stronger_case():
     return GapCase(
         "gap_stronger_w2", 913,
         f"2 MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink, noise of {NOISE_DB:g} dB on each chain, "
-        "1 ms of listening, then twelve pairs 600 us apart of S1G_SHORT PPDUs of 60 bytes at MCS 1 "
+        "1 ms of noise, then twelve pairs 600 us apart of S1G_SHORT PPDUs of 60 bytes at MCS 1 "
         "to 3: one at 38 to 46 dB, then one 11 dB stronger whose first STF sample follows 67 "
         "samples (4.2 STF periods) of noise after the first one's last sample",
         width, bursts)
