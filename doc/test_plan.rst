@@ -694,6 +694,9 @@ does not give.
      - ``gap_late_w1``, ``gap_late_w2``, ``gap_late_w4``, their ``_sta`` forms, and
        ``gap_late_w8``
      - no
+   * - 4 MHz: twenty such pairs with B at 40 to 43 dB
+     - ``gap_more_w4``, ``gap_more_w4_sta``
+     - no
    * - 8 MHz: 22 PPDUs at 50 dB, MCS 3 to 5 and 14 to 40 bytes, each 264 samples (33 us) after
        the one before, every seventh with one SIG CRC bit flipped. Every other PPDU is received.
      - ``gap_sigcrc_w8``

@@ -222,7 +222,7 @@ def expected_record(case, index, burst, result, start, air, n_sym):
 
 # Refused PPDU A and PPDU B
 
-def pair_draws(width, seed, count=6):
+def pair_draws(width, seed, count=6, top_b_db=49):
     """MCS, length and level of A, the kind of its refusal, and MCS and level of B, per pair."""
     rng = np.random.default_rng(seed)
     kinds = ("stbc", "crc") if width == 1 else ("filtered", "stbc", "crc")
@@ -230,7 +230,7 @@ def pair_draws(width, seed, count=6):
     for pair in range(count):
         draws.append((kinds[pair % len(kinds)], int(rng.integers(1, 4)), int(rng.integers(60, 121)),
                       float(rng.integers(50, 60)), int(rng.integers(1, 4)),
-                      float(rng.integers(40, 50))))
+                      float(rng.integers(40, top_b_db + 1))))
     return draws
 
 
@@ -245,14 +245,15 @@ def pair_bursts(width, draws, gaps_us, sequence):
     return bursts
 
 
-def pair_summary(width, gap_text):
+def pair_summary(width, gap_text, count="six", top_b_db=49):
     kinds = "STBC and SIG CRC" if width == 1 else "ID, STBC and SIG CRC"
     fmt = "S1G_1M" if width == 1 else "S1G_SHORT"
     return (f"{width} MHz, ID filter for ID 0x{GAP_OWN_ID:03X} downlink, "
             f"noise of {NOISE_DB:g} dB on "
-            f"each chain, 1 ms of noise, then six pairs {PAIR_SPACING_US} us apart: BCC "
+            f"each chain, 1 ms of noise, then {count} pairs {PAIR_SPACING_US} us apart: BCC "
             f"{fmt} PPDU A at MCS 1 to 3, 60 to 120 bytes and 50 to 59 dB, refused by turns for "
-            f"its {kinds}, then PPDU B at MCS 1 to 3, 60 bytes and 40 to 49 dB {gap_text}")
+            f"its {kinds}, then PPDU B at MCS 1 to 3, 60 bytes and 40 to {top_b_db} dB "
+            f"{gap_text}")
 
 
 def pair_cases():
@@ -277,6 +278,17 @@ def pair_cases():
                                 + ("two" if kinds == 2 else "three") + " pairs and 160 us after it "
                                 "in the next, and so on"),
             width, pair_bursts(width, draws, gaps, 100 + 20 * width), builds=builds))
+
+    # Twenty pairs with B at the weak end of its range, for more chances in one run
+    width, seed = 4, 1203
+    four = FOUR_PERIODS_US[width]
+    draws = pair_draws(width, seed, count=20, top_b_db=43)
+    out.append(GapCase(
+        f"gap_more_w{width}", seed,
+        pair_summary(width, f"whose first STF sample follows {four} us (four STF periods, "
+                            f"{samples(width, four)} samples) of noise after A's last sample",
+                     count="twenty", top_b_db=43),
+        width, pair_bursts(width, draws, [four] * len(draws), 100 + 20 * width)))
     return out
 
 
