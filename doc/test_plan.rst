@@ -656,7 +656,7 @@ These tests play the cases of ``dv/model/gen_gaps.py`` in the ``bring_up`` scena
 loop on. Each case has two chains with the same PPDUs, each under its own noise of 12 dB at the
 antenna (27 dB on chain 1 of ``gap_ldpc_noisy_w8``), and the station build plays chain 0.
 ``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for ID 0x0C3 downlink. The first PPDU follows
-1 ms of noise, which the receiver listens to from about 50 us on. The expected results come from
+1 ms of noise, which the receiver listens to from about 40 us on. The expected results come from
 the interface specification: an STF that follows at least four STF periods of noise (32 us, 64 us
 at 1 MHz) is detected, and a PPDU refused at its SIG ends with the reason and front state of its
 row of the PPDU outcomes table. ``+front_after_end`` reads that state from ``STATUS`` after each
@@ -707,8 +707,9 @@ does not give.
        unsupported, and a PPDU 300 us later, received. The last three LDPC PPDUs stay on the air
        for 2, 4 and 6 symbols past the end that their SIG gives, so the receiver listens to
        their rest, and their expected end is the air end. ``gap_ldpc_noisy_w8`` has noise of
-       27 dB on chain 1, which leaves that chain 5 to 10 dB under the listen band when the LDPC
-       PPDU ends, so that it climbs back by 3 dB a window while chain 0 returns in one step.
+       27 dB on chain 1, so that by the rules of the gain-loop guide that chain climbs back by
+       3 dB a window after the LDPC PPDU while chain 0 returns in one step. The tests do not
+       check the indices of that climb.
      - ``gap_ldpc_empty_w8``, ``gap_ldpc_noisy_w8``
      - no
    * - 2 MHz: twelve pairs of 60-byte PPDUs at MCS 1 to 3, the second 11 dB stronger than the

@@ -383,9 +383,9 @@ def stronger_case():
 
 
 def case_list():
-    # Chain 1 noise of 27 dB leaves that chain, attacked to about index 60 by the LDPC SIG, 5 to
-    # 10 dB under the listen band when the SIG's end has passed, so it climbs back 3 dB a window
-    # while chain 0 returns in one step
+    # Chain 1 noise of 27 dB leaves that chain, attacked to about index 60 by the LDPC SIG, too
+    # close under the listen band for a return in one step when the SIG's end has passed, so it
+    # climbs back 3 dB a window while chain 0 returns at once
     return pair_cases() + [sig_failure_case(),
                              ldpc_empty_case("gap_ldpc_empty_w8", 912, (NOISE_DB, NOISE_DB)),
                              ldpc_empty_case("gap_ldpc_noisy_w8", 914, (NOISE_DB, 27.0)),
