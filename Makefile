@@ -245,6 +245,7 @@ cases:
 	$(PYTHON) dv/model/gen_stress.py
 	$(PYTHON) dv/model/gen_steps.py
 	$(PYTHON) dv/model/gen_tone_steps.py
+	$(PYTHON) dv/model/gen_gaps.py
 
 clean:
 	rm -rf $(BUILD)

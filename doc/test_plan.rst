@@ -745,6 +745,74 @@ or a rise of the noise, where it delivers nothing.
        of 150 to 300 us
      - ``tstep_toggle_w2``, ``tstep_toggle_w4`` and their ``sta_`` forms, ``tstep_toggle_w8``
 
+Gaps after refused PPDUs
+------------------------
+
+These tests play the cases of ``dv/model/gen_gaps.py`` in the ``bring_up`` scenario with the gain
+loop on. Each case has two chains with the same PPDUs, each under its own noise of 12 dB at the
+antenna (27 dB on chain 1 of ``gap_ldpc_noisy_w8``), and the station build plays chain 0.
+``CTRL.ID_FILTER`` is set with ``ID_MATCH0`` enabled for ID 0x0C3 downlink. The first PPDU follows
+1 ms of noise, which the receiver listens to from about 40 us on. The expected results come from
+the interface specification: an STF that follows at least four STF periods of noise (32 us, 64 us
+at 1 MHz) is detected, and a PPDU refused at its SIG ends with the reason and front state of its
+row of the PPDU outcomes table. ``+front_after_end`` reads that state from ``STATUS`` after each
+refusal: asleep (``S``) after the ID filter, STBC and an empty LDPC SIG, and back in listen
+(``L``) after a SIG CRC failure. An STBC PPDU and an empty LDPC PPDU are sent up to the end that
+their SIG gives, so the gap to the next PPDU counts from the computed end.
+
+``python3 dv/model/gen_gaps.py --check`` regenerates the cases and compares them with the committed
+files. It then runs the detection rule of the detector guide on the antenna signal of each chain,
+with the gain steps taken out, and requires every STF of a case to pass it with a rise of 3.5 dB,
+the reset rise margin plus the headroom of ``gen_listen.py``. The STFs rise by 22 to 47 dB there,
+and by 8 dB or more on the noisier chain of ``gap_ldpc_noisy_w8``. Last, the model's floating-point
+receiver decodes every second PPDU with the others taken out of the air, then the rest, and must
+find each PPDU with its reason and bytes. It cannot decode a case whole, because its own detector
+asks for a rise over the symbol before the peak, which a PPDU four periods behind a stronger one
+does not give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - Six pairs 600 us apart of a BCC PPDU A at MCS 1 to 3, 60 to 120 bytes and 50 to 59 dB,
+       refused at its SIG by turns for ID 0x1AA (filtered), STBC over two streams (unsupported)
+       and one flipped SIG CRC bit, and a PPDU B of 60 bytes at MCS 1 to 3 and 40 to 49 dB whose
+       STF starts exactly four STF periods after the last sample of A. The 1 MHz SIG has no ID,
+       so A is refused there for STBC and SIG CRC only. Every A ends with its reason and front
+       state, and every B is received.
+     - ``gap_four_w1``, ``gap_four_w2``, ``gap_four_w4``, their ``_sta`` forms, and
+       ``gap_four_w8``
+     - ``gap_four_w2_sta``, ``gap_four_w8``
+   * - The same pairs with B 100 us after A in the first pair of each kind and 160 us after it
+       in the next
+     - ``gap_late_w1``, ``gap_late_w2``, ``gap_late_w4``, their ``_sta`` forms, and
+       ``gap_late_w8``
+     - no
+   * - 4 MHz: twenty such pairs with B at 40 to 43 dB
+     - ``gap_more_w4``, ``gap_more_w4_sta``
+     - no
+   * - 8 MHz: 22 PPDUs at 50 dB, MCS 3 to 5 and 14 to 40 bytes, each 264 samples (33 us) after
+       the one before, every seventh with one SIG CRC bit flipped. Every other PPDU is received.
+     - ``gap_sigcrc_w8``
+     - no
+   * - 8 MHz with ``CTRL.LDPC_EN`` set, six times: an S1G_LONG LDPC SIG with LENGTH 0 at 55 dB,
+       unsupported and asleep to its computed end, an STBC PPDU at 34 to 45 dB whose STF starts
+       497 samples (62 us) after the last sample of the first, which gives ``rx_start`` and ends
+       unsupported, and a PPDU 300 us later, received. The last three LDPC PPDUs stay on the air
+       for 2, 4 and 6 symbols past the end that their SIG gives, so the receiver listens to
+       their rest, and their expected end is the air end. ``gap_ldpc_noisy_w8`` has noise of
+       27 dB on chain 1, so that by the rules of the gain-loop guide that chain climbs back by
+       3 dB a window after the LDPC PPDU while chain 0 returns in one step. The tests do not
+       check the indices of that climb.
+     - ``gap_ldpc_empty_w8``, ``gap_ldpc_noisy_w8``
+     - no
+   * - 2 MHz: twelve pairs of 60-byte PPDUs at MCS 1 to 3, the second 11 dB stronger than the
+       first and 67 samples (4.2 STF periods) after its end. Both are received.
+     - ``gap_stronger_w2``, ``gap_stronger_w2_sta``
+     - no
+
 Targets
 -------
 
