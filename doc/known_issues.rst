@@ -117,8 +117,9 @@ Missed targets and checks not run
        proof tools, slang and the vendor tools come with the machine image and
        are only checked, so a machine without them fails CI at its first step.
    * - Layout
-     - All 74 layout blocks met every check of ``make pnr`` on the final RTL
-       (``doc/implementation.rst``, Synthesis and blocks on the final RTL). The runs were
+     - All 74 layout blocks met every check of ``make pnr``, each on its present sources
+       (``doc/implementation.rst``, Synthesis and blocks after the tone fixes, and Detector gain
+       rule). The runs were
        made block by block (``make pnr-<block>``), one or two at a time, and their summary
        was printed with ``make pnr-summary``. One call of ``make pnr`` over every block was
        not run. The thinnest hold slack is 4 ps at ``BC`` (``kd_ldpc_read_sta_pnr``) and
