@@ -832,8 +832,10 @@ loaded machine. The configuration is that of release 1.0, with ``CTRL.LDPC_EN`` 
 detection comes before the SIG and does not depend on it. Only the one noise level and the 2 MHz width were
 run, and the manual gain was not run.
 
-On the final RTL (``7e64b07``) ``make false-detect`` gave 0 ``rx_start`` and 0 detections on
-both builds again, with the marker PPDU received.
+On ``7e64b07`` ``make false-detect`` gave 0 ``rx_start`` and 0 detections on both builds again,
+with the marker PPDU received, and so it did on ``e605b9e``, whose detector takes the gain change
+of each block's own samples (``doc/det.rst``, Gain steps), with every check passed (1,045 and
+1,061). The simulations took 150 s and 248 s.
 
 Latency
 -------
@@ -966,9 +968,11 @@ cases as the clean run, 742 and 465 cycles in the station build and 729 and 693 
 access-point build. ``top/latency_w8_mcs9_sgi`` runs the worst BCC case in CI, at +50 kHz and
 -50 kHz with 25 ppm SFO and two taps, and its scoreboard fails above 768 cycles.
 
-On the final RTL (``7e64b07``) the clean sweep, the impaired sweep and the manual gain all
-passed with the same worst cases: 740 and 466 cycles in the station build (LDPC and BCC) and
-696 and 732 in the access-point build. The 4 cycles over the release at 8 MHz MCS 9 come from
+On ``7e64b07`` the clean sweep, the impaired sweep and the manual gain all passed with the same
+worst cases: 740 and 466 cycles in the station build (LDPC and BCC) and 696 and 732 in the
+access-point build. On ``e605b9e``, whose detector takes the gain change of each block's own
+samples, the three sweeps (``make latency``, then ``dv/targets/latency.py`` with ``--cfo 50000
+--ppm 25 --two-tap`` and with ``--gain manual``) gave the same worst cases. The 4 cycles over the release at 8 MHz MCS 9 come from
 the pilot fit, which waits for every pilot's CSI of the symbol (``doc/eq.rst``).
 
 ``make targets-ci`` runs the BCC sweep at 2 MHz only (``--coding bcc``). The 2 MHz LDPC sweep
