@@ -651,7 +651,7 @@ With ``--ed-floor`` the threshold is set 8 dB over the antenna-referred noise of
 as ``doc/interface.rst`` tells a user to set it, and the end check is not run. The manual gain
 was not run.
 
-On the final RTL (``7e64b07``), whose detector takes the gain steps out of its rise check,
+On ``7e64b07``, whose detector took the gain steps out of its rise check with runs of steps,
 ``make sensitivity TARGET_ARGS="--points 2mhz_mcs0 --coding bcc"`` ran the 2 MHz MCS 0 point
 with BCC on both builds. The floating-point 10 % points were 5.85 dB (one chain) and 3.02 dB
 (two chains). At 1 dB above them the station received 191 of 200 PPDUs (PER 0.045) and the
@@ -661,6 +661,14 @@ fell -29 to 19 cycles from the true end. ``TARGET_ARGS="--points 2mhz_mcs4 2mhz_
 16.18 dB) and 0.025 (MCS 7, 22.82 dB), and the access point 0.040 (13.00 dB), 0.045 (19.45 dB)
 and 0.030 (8 MHz MCS 9, 24.21 dB), each 1 dB above the floating-point 10 % point, with every
 PPDU detected and the end check passed. LDPC was not run on this RTL.
+
+On ``7859a29``, whose detector takes the gain change of each block's own samples (``doc/det.rst``,
+Gain steps), ``make sensitivity TARGET_ARGS="--coding bcc --reuse-bench"`` searched the seven
+floating-point points again, with the same results (5.85, 3.02, 15.18, 12.00, 21.82, 18.45 and
+23.21 dB), and ran every BCC point on its builds in one call. Each gave the same PER as on
+``7e64b07`` (station 0.045, 0.035 and 0.025, access point 0.030, 0.040, 0.045 and 0.030), every
+one of the 1,400 PPDUs was detected and ended good, and every end check passed. The seven
+simulations took 267 to 869 s, two at a time beside other runs. LDPC was not run on this RTL.
 
 Running a selection
 ~~~~~~~~~~~~~~~~~~~
