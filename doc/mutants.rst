@@ -48,7 +48,10 @@ what ``make test`` and ``make coverage`` play, and ``top/w1_long_mcs10`` plays t
 length at the top level. The other benches have one case set.
 
 The unmutated run plays each bench's mutant case set to the end, and it must pass with no
-failure line, so that a failure line can be trusted to end a mutant's run. A kill on the full
+failure line, so that a failure line can be trusted to end a mutant's run. A case of a unit
+bench that ``doc/known_issues.rst`` lists as failing (``unit/det:backoff_edge_2mhz``) is
+therefore left out of that bench's mutant runs, unmutated and mutated alike: the runner passes
+``--skip <case>`` to the bench's ``gen.py``, which fails if it has no such case. A kill on the full
 list of ``unit/eq`` counts only once the unmutated bench has passed its full list too, which
 the runner then plays once.
 

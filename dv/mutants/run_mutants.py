@@ -119,6 +119,14 @@ def optimization(test):
     return OPTIMIZATION.get(test, "-O0")
 
 
+def known_cases(test):
+    """Cases of a unit bench that the known-issues list names as failing."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests
+    return sorted(name.split(":", 1)[1] for name in run_tests.known_failures()
+                  if name.startswith(f"{test}:"))
+
+
 def case_set(test, cases):
     """The case set that a test plays: a bench without a mutant set plays its full list."""
     return cases if test in MUTANT_CASES else "full"
@@ -236,6 +244,10 @@ def run_test(name, copy, test, cases, stop):
     work = copy / "build" / "unit" / f"{unit}-{cases}"
     work.mkdir(parents=True, exist_ok=True)
     arguments = MUTANT_CASES.get(test, []) if cases == "mutant" else []
+    # Leave out the bench's listed failing cases, because a mutant is judged against a run
+    # that passes unmutated
+    for case in known_cases(test):
+        arguments = arguments + ["--skip", case]
     steps = []
     if (bench / "gen.py").exists():
         steps.append(("gen", [sys.executable, "-u", str(bench / "gen.py"), str(work)] + arguments))

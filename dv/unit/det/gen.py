@@ -1054,7 +1054,13 @@ def main():
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
 
-    (build / "det_cases.txt").write_text("\n".join(names) + "\n")
+    # Leave out the cases named after --skip
+    skip = {sys.argv[index + 1] for index, word in enumerate(sys.argv[:-1]) if word == "--skip"}
+    if skip - set(names):
+        sys.exit(f"gen: no case named {' '.join(sorted(skip - set(names)))}")
+    for name in sorted(skip):
+        print(f"gen: leaving out {name}")
+    (build / "det_cases.txt").write_text("\n".join(n for n in names if n not in skip) + "\n")
 
 
 if __name__ == "__main__":
