@@ -683,6 +683,13 @@ Weaknesses found by reasoning or by probes
        ``enable_mid_ppdu_`` cases those symbols still hold the end of the PPDU during which the
        receiver started, so ``gen_listen.py --check`` decodes their second PPDU with the first
        taken out of the air. The expected result of these cases is the specification's.
+   * - Model detection four STF periods after a PPDU
+     - The model's detector asks for a rise over the symbol before the peak, which a PPDU four
+       STF periods behind a stronger one does not give, so it misses the second PPDU of such
+       pairs. ``gen_gaps.py --check`` therefore decodes every second PPDU of a case with the
+       others taken out of the air, and ``gen_steps.py --check`` fails on ``step_bound_w2``,
+       ``step_bound_w4`` and ``step_bound_w8``. The expected results of these cases are the
+       specification's four-period rule.
    * - Empty data fields in the model
      - The model's receiver ends an aggregated 1 MHz MCS 10 PPDU of LENGTH 1 good with no MPDU,
        where the interface specification makes it unsupported. The ``empty_data_w1`` case gives
