@@ -628,11 +628,11 @@ Weaknesses found by reasoning or by probes
        takes the core's banks but not its decoder.
    * - CPU time of CI
      - ``.ci/run`` misses its aim of about 30 minutes and 120 CPU-minutes (7,200 s) on 8 cores.
-       On commit ``d2623ed`` (the final RTL), from a fresh clone with an empty home folder on 8
-       cores, it passed in 2,249 s (37.5 minutes) of wall time and 8,997 s (150 minutes) of CPU
-       time, of which the coverage step, which runs every CI test, took 5,215 s
+       On commit ``f301891`` (the final RTL), from a fresh clone with an empty home folder on 8
+       cores, it passed in 2,430 s (40.5 minutes) of wall time and 10,427 s (174 minutes) of CPU
+       time, of which the coverage step, which runs every CI test, took 6,123 s
        (``doc/test_plan.rst``, Continuous integration). A run on 2 cores was not made, and is
-       estimated at about 80 to 90 minutes, within the 120-minute limit. To come this far, the
+       estimated at about 90 to 100 minutes, within the 120-minute limit but with little room. To come this far, the
        mutant step plays the killing run of each row first, the self-check step runs 35 of the
        87 entries, and 16 long top-level tests run in ``make test`` only (``doc/test_plan.rst``).
        Reaching the aim needs either fewer top-level tests in CI or a faster coverage build.

@@ -1526,56 +1526,55 @@ unmutated run from 88 s to 98 s (``run_mutants.py --only M01`` at commit ``4b8bc
 reads every register back or toggles the receive enable, because an unknown value shows
 there first, and one test of each group of ``dv/tests/tests.txt`` on each build.
 
-The table below was measured by ``.ci/run`` at commit ``d2623ed``, whose RTL is the final one,
+The table below was measured by ``.ci/run`` at commit ``f301891``, whose RTL is the final one,
 in one piece from a fresh clone with an empty home folder::
 
    git clone <repository> ci-clone && cd ci-clone
    time env HOME=$(mktemp -d) CI=true bash .ci/run
 
-The machine has 8 cores and was shared with two target runs of two jobs for the first 20
-minutes (the one-minute load average was 1 to 6). The run passed in 2,249 s (37.5 minutes) and
-8,997 s (150 minutes) of CPU time, with ``277 passed, 0 failed`` as the test runner's closing
+The machine has 8 cores and ran nothing else. The run passed in 2,430 s (40.5 minutes) and
+10,427 s (174 minutes) of CPU time, with ``285 passed, 0 failed`` as the test runner's closing
 line. That is within the 120-minute limit but past the aim of about 30 minutes and 120 minutes
 of CPU time (``doc/known_issues.rst``, CPU time of CI).
 
-.. list-table:: ``.ci/run`` on 8 cores at ``d2623ed``
+.. list-table:: ``.ci/run`` on 8 cores at ``f301891``
    :header-rows: 1
 
    * - Step
      - Wall time (s)
      - CPU time (s)
    * - lint
-     - 6
-     - 12
+     - 7
+     - 13
    * - elab
      - 1
      - 2
    * - formal
-     - 95
-     - 145
+     - 121
+     - 182
    * - test-sim
-     - 92
-     - 424
+     - 111
+     - 563
    * - coverage
-     - 935
-     - 5,215
+     - 973
+     - 6,123
    * - selftest
-     - 48
-     - 282
+     - 52
+     - 306
    * - mutants
-     - 732
-     - 2,113
+     - 794
+     - 2,373
    * - targets
-     - 337
-     - 801
+     - 368
+     - 862
    * - Whole run
-     - 2,249
-     - 8,997
+     - 2,430
+     - 10,427
 
-A run on two cores was not made. At half the CPU time of each step it would take about 75
+A run on two cores was not made. At half the CPU time of each step it would take about 87
 minutes, plus the longest serial parts: the two top-level builds at the start of the coverage
 step, which compile side by side with one job each, and the full list of ``unit/eq`` for the
-waived mutant M11 (about 540 s of CPU time), which runs beside the other mutants. The estimate
+waived mutant M11 (about 620 s of CPU time), which runs beside the other mutants. The estimate
 is within the 120-minute limit.
 
 The top-level and target benches compile their C++ at ``-O2``. Each bank line of the LDPC
