@@ -5,6 +5,7 @@ import argparse
 import filecmp
 import os
 import sys
+import tempfile
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -26,6 +27,8 @@ LOW_NOISE_DB = -50.0
 
 CASES_DIR = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                           "..", "tests", "cases"))
+TESTS_PATH = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
+                                           "tests", "tests.txt"))
 TARGETS_DIR = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                             "..", "targets"))
 SENSITIVITY_LEAD = 300
@@ -123,6 +126,51 @@ def assert_regenerated(name, scratch, directory):
         file = name + suffix
         assert filecmp.cmp(os.path.join(scratch, file), os.path.join(directory, file),
                            shallow=False), f"{file} differs from a fresh generation"
+
+
+def committed_lines():
+    """Lines of the top-level test list by test name, without their comments."""
+    lines = {}
+    with open(TESTS_PATH, encoding="ascii") as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                lines[words[0]] = " ".join(words[1:])
+    return lines
+
+
+def check_cases(selected, table, directory, write, check):
+    """Regenerate cases into a scratch folder, compare them with the committed ones and check
+    each with check(case, table, directory, what write returned)."""
+    with tempfile.TemporaryDirectory() as scratch:
+        for case in selected:
+            written = write(case, table, scratch)
+            assert_regenerated(case.name, scratch, directory)
+            check(case, table, directory, written)
+            print(f"checked {case.name}", flush=True)
+
+
+def generator_main(description, all_cases, write, check, report,
+                   checked="decode them with the floating-point receiver"):
+    """Write the named cases with write(case, table, folder) and print report(case, what write
+    returned), or with --check run check_cases on them."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
+    parser.add_argument("--out", default=CASES_DIR)
+    parser.add_argument("--check", action="store_true",
+                        help="regenerate into a scratch folder, compare with the committed cases "
+                             f"and {checked}")
+    args = parser.parse_args()
+    table = tables.load()
+    selected = [c for c in all_cases if not args.names or c.name in args.names]
+    if args.names and len(selected) != len(args.names):
+        parser.error("unknown case name")
+    if args.check:
+        check_cases(selected, table, args.out, write, check)
+        return
+    os.makedirs(args.out, exist_ok=True)
+    for case in selected:
+        report(case, write(case, table, args.out))
 
 
 def plain(frame, index=0):

@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 # Gap case generator
 
-import argparse
 import os
 import sys
-import tempfile
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -13,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_cases  # noqa: E402
 import gen_listen  # noqa: E402
-from kdmodel import cases, channel, coding, mac, phy, rx, tables, tx  # noqa: E402
+from kdmodel import cases, channel, coding, mac, phy, rx, tx  # noqa: E402
 
 FILE_UNITS_PER_LSB = 16
 CYCLES_PER_SAMPLE = {1: 32, 2: 16, 4: 8, 8: 4}
@@ -534,33 +532,18 @@ def check_case(case, table, directory):
                   "alone, decode with their reasons and MPDUs")
 
 
+def report(case, written):
+    count, expected = written
+    print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs "
+          f"({', '.join(p.reason for p in expected)})", flush=True)
+    for line in test_lines(case, count):
+        print(f"  {line}")
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Write the gap test cases")
-    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
-    parser.add_argument("--out", default=gen_cases.CASES_DIR)
-    parser.add_argument("--check", action="store_true",
-                        help="regenerate into a scratch folder, compare with the committed cases "
-                             "and decode them with the floating-point receiver")
-    args = parser.parse_args()
-    table = tables.load()
-    selected = [c for c in case_list() if not args.names or c.name in args.names]
-    if args.names and len(selected) != len(args.names):
-        parser.error("unknown case name")
-    if args.check:
-        with tempfile.TemporaryDirectory() as scratch:
-            for case in selected:
-                write_case(case, table, scratch)
-                gen_cases.assert_regenerated(case.name, scratch, args.out)
-                check_case(case, table, args.out)
-                print(f"checked {case.name}", flush=True)
-        return
-    os.makedirs(args.out, exist_ok=True)
-    for case in selected:
-        count, expected = write_case(case, table, args.out)
-        print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs "
-              f"({', '.join(p.reason for p in expected)})", flush=True)
-        for line in test_lines(case, count):
-            print(f"  {line}")
+    gen_cases.generator_main("Write the gap test cases", case_list(), write_case,
+                             lambda case, table, directory, _: check_case(case, table, directory),
+                             report)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 # Antenna level case generator
 
-import argparse
 import os
 import sys
-import tempfile
 from dataclasses import dataclass
 
 import numpy as np
@@ -12,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_cases  # noqa: E402
-from kdmodel import cases, channel, phy, quality, rx, tables, tx, vector  # noqa: E402
+from kdmodel import cases, channel, phy, quality, rx, tx, vector  # noqa: E402
 
 FILE_UNITS_PER_LSB = 16
 QUALITY_RANGE_DB = (10.0, 45.0)
@@ -226,37 +224,23 @@ def check_case(case, table, directory):
 
 def check_all(selected, table, directory):
     """Regenerate cases into a scratch folder, compare them and decode the committed ones."""
-    with tempfile.TemporaryDirectory() as scratch:
-        for case in selected:
-            write_case(case, table, scratch)
-            gen_cases.assert_regenerated(case.name, scratch, directory)
-            check_case(case, table, directory)
-            print(f"checked {case.name}")
+    gen_cases.check_cases(selected, table, directory, write_case,
+                          lambda case, table, directory, _: check_case(case, table, directory))
+
+
+def report(case, written):
+    count, expected = written
+    print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs")
+    for record in expected:
+        vector_line = record.vector.record() if record.vector else "no vector line"
+        quality_line = record.quality.record() if record.quality else "no quality line"
+        print(f"  PPDU {record.index} at line {record.start}: {vector_line}, {quality_line}")
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the antenna level test cases")
-    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
-    parser.add_argument("--out", default=gen_cases.CASES_DIR)
-    parser.add_argument("--check", action="store_true",
-                        help="regenerate into a scratch folder, compare with the committed cases "
-                             "and decode them with the floating-point receiver")
-    args = parser.parse_args()
-    table = tables.load()
-    selected = [c for c in case_list() if not args.names or c.name in args.names]
-    if args.names and len(selected) != len(args.names):
-        parser.error("unknown case name")
-    if args.check:
-        check_all(selected, table, args.out)
-        return
-    os.makedirs(args.out, exist_ok=True)
-    for case in selected:
-        count, expected = write_case(case, table, args.out)
-        print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs")
-        for record in expected:
-            vector_line = record.vector.record() if record.vector else "no vector line"
-            quality_line = record.quality.record() if record.quality else "no quality line"
-            print(f"  PPDU {record.index} at line {record.start}: {vector_line}, {quality_line}")
+    gen_cases.generator_main("Write the antenna level test cases", case_list(), write_case,
+                             lambda case, table, directory, _: check_case(case, table, directory),
+                             report)
 
 
 if __name__ == "__main__":

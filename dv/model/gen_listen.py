@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 # Listen case generator
 
-import argparse
 import os
 import sys
-import tempfile
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -14,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_cases  # noqa: E402
 from scipy.signal import resample_poly  # noqa: E402
 
-from kdmodel import cases, channel, phy, rx, tables, tx, vector  # noqa: E402
+from kdmodel import cases, channel, phy, rx, tx, vector  # noqa: E402
 
 FILE_UNITS_PER_LSB = 16
 REG_DET_CFG = 0x01C
@@ -885,42 +883,22 @@ def check_case(case, table, directory):
             print(f"  {where}: {got.reason}, {len(got.mpdus)} MPDUs as expected")
 
 
-def check_all(selected, table, directory):
-    """Regenerate cases into a scratch folder, compare them and decode the committed ones."""
-    with tempfile.TemporaryDirectory() as scratch:
-        for case in selected:
-            write_case(case, table, scratch)
-            gen_cases.assert_regenerated(case.name, scratch, directory)
-            check_case(case, table, directory)
-            print(f"checked {case.name}")
+def report(case, written):
+    count, expected, line = written
+    print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs "
+          f"({', '.join(p.reason for p in expected)})"
+          + (f", {'+start_line' if case.enable_us is not None else '+enable_line'}={line}"
+             if line is not None else "")
+          + (f", DET_CFG restored at line {case.restore_line}" if case.restore_line else ""))
+    for record in expected:
+        print(f"  PPDU {record.index} lines {record.start} to {record.end}, {record.fmt} "
+              f"MCS {record.mcs} LENGTH {record.length}")
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the listen test cases")
-    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
-    parser.add_argument("--out", default=gen_cases.CASES_DIR)
-    parser.add_argument("--check", action="store_true",
-                        help="regenerate into a scratch folder, compare with the committed cases "
-                             "and decode them with the floating-point receiver")
-    args = parser.parse_args()
-    table = tables.load()
-    selected = [c for c in case_list() if not args.names or c.name in args.names]
-    if args.names and len(selected) != len(args.names):
-        parser.error("unknown case name")
-    if args.check:
-        check_all(selected, table, args.out)
-        return
-    os.makedirs(args.out, exist_ok=True)
-    for case in selected:
-        count, expected, line = write_case(case, table, args.out)
-        print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs "
-              f"({', '.join(p.reason for p in expected)})"
-              + (f", {'+start_line' if case.enable_us is not None else '+enable_line'}={line}"
-                 if line is not None else "")
-              + (f", DET_CFG restored at line {case.restore_line}" if case.restore_line else ""))
-        for record in expected:
-            print(f"  PPDU {record.index} lines {record.start} to {record.end}, {record.fmt} "
-                  f"MCS {record.mcs} LENGTH {record.length}")
+    gen_cases.generator_main("Write the listen test cases", case_list(), write_case,
+                             lambda case, table, directory, _: check_case(case, table, directory),
+                             report)
 
 
 if __name__ == "__main__":

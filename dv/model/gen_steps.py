@@ -1,11 +1,9 @@
 #!/usr/bin/env python3
 # Gain step case generator
 
-import argparse
 import dataclasses
 import os
 import sys
-import tempfile
 
 import numpy as np
 
@@ -15,7 +13,7 @@ import gen_cases  # noqa: E402
 import gen_listen  # noqa: E402
 from gen_listen import ListenCase, NoiseStep, good  # noqa: E402
 
-from kdmodel import cases, tables, tx  # noqa: E402
+from kdmodel import cases, tx  # noqa: E402
 
 # Sample line of the CTRL write that sets CTRL.RX_EN with CTRL.AGC_EN, in microseconds
 ENABLE_US = 100
@@ -223,38 +221,18 @@ def write_case(case, table, directory):
     return len(i_values), expected, line
 
 
-def check_all(selected, table, directory):
-    """Regenerate cases into a scratch folder, compare them and decode the committed ones."""
-    with tempfile.TemporaryDirectory() as scratch:
-        for case in selected:
-            write_case(case, table, scratch)
-            gen_cases.assert_regenerated(case.name, scratch, directory)
-            gen_listen.check_case(case, table, directory)
-            print(f"checked {case.name}")
+def report(case, written):
+    count, expected, line = written
+    print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs, +start_line={line}")
+    for record in expected:
+        print(f"  PPDU {record.index} lines {record.start} to {record.end}, {record.fmt} "
+              f"MCS {record.mcs} LENGTH {record.length}")
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the gain step test cases")
-    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
-    parser.add_argument("--out", default=gen_cases.CASES_DIR)
-    parser.add_argument("--check", action="store_true",
-                        help="regenerate into a scratch folder, compare with the committed cases "
-                             "and decode them with the floating-point receiver")
-    args = parser.parse_args()
-    table = tables.load()
-    selected = [c for c in case_list() if not args.names or c.name in args.names]
-    if args.names and len(selected) != len(args.names):
-        parser.error("unknown case name")
-    if args.check:
-        check_all(selected, table, args.out)
-        return
-    os.makedirs(args.out, exist_ok=True)
-    for case in selected:
-        count, expected, line = write_case(case, table, args.out)
-        print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs, +start_line={line}")
-        for record in expected:
-            print(f"  PPDU {record.index} lines {record.start} to {record.end}, {record.fmt} "
-                  f"MCS {record.mcs} LENGTH {record.length}")
+    gen_cases.generator_main(
+        "Write the gain step test cases", case_list(), write_case,
+        lambda case, table, directory, _: gen_listen.check_case(case, table, directory), report)
 
 
 if __name__ == "__main__":

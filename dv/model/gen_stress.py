@@ -17,8 +17,6 @@ import gen_decode  # noqa: E402
 from kdmodel import cases, channel, ldpc_fixed, phy, rx, tables, tx  # noqa: E402
 
 FILE_UNITS_PER_LSB = 16
-TESTS_PATH = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
-                                           "tests", "tests.txt"))
 CYCLES_PER_SAMPLE = {1: 32, 2: 16, 4: 8, 8: 4}
 
 # Largest iteration cap at every width
@@ -724,19 +722,9 @@ def write_case(case, directory):
     return len(i_values), expected, letters
 
 
-def committed_lines():
-    lines = {}
-    with open(TESTS_PATH, encoding="ascii") as handle:
-        for line in handle:
-            text = line.split("#", 1)[0].split()
-            if text:
-                lines[text[0]] = " ".join(text[1:])
-    return lines
-
-
 def check_all(selected, directory):
     """Regenerate into a scratch folder, compare the files and the test lines."""
-    listed = committed_lines()
+    listed = gen_cases.committed_lines()
     with tempfile.TemporaryDirectory() as scratch:
         for case in selected:
             count, _, letters = write_case(case, scratch)

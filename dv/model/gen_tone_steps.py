@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 # Tone across gain steps case generator
 
-import argparse
 import os
 import sys
-import tempfile
 from dataclasses import dataclass
 
 import numpy as np
@@ -15,13 +13,11 @@ import gen_cases  # noqa: E402
 import gen_listen  # noqa: E402
 from gen_listen import Burst, NoiseBurst  # noqa: E402
 
-from kdmodel import cases, channel, phy, rx, tables, tx  # noqa: E402
+from kdmodel import cases, channel, phy, rx, tx  # noqa: E402
 
 FILE_UNITS_PER_LSB = 16
 CYCLES_PER_SAMPLE = {1: 32, 2: 16, 4: 8, 8: 4}
 BUDGET_EXTRA_CYCLES = 60000
-TESTS_PATH = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
-                                           "tests", "tests.txt"))
 
 # Time from the first sample to the CTRL write that starts the receiver and the gain loop
 START_US = 250
@@ -647,56 +643,31 @@ def check_case(case, table, directory):
             print(f"  {where}: {got.reason}, {len(got.mpdus)} MPDUs as expected")
 
 
-def committed_lines():
-    lines = {}
-    with open(TESTS_PATH, encoding="ascii") as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if words:
-                lines[words[0]] = " ".join(words[1:])
-    return lines
+def check_written(case, table, directory, written):
+    """Compare the case's test lines with the committed list, and decode the case."""
+    listed = gen_cases.committed_lines()
+    for line in test_lines(case, written[0]):
+        words = line.split()
+        held = listed.get(words[0])
+        assert held is not None, f"{words[0]} is not in the test list"
+        assert held.split() == words[1:], f"{words[0]}: test list has '{held}'"
+    check_case(case, table, directory)
 
 
-def check_all(selected, table, directory):
-    """Regenerate into a scratch folder, compare the files and test lines, and decode."""
-    listed = committed_lines()
-    with tempfile.TemporaryDirectory() as scratch:
-        for case in selected:
-            count, _, _ = write_case(case, table, scratch)
-            gen_cases.assert_regenerated(case.name, scratch, directory)
-            for line in test_lines(case, count):
-                words = line.split()
-                held = listed.get(words[0])
-                assert held is not None, f"{words[0]} is not in the test list"
-                assert held.split() == words[1:], f"{words[0]}: test list has '{held}'"
-            check_case(case, table, directory)
-            print(f"checked {case.name}")
+def report(case, written):
+    count, expected, rises = written
+    print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs "
+          f"({', '.join(p.reason for p in expected)}), largest rise under the correlation "
+          "test at the antenna " + ", ".join(f"{rise:.2f} dB at line {line} ({build_name})"
+                                             for build_name, (rise, line) in rises.items()))
+    for line in test_lines(case, count):
+        print("  " + line)
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the tone cases across gain steps")
-    parser.add_argument("names", nargs="*", help="cases to write (default: all)")
-    parser.add_argument("--out", default=gen_cases.CASES_DIR)
-    parser.add_argument("--check", action="store_true",
-                        help="regenerate into a scratch folder, compare with the committed cases "
-                             "and test lines, and decode them with the floating-point receiver")
-    args = parser.parse_args()
-    table = tables.load()
-    selected = [c for c in case_list() if not args.names or c.name in args.names]
-    if args.names and len(selected) != len(args.names):
-        parser.error("unknown case name")
-    if args.check:
-        check_all(selected, table, args.out)
-        return
-    os.makedirs(args.out, exist_ok=True)
-    for case in selected:
-        count, expected, rises = write_case(case, table, args.out)
-        print(f"wrote {case.name}: {count} samples, {len(expected)} PPDUs "
-              f"({', '.join(p.reason for p in expected)}), largest rise under the correlation "
-              "test at the antenna " + ", ".join(f"{rise:.2f} dB at line {line} ({build_name})"
-                                                 for build_name, (rise, line) in rises.items()))
-        for line in test_lines(case, count):
-            print("  " + line)
+    gen_cases.generator_main("Write the tone cases across gain steps", case_list(), write_case,
+                             check_written, report,
+                             "test lines, and decode them with the floating-point receiver")
 
 
 if __name__ == "__main__":
