@@ -13,6 +13,9 @@ import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
@@ -32,6 +35,9 @@ OPTIMIZATION = {test: "-O1" for test in ("unit/agc", "unit/det", "unit/ldpc", "u
 # Generator arguments of the shorter case set that mutant runs play on a bench. The full list is
 # the bench's own cases, as make test plays them.
 MUTANT_CASES = {"unit/eq": ["--mutant"]}
+
+# Bench cases that the known-issues list names as failing, left out of every mutant run
+KNOWN_FAILURES = run_tests.known_failures()
 
 # A line of a bench or its checker that reports a failed check, an assertion or a $fatal
 FAILURE = re.compile(r"\bFAIL\b|%Error|%Fatal")
@@ -121,10 +127,7 @@ def optimization(test):
 
 def known_cases(test):
     """Cases of a unit bench that the known-issues list names as failing."""
-    sys.path.insert(0, str(ROOT / "dv"))
-    import run_tests
-    return sorted(name.split(":", 1)[1] for name in run_tests.known_failures()
-                  if name.startswith(f"{test}:"))
+    return sorted(name.split(":", 1)[1] for name in KNOWN_FAILURES if name.startswith(f"{test}:"))
 
 
 def case_set(test, cases):
