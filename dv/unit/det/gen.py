@@ -404,56 +404,43 @@ def ppdu_filler(rng, bw, length):
     return unit_power(ofdm_noise_like(rng, bw, length // symbol + 1))[:length]
 
 
-def return_stf_case(rng, bw, chains):
-    """A PPDU at 55 dB that the loop attacks from the listen index 83 to 64, the loop's return in
-    one step at its end, and an STF at 45 dB four blocks later (32 us, 64 us at 1 MHz).
-
-    The PPDU ends 1/8 block before a block boundary, so the samples that the return leaves
-    uncertain lie at the oldest edge of the early blocks at the end of the STF.
-    """
+def return_case(rng, bw, chains, end_in_block, return_delay, gap, ppdu_db, stf_db, cfo_hz):
+    """Noise at 12 dB, a PPDU at ppdu_db that the loop attacks from the listen index 83 to 64,
+    the loop's return in one step return_delay samples after its end, and an STF at stf_db gap
+    samples after the end. The PPDU ends end_in_block samples into a block."""
     lag = LAGS[bw]
     block = BLOCKS[bw]
     listen = 83
     start = 24 * block + int(rng.integers(block))
-    end = (start // block + 40) * block + block - block // 8
-    lead = end + 4 * block
+    end = (start // block + 40) * block + end_in_block
+    lead = end + gap
     stf, burst = stf_burst(rng, bw)
     n = lead + burst.size + 20 * block
     antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
-    cfo_hz = 10e3
     rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
-    add_signal(rng, antenna, start, ppdu_filler(rng, bw, end - start), 55, rotation)
-    add_signal(rng, antenna, lead, burst, 45, rotation)
-    changes = [(start + lag // 2, None, 64 - listen), (end, None, listen - 64)]
+    add_signal(rng, antenna, start, ppdu_filler(rng, bw, end - start), ppdu_db, rotation)
+    add_signal(rng, antenna, lead, burst, stf_db, rotation)
+    changes = [(start + lag // 2, None, 64 - listen), (end + return_delay, None, listen - 64)]
     changes += stf_attack_changes(lead, lag)
     samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
     return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def return_stf_case(rng, bw, chains):
+    """A PPDU at 55 dB, its return at its end, and an STF at 45 dB four blocks later (32 us,
+    64 us at 1 MHz). The PPDU ends 1/8 block before a block boundary, so the samples that the
+    return leaves uncertain lie at the oldest edge of the early blocks at the end of the STF."""
+    block = BLOCKS[bw]
+    return return_case(rng, bw, chains, block - block // 8, 0, 4 * block, 55, 45, 10e3)
 
 
 def return_edge_case(rng, bw, chains):
-    """A PPDU at 51 dB attacked from index 83 to 64, the loop's return set one block after its end,
-    and an STF at 40 dB that starts 4 blocks and one sample after the end.
-
-    The PPDU ends at 45/64 of a block, so that the oldest early block at the end of the STF holds
-    only a few samples at the listen index and the other two hold it throughout.
-    """
-    lag = LAGS[bw]
+    """A PPDU at 51 dB, its return set one block after its end, and an STF at 40 dB that starts
+    4 blocks and one sample after the end. The PPDU ends at 45/64 of a block, so that the oldest
+    early block at the end of the STF holds only a few samples at the listen index and the other
+    two hold it throughout."""
     block = BLOCKS[bw]
-    listen = 83
-    start = 24 * block + int(rng.integers(block))
-    end = (start // block + 40) * block + 45 * block // 64
-    lead = end + 4 * block + 1
-    stf, burst = stf_burst(rng, bw)
-    n = lead + burst.size + 20 * block
-    antenna = 10 ** (12 / 20) * complex_noise(rng, n, chains)
-    cfo_hz = -10e3
-    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
-    add_signal(rng, antenna, start, ppdu_filler(rng, bw, end - start), 51, rotation)
-    add_signal(rng, antenna, lead, burst, 40, rotation)
-    changes = [(start + lag // 2, None, 64 - listen), (end + block, None, listen - 64)]
-    changes += stf_attack_changes(lead, lag)
-    samples, gains = through_front_end(antenna, gain_schedule(n, chains, listen, changes), bw)
-    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+    return return_case(rng, bw, chains, 45 * block // 64, block, 4 * block + 1, 51, 40, -10e3)
 
 
 def backoff_edge_case(rng, chains):
