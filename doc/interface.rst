@@ -319,7 +319,10 @@ sequence number. After the SIG or SIG-A the receiver decides the PPDU's fate.
        here in most cases, and otherwise by its SIG CRC. A 2 MHz PPDU in one half
        of a 4 MHz channel or off the centre of an 8 MHz channel, and a 4 MHz PPDU
        anywhere in an 8 MHz channel, centred or not, pass the check and are
-       refused at their SIG as another width (fourth row)
+       refused at their SIG as another width (fourth row). A PPDU ended here
+       within 104 us of its start (208 us at 1 MHz), such as a 2 MHz PPDU at a
+       receiver set to 1 MHz, can be detected a second time from its own STF,
+       and that second detection is ended here as well
      - unsupported, with no ``rxv_sig_valid``
      - nothing
      - back in listen at once, before the SIG
@@ -421,7 +424,8 @@ delay centroid, which for paths of similar power is a spread of about half the
 guard interval.
 
 Inside a PPDU the detector needs a power rise of ``DET_CFG.RISE`` dB over the
-power of about one symbol earlier before it accepts a peak. The D-STF of an
+power of the samples 88 to 104 us earlier (176 to 208 us at 1 MHz) before it
+accepts a peak. The D-STF of an
 S1G_LONG PPDU therefore never restarts detection, even when a SIG-A CRC
 failure has sent the receiver back to listen in front of it.
 
