@@ -68,11 +68,13 @@ Peak qualification
 A sample qualifies when all of these hold:
 
 * the window is complete (``ready``),
-* 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of \|C\|/P,
-* 10 log10(P) - 10 log10(sum over c of E_c 10^(G_c/10)) - R >= ``cfg.det_rise_db``, evaluated
-  in quarter decibels, where E_c is the early power of chain c, G_c its gain change between the
-  early blocks and the window in dB (Gain steps below), and R the ratio of the window to the
-  early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz (152 against 48 samples, 5.01 dB).
+* P > 0 and 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of
+  \|C\|/P and a window of zeros never passes,
+* 10 log10(P) - 10 log10(sum over c of max(E_c 10^(G_c/10), 1)) - R >= ``cfg.det_rise_db``,
+  evaluated in quarter decibels with powers in LSB^2, where E_c is the early power of chain c,
+  G_c its gain change between the early blocks and the window in dB (Gain steps below), and R
+  the ratio of the window to the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz
+  (152 against 48 samples, 5.01 dB).
 
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
@@ -178,6 +180,13 @@ and the expected rise of such input never exceeds 0 dB, so the margin covers onl
 fluctuation. A step up counts against the rise by at least the share of the early samples that
 it changed (Known limits give the excess), and a step down counts for it.
 
+Below the last bit of the ADC the power no longer follows the index. After a step down that
+leaves the ADC at zero, a window of zeros reads as 1 LSB^2 (0 qdb, because ``kd_power_db`` reads 0
+as 0), while the early noise from before the step, referred to the new index, lies far below
+1 LSB^2 until the early blocks reach the step. Each chain's term E_c 10^(G_c/10) is therefore
+taken as at least 1 LSB^2 before the chains are added. This applies to every step down, whether
+a write of the manual index or an attack or back-off of the loop, at every width.
+
 The gain loop reports with every sample on the sample bus the lowest and highest index that can
 apply to it (``sample_gain_low`` and ``sample_gain_high`` of ``kd_agc_if``, ``doc/agc.rst``).
 ``kd_det_gain`` follows these ranges on the free clock, whether the detector is enabled or not,
@@ -213,12 +222,17 @@ its highest index and 0 as its early bound, so that nothing from before the firs
 reset can lower G_c.
 
 ``kd_det_sums`` keeps the block powers per chain. ``kd_det_rise`` takes the early power of each
-chain in quarter decibels, adds its G_c, and adds the chains in the log domain with the correction
-10 log10(1 + 10^(-d/10)) for a difference of d dB, from a table rounded up to the next quarter
-decibel. The station build has one chain and compares with 10 log10(E) + G of that chain. A step
-of a weak chain therefore costs the rise only that chain's share of the early power. G_c is
-queried in the lane stage and the early power is summed there too, so that each chain's term is
-registered in the product stage and the log-add meets the rise check in the sum stage.
+chain in quarter decibels, adds its G_c, raises a negative result to 0, and adds the chains in
+the log domain with the correction 10 log10(1 + 10^(-d/10)) for a difference of d dB, from a
+table rounded up to the next quarter decibel. The station build has one chain and compares with
+max(10 log10(E) + G, 0) of that chain. A step of a weak chain therefore costs the rise only that
+chain's share of the early power. G_c is queried in the lane stage and the early power is summed
+there too, so that each chain's term is registered in the product stage and the log-add meets the
+rise check in the sum stage.
+
+The checker asserts that the early reference of every complete window is at least 0 qdb
+(``a_reference_floor``), and that no sample with P = 0 passes the correlation test
+(``a_zero_power_unqualified``) or is reported as the peak (``a_zero_power_unreported``).
 
 The gain loop still returns to its listen index in one step after a PPDU (``doc/agc.rst``,
 Return after a signal), so the step lies where the early blocks hold the end of the PPDU anyway.
@@ -349,6 +363,42 @@ rise margin of 3 dB. ``backoff_edge_2mhz`` runs at 2 MHz only, with a weak STF a
    * - ``gain_start_climb_tone_<width>``
      - The steps and the fall of ``gain_start_climb_<width>`` under a tone at 15 dB, no STF
      - No detection
+
+The ``floor_`` cases play noise at 0 dB, so that the ADC gives samples of about one LSB, and
+steps down from index 64 that leave the ADC at zero. Where no step is named, it is drawn from
+40 to 55 dB per case and chain. The cases run at every width on both chains of the access point
+and on chain 0 in the station instance, with a rise margin of 3 dB. An STF in these cases lies
+15 dB over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
+
+.. list-table:: Cases at the ADC floor of ``tb_det`` (``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Required
+     - Measured
+   * - ``floor_manual_<width>``
+     - Both chains stepped down, as a write of the manual index does, and an STF 30 blocks later
+     - One detection, the STF
+     - -2, -2, -2 and -9 samples, the same at the station, CFO errors -43 to 45 Hz
+   * - ``floor_attack_<width>``
+     - Steps of -24 and -21 dB on the two chains, -10 and -4 dB in the next two windows, and a
+       back-off of 1 dB six blocks later
+     - No detection
+     - No detection
+   * - ``floor_one_chain_<width>``
+     - Chain 0 alone stepped down
+     - No detection
+     - No detection
+   * - ``floor_chains_<width>``
+     - Chain 0 stepped down, and chain 1 by a step of its own two blocks later
+     - No detection
+     - No detection
+   * - ``floor_stf_<width>``
+     - Both chains stepped down, and an STF 3 to 4 blocks later, before any window holds only
+       zeros
+     - One detection
+     - -2, -2, -4 and -9 samples, the same at the station, CFO errors -14 to 35 Hz
 
 The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
 ``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to
@@ -636,6 +686,15 @@ Known limits
   two chains adds up to a quarter decibel to the rise needed.
 * How often the rule costs an STF in listen over long runs of the gain loop has not been
   measured. The bench cases above play single schedules of steps.
+* After a step down to the ADC floor the window needs at least 31 qdb (7.75 dB over 1 LSB^2,
+  32 qdb at 1 MHz) at the reset margin to pass the rise check, and 13 qdb more on the access
+  point when the terms of both chains are at the floor, because the log-add of two terms of
+  0 qdb gives 3.25 dB.
+* The false-detection figures of False detection on noise assume Gaussian samples. Noise that
+  leaves the ADC near its floor, with a few nonzero samples per window, has not been played in
+  ``tb_det``. In a model of the two checks alone that was not kept (one chain, 2 MHz, reset
+  threshold and margin, 1 s of noise at each of 13 levels from 0.002 to 2.2 LSB^2 per sample),
+  one cluster of qualifying samples was found, at 0.05 LSB^2.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -2,7 +2,8 @@
 
 bind kd_det kd_det_check #(
     .WORD_ADDR_W  (WORD_ADDR_W),
-    .WORD_NUMBER_W(WORD_NUMBER_W)
+    .WORD_NUMBER_W(WORD_NUMBER_W),
+    .RISE_W       (RISE_W)
 ) u_kd_det_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -15,6 +16,10 @@ bind kd_det kd_det_check #(
     .early_valid(early_valid),
     .sums_known(!$isunknown({corr_re, corr_im, power})),
     .rise_known(!$isunknown(early_reference)),
+    .early_reference(early_reference),
+    .qualified(u_peak.check_valid && u_peak.check_correlated),
+    .qualified_power_zero(u_peak.check_power == '0),
+    .peak_power_zero(u_peak.peak_power == '0),
     .request(ring.request),
     .word_address(ring.word_address),
     .grant(ring.grant),

@@ -2,27 +2,32 @@
 
 module kd_det_check #(
     parameter int unsigned WORD_ADDR_W   = 8,
-    parameter int unsigned WORD_NUMBER_W = 22
+    parameter int unsigned WORD_NUMBER_W = 22,
+    parameter int unsigned RISE_W        = 13
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     enable,
-    input logic                     restart,
-    input logic                     detect,
-    input logic                     ready,
-    input logic                     sum_valid,
-    input logic                     sum_complete,
-    input logic                     early_valid,
-    input logic                     sums_known,
-    input logic                     rise_known,
-    input logic                     request,
-    input logic [  WORD_ADDR_W-1:0] word_address,
-    input logic                     grant,
-    input logic                     read_valid,
-    input logic                     return_expected,
-    input logic [WORD_NUMBER_W-1:0] read_distance,
-    input logic                     angle_start,
-    input logic                     angle_valid
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            enable,
+    input logic                            restart,
+    input logic                            detect,
+    input logic                            ready,
+    input logic                            sum_valid,
+    input logic                            sum_complete,
+    input logic                            early_valid,
+    input logic                            sums_known,
+    input logic                            rise_known,
+    input logic signed [       RISE_W-1:0] early_reference,
+    input logic                            qualified,
+    input logic                            qualified_power_zero,
+    input logic                            peak_power_zero,
+    input logic                            request,
+    input logic        [  WORD_ADDR_W-1:0] word_address,
+    input logic                            grant,
+    input logic                            read_valid,
+    input logic                            return_expected,
+    input logic        [WORD_NUMBER_W-1:0] read_distance,
+    input logic                            angle_start,
+    input logic                            angle_valid
 );
 
   localparam int unsigned RING_WORDS = 1 << WORD_ADDR_W;
@@ -55,6 +60,17 @@ module kd_det_check #(
 
   a_rise_known :
   assert property (sum_valid && sum_complete |-> rise_known);
+
+  // Rise check floor
+  a_reference_floor :
+  assert property (sum_valid && sum_complete |-> early_reference >= 0);
+
+  // A window with no power never qualifies nor becomes the reported peak
+  a_zero_power_unqualified :
+  assert property (qualified |-> !qualified_power_zero);
+
+  a_zero_power_unreported :
+  assert property (detect |-> !peak_power_zero);
 
   // Ring port
   a_request_enabled :

@@ -157,7 +157,8 @@ module kd_det_peak
   // rise
   assign rise_needed = early_reference + RISE_W'({rise_db, 2'b00})
       + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB);
-  assign correlated = sum_complete && (scaled_magnitude >= threshold_power);
+  // Require power, because a window of zeros has C = P = 0 and would pass the comparison
+  assign correlated = sum_complete && (power != '0) && (scaled_magnitude >= threshold_power);
   assign risen = $signed(RISE_W'(power_qdb)) >= rise_needed;
 
   always_ff @(posedge clk) begin

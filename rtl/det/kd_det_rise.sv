@@ -19,6 +19,7 @@ module kd_det_rise #(
   typedef logic signed [RISE_W-1:0] rise_t;
 
   logic  [DB_W-1:0] early_qdb[CHAINS];
+  rise_t            referred [CHAINS];
   rise_t            term     [CHAINS];
   rise_t            combined [CHAINS];
 
@@ -62,9 +63,13 @@ module kd_det_rise #(
         .quarter_db(early_qdb[chain])
     );
 
+    assign referred[chain] = rise_t'(early_qdb[chain]) + rise_t'(gain_step[chain]);
+
+    // Floor each term at 0 qdb, the reading of a window of zeros. Below the last bit of the ADC
+    // the power no longer follows the gain, so a step down to the floor must not read as a rise.
     always_ff @(posedge clk) begin
       if (enable) begin
-        term[chain] <= rise_t'(early_qdb[chain]) + rise_t'(gain_step[chain]);
+        term[chain] <= referred[chain][RISE_W-1] ? '0 : referred[chain];
       end
     end
   end

@@ -578,6 +578,54 @@ def tone_chain_step_case(rng, bw, chains):
     return samples, no_detection(), gains
 
 
+def floor_case(rng, bw, chains, kind):
+    """Noise at 0 dB and steps down that leave the ADC at zero, with kind one of:
+
+    manual    both chains stepped by 40 to 55 dB, as a write of the manual index does, and an
+              STF 15 dB over one LSB at the ADC 30 blocks later, which must be the only detection
+    attack    steps of -24 and -21 dB on the two chains, -10 and -4 dB in the next windows, and
+              a back-off of 1 dB six blocks later
+    one_chain chain 0 alone stepped by 40 to 55 dB
+    chains    chain 0 stepped by 40 to 55 dB and chain 1 by its own draw two blocks later
+    stf       both chains stepped by 40 to 55 dB and an STF at 15 dB over one LSB at the ADC
+              three to four blocks later, so that no window of zeros comes before it
+
+    Until the early blocks reach the step they hold noise at the old index, which the gain change
+    refers to far below one LSB.
+    """
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    window = lag // 4 + lag // 2
+    step_at = 40 * block + int(rng.integers(block))
+    drop = int(rng.integers(40, 56))
+    if kind == "manual":
+        lead = step_at + 30 * block + int(rng.integers(block))
+    elif kind == "stf":
+        lead = step_at + 3 * block + int(rng.integers(block))
+    else:
+        lead = None
+    stf, burst = stf_burst(rng, bw)
+    n = (lead + burst.size + 20 * block) if lead is not None else (step_at + 40 * block)
+    antenna = complex_noise(rng, n, chains)
+    cfo_hz = -12e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
+    if lead is not None:
+        add_signal(rng, antenna, lead, burst, drop + 15, rotation)
+    if kind == "attack":
+        changes = [(step_at, 0, -24), (step_at, 1, -21), (step_at + window, None, -10),
+                   (step_at + 2 * window, None, -4), (step_at + 6 * block, None, -1)]
+    elif kind == "one_chain":
+        changes = [(step_at, 0, -drop)]
+    elif kind == "chains":
+        changes = [(step_at, 0, -drop), (step_at + 2 * block, 1, -int(rng.integers(40, 56)))]
+    else:
+        changes = [(step_at, None, -drop)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    if lead is None:
+        return samples, no_detection(), gains
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
 def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
     """A PPDU, noise, then a second STF: the detector rebuilds its history from the ring."""
     lag = LAGS[bw]
@@ -942,6 +990,18 @@ def main():
              start_climb_case(np.random.default_rng(seed + 6), bw, chains, True)),
         ]
         for name, (samples, expect, gains) in step_cases:
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # Steps down that leave the ADC at zero, and STFs at the lowered index
+    for bw in (4, 0, 1, 2):
+        width = WIDTH_NAMES[bw]
+        seed = 20261500 + 8 * bw
+        for offset, kind in enumerate(("manual", "attack", "one_chain", "chains", "stf")):
+            name = f"floor_{kind}_{width}"
+            samples, expect, gains = floor_case(np.random.default_rng(seed + offset), bw, chains,
+                                                kind)
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
