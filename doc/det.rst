@@ -70,11 +70,12 @@ A sample qualifies when all of these hold:
 * the window is complete (``ready``),
 * P > 0 and 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of
   \|C\|/P and a window of zeros never passes,
-* 10 log10(P) - 10 log10(sum over c of max(E_c 10^(G_c/10), 1)) - R >= ``cfg.det_rise_db``,
-  evaluated in quarter decibels with powers in LSB^2, where E_c is the early power of chain c,
-  G_c its gain change between the early blocks and the window in dB (Gain steps below), and R
-  the ratio of the window to the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz
-  (152 against 48 samples, 5.01 dB).
+* 10 log10(P) - 10 log10(sum over c of (max(E_c, n) 10^(G_c/10) + n)) - R >=
+  ``cfg.det_rise_db``, evaluated in quarter decibels with powers in LSB^2, where E_c is the early
+  power of chain c, G_c its gain change between the early blocks and the window in dB, n the
+  rounding noise of the early blocks (both in Gain steps below), and R the ratio of the window to
+  the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz (152 against 48 samples,
+  5.01 dB).
 
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
@@ -171,21 +172,24 @@ P and E are summed at the ADC, while the gain loop sets the index of each chain.
 dB raises the power at the ADC by g dB while the power at the antenna stays, and for the 13
 blocks in which the early blocks still hold samples at the old index a tone on the air would
 pass the rise check. The check therefore refers the early power of each chain to the gain of the
-window. For input whose power at the antenna is constant on each chain, such as a tone or
-stationary noise, the power of a set of samples of chain c at the ADC is proportional to the sum
-of 10^(g/10) over their indices g. With E_c the early power of chain c and G_c an upper bound, in
-dB, of the mean of 10^(g/10) over the window's samples of that chain against its mean over the
-early samples, the rise check compares 10 log10(P) with 10 log10(sum over c of E_c 10^(G_c/10)),
-and the expected rise of such input never exceeds 0 dB, so the margin covers only its
-fluctuation. A step up counts against the rise by at least the share of the early samples that
-it changed (Known limits give the excess), and a step down counts for it.
+window. For input whose power at the antenna is constant on each chain, the power of a set of
+samples of chain c ahead of the ADC's rounding is proportional to the sum of 10^(g/10) over their
+indices g. G_c is an upper bound, in dB, of the mean of 10^(g/10) over the window's samples of
+that chain against its mean over the early samples. A step up counts against the rise by at
+least the share of the early samples that it changed (Known limits give the excess), and a step
+down counts for it.
 
-Below the last bit of the ADC the power no longer follows the index. After a step down that
-leaves the ADC at zero, a window of zeros reads as 1 LSB^2 (0 qdb, because ``kd_power_db`` reads 0
-as 0), while the early noise from before the step, referred to the new index, lies far below
-1 LSB^2 until the early blocks reach the step. Each chain's term E_c 10^(G_c/10) is therefore
-taken as at least 1 LSB^2 before the chains are added. This applies to every step down, whether
-a write of the manual index or an attack or back-off of the loop, at every width.
+The ADC rounds each component to the nearest code. For Gaussian input of s LSB^2 per sample the
+rounded power is at most s + 1/6 LSB^2, and below about 1/6 LSB^2 it falls short of s, down to
+zero. Near zero the power at the ADC therefore does not follow the index. The rise check takes
+n = N_e/6 LSB^2, the rounding noise of the N_e early samples of a chain (48 at 1 and 2 MHz, 96 at
+4 MHz and 192 at 8 MHz), as 37, 49 and 61 qdb, rounded up. Each chain's early power is taken as
+at least n before it is referred to the window, and n is added after, so each term is
+max(E_c, n) 10^(G_c/10) + n. For Gaussian input whose power at the antenna is constant on each
+chain, such as stationary noise, the expected rise then never exceeds 0 dB, rounding included,
+so the margin covers only its fluctuation. A step down that leaves the ADC at zero, a step up
+from a silent ADC and noise that leaves most codes at zero all read as no rise, whether the step
+comes from a write of the manual index or from the loop.
 
 The gain loop reports with every sample on the sample bus the lowest and highest index that can
 apply to it (``sample_gain_low`` and ``sample_gain_high`` of ``kd_agc_if``, ``doc/agc.rst``).
@@ -222,15 +226,15 @@ its highest index and 0 as its early bound, so that nothing from before the firs
 reset can lower G_c.
 
 ``kd_det_sums`` keeps the block powers per chain. ``kd_det_rise`` takes the early power of each
-chain in quarter decibels, adds its G_c, raises a negative result to 0, and adds the chains in
+chain in quarter decibels, raises it to n, adds its G_c and then n, and adds the chains, all in
 the log domain with the correction 10 log10(1 + 10^(-d/10)) for a difference of d dB, from a
 table rounded up to the next quarter decibel. The station build has one chain and compares with
-max(10 log10(E) + G, 0) of that chain. A step of a weak chain therefore costs the rise only that
-chain's share of the early power. G_c is queried in the lane stage and the early power is summed
-there too, so that each chain's term is registered in the product stage and the log-add meets the
+that chain's term alone. A step of a weak chain therefore costs the rise only that chain's share
+of the early power. G_c is queried in the lane stage and the early power is summed there too, so
+that each chain's term is registered in the product stage and the log-add of the chains meets the
 rise check in the sum stage.
 
-The checker asserts that the early reference of every complete window is at least 0 qdb
+The checker asserts that the early reference of every complete window is at least n
 (``a_reference_floor``), and that no sample with P = 0 passes the correlation test
 (``a_zero_power_unqualified``) or is reported as the peak (``a_zero_power_unreported``).
 
@@ -364,11 +368,12 @@ rise margin of 3 dB. ``backoff_edge_2mhz`` runs at 2 MHz only, with a weak STF a
      - The steps and the fall of ``gain_start_climb_<width>`` under a tone at 15 dB, no STF
      - No detection
 
-The ``floor_`` cases play noise at 0 dB, so that the ADC gives samples of about one LSB, and
-steps down from index 64 that leave the ADC at zero. Where no step is named, it is drawn from
-40 to 55 dB per case and chain. The cases run at every width on both chains of the access point
-and on chain 0 in the station instance, with a rise margin of 3 dB. An STF in these cases lies
-15 dB over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
+The ``floor_`` cases play input near the last bit of the ADC. Unless the table says otherwise,
+they play noise at 0 dB, so that the ADC gives samples of about one LSB, and steps down from
+index 64 that leave the ADC at zero, each drawn from 40 to 55 dB per case and chain. The cases
+run at every width, or at the width named, on both chains of the access point and on chain 0 in
+the station instance, with a rise margin of 3 dB unless named. An STF in these cases lies 15 dB
+over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
 
 .. list-table:: Cases at the ADC floor of ``tb_det`` (``make test``)
    :header-rows: 1
@@ -399,6 +404,26 @@ and on chain 0 in the station instance, with a rise margin of 3 dB. An STF in th
        zeros
      - One detection
      - -2, -2, -4 and -9 samples, the same at the station, CFO errors -14 to 35 Hz
+   * - ``floor_rise_tone_<width>``
+     - A tone at -10 dB and noise at -30 dB, which leave every code at zero, and a step up of
+       20 dB on both chains
+     - No detection
+     - No detection
+   * - ``floor_rise_noise_<width>``
+     - Noise at -12 dB, which leaves most codes at zero, and a step up of 20 dB on both chains
+     - No detection
+     - No detection
+   * - ``floor_pattern_2mhz``
+     - Zeros, and 40 blocks apart three patterns of codes of 1 and 2 LSB: a pair at the lag
+       and four single codes 10 to 14 samples after it, three pairs at the lag, and a pair on
+       chain 0 with three codes of 2 LSB on chain 1, no index step
+     - No detection
+     - No detection
+   * - ``floor_noise_2mhz_margin<1, 3>``
+     - Noise at -10.5 dB, which leaves most codes at zero, for 100 ms, no step, rise margin 1 and
+       3 dB
+     - No detection
+     - No detection
 
 The ``gain_history_`` cases of ``tb_det`` play random runs of steps on two chains into a
 ``kd_det_gain`` of its own, as the gain loop reports them, and query random samples up to
@@ -686,15 +711,16 @@ Known limits
   two chains adds up to a quarter decibel to the rise needed.
 * How often the rule costs an STF in listen over long runs of the gain loop has not been
   measured. The bench cases above play single schedules of steps.
-* After a step down to the ADC floor the window needs at least 31 qdb (7.75 dB over 1 LSB^2,
-  32 qdb at 1 MHz) at the reset margin to pass the rise check, and 13 qdb more on the access
-  point when the terms of both chains are at the floor, because the log-add of two terms of
-  0 qdb gives 3.25 dB.
-* The false-detection figures of False detection on noise assume Gaussian samples. Noise that
-  leaves the ADC near its floor, with a few nonzero samples per window, has not been played in
-  ``tb_det``. In a model of the two checks alone that was not kept (one chain, 2 MHz, reset
-  threshold and margin, 1 s of noise at each of 13 levels from 0.002 to 2.2 LSB^2 per sample),
-  one cluster of qualifying samples was found, at 0.05 LSB^2.
+* The rounding noise n counts in the reference although the early power at the ADC already
+  holds the rounding of its own samples. With noise of s LSB^2 per sample at the ADC, an STF
+  needs about 10 log10(1 + 1/(6 s + 1)) dB more rise than without n, 0.6 dB at 0 dB and less
+  than 0.1 dB at 10 dB or more (reasoned, not measured). In listen the gain loop places the noise
+  far above that.
+* The rounding bound holds for Gaussian input. A tone whose components never reach half an LSB
+  reads as zero while its power can reach 1/4 LSB^2 per sample, so after a step up from there it
+  can show an expected rise of up to about 1.6 dB against n. Without noise to dither it, a
+  stronger tone rounds to between 1.4 LSB^2 less and 0.9 LSB^2 more than its power per sample
+  (a numerical sweep of amplitudes up to 5 LSB), a fraction of a decibel across a step.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -479,6 +479,7 @@ module kd_det
   ) u_rise (
       .clk(clk),
       .enable(unit.enable),
+      .block_log2(block_log2),
       .early_power(early_power),
       .gain_step(gain_step),
       .early_reference(early_reference)

@@ -17,6 +17,7 @@ bind kd_det kd_det_check #(
     .sums_known(!$isunknown({corr_re, corr_im, power})),
     .rise_known(!$isunknown(early_reference)),
     .early_reference(early_reference),
+    .reference_floor(RISE_W'(u_rise.rounding_qdb)),
     .qualified(u_peak.check_valid && u_peak.check_correlated),
     .qualified_power_zero(u_peak.check_power == '0),
     .peak_power_zero(u_peak.peak_power == '0),

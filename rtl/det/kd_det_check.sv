@@ -17,6 +17,7 @@ module kd_det_check #(
     input logic                            sums_known,
     input logic                            rise_known,
     input logic signed [       RISE_W-1:0] early_reference,
+    input logic signed [       RISE_W-1:0] reference_floor,
     input logic                            qualified,
     input logic                            qualified_power_zero,
     input logic                            peak_power_zero,
@@ -61,9 +62,9 @@ module kd_det_check #(
   a_rise_known :
   assert property (sum_valid && sum_complete |-> rise_known);
 
-  // Rise check floor
+  // Rise check floor, the rounding noise of the early blocks
   a_reference_floor :
-  assert property (sum_valid && sum_complete |-> early_reference >= 0);
+  assert property (sum_valid && sum_complete |-> early_reference >= reference_floor);
 
   // A window with no power never qualifies nor becomes the reported peak
   a_zero_power_unqualified :

@@ -1,27 +1,36 @@
 // Early power at the gain of the window
 
 module kd_det_rise #(
-    parameter int unsigned CHAINS  = 2,
+    parameter int unsigned CHAINS = 2,
     parameter int unsigned EARLY_W = 32,
-    parameter int unsigned STEP_W  = 10,
-    parameter int unsigned RISE_W  = 13
+    parameter int unsigned STEP_W = 10,
+    parameter int unsigned RISE_W = 13,
+    localparam int unsigned LAG_LOG2_W = 3
 ) (
-    input  logic                      clk,
-    input  logic                      enable,
-    input  logic        [EARLY_W-1:0] early_power    [CHAINS],
-    input  logic signed [ STEP_W-1:0] gain_step      [CHAINS],
-    output logic signed [ RISE_W-1:0] early_reference
+    input  logic                         clk,
+    input  logic                         enable,
+    input  logic        [LAG_LOG2_W-1:0] block_log2,
+    input  logic        [   EARLY_W-1:0] early_power    [CHAINS],
+    input  logic signed [    STEP_W-1:0] gain_step      [CHAINS],
+    output logic signed [    RISE_W-1:0] early_reference
 );
 
   localparam int unsigned DB_W = 10;
   localparam int unsigned DIFFERENCE_W = 6;
+  // Rounding noise of the three early blocks, 1/6 LSB^2 per sample, in quarter decibels rounded
+  // up: 8, 16 and 32 LSB^2 for blocks of 16, 32 and 64 samples
+  localparam int unsigned ROUNDING_16_QDB = 37;
+  localparam int unsigned ROUNDING_32_QDB = 49;
+  localparam int unsigned ROUNDING_64_QDB = 61;
 
   typedef logic signed [RISE_W-1:0] rise_t;
 
-  logic  [DB_W-1:0] early_qdb[CHAINS];
-  rise_t            referred [CHAINS];
-  rise_t            term     [CHAINS];
-  rise_t            combined [CHAINS];
+  logic  [DB_W-1:0] rounding_qdb;
+  logic  [DB_W-1:0] early_qdb    [CHAINS];
+  logic  [DB_W-1:0] early_floored[CHAINS];
+  rise_t            referred     [CHAINS];
+  rise_t            term         [CHAINS];
+  rise_t            combined     [CHAINS];
 
   // Quarter decibels of 1 + 10^(-d/40), rounded up. The sum of the chains then never reads low.
   function automatic logic [3:0] log_add_qdb(logic [DIFFERENCE_W-1:0] difference);
@@ -53,6 +62,15 @@ module kd_det_rise #(
     return larger + rise_t'(log_add_qdb(DIFFERENCE_W'(difference)));
   endfunction
 
+  // Select the rounding noise by block length
+  always_comb begin
+    case (block_log2)
+      LAG_LOG2_W'(4): rounding_qdb = DB_W'(ROUNDING_16_QDB);
+      LAG_LOG2_W'(5): rounding_qdb = DB_W'(ROUNDING_32_QDB);
+      default: rounding_qdb = DB_W'(ROUNDING_64_QDB);
+    endcase
+  end
+
   // Refer each chain's early power to the gain of the window, in the product stage
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
     kd_power_db #(
@@ -63,13 +81,16 @@ module kd_det_rise #(
         .quarter_db(early_qdb[chain])
     );
 
-    assign referred[chain] = rise_t'(early_qdb[chain]) + rise_t'(gain_step[chain]);
+    // Take the early power as at least the rounding noise before referring it, and add the
+    // window's rounding noise after. Near zero the ADC's output power does not follow the gain,
+    // so a step down to silence, or up from it, must not read as a rise.
+    assign early_floored[chain] = (early_qdb[chain] > rounding_qdb) ? early_qdb[chain]
+        : rounding_qdb;
+    assign referred[chain] = rise_t'(early_floored[chain]) + rise_t'(gain_step[chain]);
 
-    // Floor each term at 0 qdb, the reading of a window of zeros. Below the last bit of the ADC
-    // the power no longer follows the gain, so a step down to the floor must not read as a rise.
     always_ff @(posedge clk) begin
       if (enable) begin
-        term[chain] <= referred[chain][RISE_W-1] ? '0 : referred[chain];
+        term[chain] <= log_add(referred[chain], rise_t'(rounding_qdb));
       end
     end
   end

@@ -626,6 +626,54 @@ def floor_case(rng, bw, chains, kind):
     return samples, stf_expect(lead, stf, bw, cfo_hz), gains
 
 
+def floor_rise_case(rng, bw, chains, tone):
+    """A step up of 20 dB on both chains from an ADC that gives zeros, or nearly so.
+
+    With tone, a tone at -10 dB and noise at -30 dB, so that no component reaches half an LSB
+    before the step. Without it, noise at -12 dB, which gives a code other than zero in about one
+    sample of a hundred. The power at the antenna never rises, so nothing may be detected.
+    """
+    block = BLOCKS[bw]
+    step_at = 40 * block + int(rng.integers(block))
+    n = step_at + 40 * block
+    if tone:
+        antenna = tone_and_noise(rng, bw, chains, n, -30, -10)
+    else:
+        antenna = 10 ** (-12 / 20) * complex_noise(rng, n, chains)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, [(step_at, None, 20)]),
+                                       bw)
+    return samples, no_detection(), gains
+
+
+def sparse_noise_case(rng, n, chains):
+    """2 MHz noise at -10.5 dB at the ADC, which leaves most codes at zero, and no step."""
+    antenna = 10 ** (-10.5 / 20) * complex_noise(rng, n, chains)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, []), 0)
+    return samples, no_detection(), gains
+
+
+def sparse_pattern_case(chains):
+    """2 MHz, ADC codes of zero but for three sparse patterns 40 blocks apart, each a few codes
+    of one or two LSB with products at the lag: a pair at L and four single codes after it, three
+    pairs at L, and a pair on chain 0 with codes of two LSB on chain 1."""
+    block = BLOCKS[0]
+    lag = LAGS[0]
+    samples = np.zeros((chains, 140 * block), dtype=complex)
+    first = 40 * block
+    for offset in (0, lag, 26, 28, 29, 30):
+        samples[0, first + offset] = 1
+    second = 80 * block
+    for offset in (0, lag, 40, 40 + lag, 90, 90 + lag):
+        samples[0, second + offset] = 1
+    third = 120 * block
+    samples[0, third] = 1
+    samples[0, third + lag] = 1
+    if chains > 1:
+        for offset in (20, 23, 27):
+            samples[1, third + offset] = 2
+    return samples, no_detection()
+
+
 def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
     """A PPDU, noise, then a second STF: the detector rebuilds its history from the ring."""
     lag = LAGS[bw]
@@ -1005,6 +1053,26 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        for offset, (kind, tone) in enumerate((("tone", True), ("noise", False))):
+            name = f"floor_rise_{kind}_{width}"
+            samples, expect, gains = floor_rise_case(np.random.default_rng(seed + 5 + offset), bw,
+                                                     chains, tone)
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    samples, expect = sparse_pattern_case(chains)
+    write_case(build / "det_floor_pattern_2mhz.txt", 0, chains, samples, expect)
+    names.append("floor_pattern_2mhz")
+    print(f"gen: det_floor_pattern_2mhz.txt, {samples.shape[1]} samples")
+
+    # 100 ms of noise that leaves most ADC codes at zero, at two rise margins
+    for rise_db, seed in ((1, 20261551), (3, 20261543)):
+        name = f"floor_noise_2mhz_margin{rise_db}"
+        samples, expect, gains = sparse_noise_case(np.random.default_rng(seed), 200_000, chains)
+        write_case(build / f"det_{name}.txt", 0, chains, samples, expect, rise_db, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
 
     samples, expect, gains = backoff_edge_case(np.random.default_rng(20261460), chains)
     write_case(build / "det_backoff_edge_2mhz.txt", 0, chains, samples, expect, 3, gains)

@@ -958,7 +958,7 @@ module tb_det;
   // Cycle watchdog
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    if (cycles > 20_000_000) $fatal(1, "tb_det: watchdog expired");
+    if (cycles > 30_000_000) $fatal(1, "tb_det: watchdog expired");
   end
 
 endmodule
