@@ -413,10 +413,19 @@ over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
      - Noise at -12 dB, which leaves most codes at zero, and a step up of 20 dB on both chains
      - No detection
      - No detection
+   * - ``floor_tone_step_<width>``
+     - Noise at 0 dB and a tone at 35.6 dB, and a step down of 40 dB on both chains, which
+       leaves the tone at 0.6 LSB with no noise to dither it
+     - No detection
+     - No detection
    * - ``floor_pattern_2mhz``
      - Zeros, and 40 blocks apart three patterns of codes of 1 and 2 LSB: a pair at the lag
-       and four single codes 10 to 14 samples after it, three pairs at the lag, and a pair on
-       chain 0 with three codes of 2 LSB on chain 1, no index step
+       and five single codes 8 to 14 samples after it, two pairs of 1 and a pair of 1 + j at
+       the lag, and a pair on chain 0 with three codes of 2 LSB on chain 1, no index step
+     - No detection
+     - No detection
+   * - ``floor_pattern_1mhz``
+     - Zeros, a pair at the lag and six single codes 2 to 7 samples after it
      - No detection
      - No detection
    * - ``floor_noise_2mhz_margin<1, 3>``
@@ -714,13 +723,18 @@ Known limits
 * The rounding noise n counts in the reference although the early power at the ADC already
   holds the rounding of its own samples. With noise of s LSB^2 per sample at the ADC, an STF
   needs about 10 log10(1 + 1/(6 s + 1)) dB more rise than without n, 0.6 dB at 0 dB and less
-  than 0.1 dB at 10 dB or more (reasoned, not measured). In listen the gain loop places the noise
-  far above that.
-* The rounding bound holds for Gaussian input. A tone whose components never reach half an LSB
-  reads as zero while its power can reach 1/4 LSB^2 per sample, so after a step up from there it
-  can show an expected rise of up to about 1.6 dB against n. Without noise to dither it, a
-  stronger tone rounds to between 1.4 LSB^2 less and 0.9 LSB^2 more than its power per sample
-  (a numerical sweep of amplitudes up to 5 LSB), a fraction of a decibel across a step.
+  than 0.1 dB at 10 dB or more (reasoned, not measured).
+* The rounding bound holds for Gaussian input. A tone with no noise to dither it rounds to up
+  to 3.2 dB more power than it has near 0.6 LSB, and to zero below 0.5 LSB, where its power can
+  reach 1/4 LSB^2 per sample. Across a step down to about 0.7 LSB, or a step up from below
+  0.5 LSB, such a tone shows an expected rise of up to about 1.7 dB against the reference
+  (a numerical sweep of amplitudes up to 6 LSB, not a bench case). It passes no rise check at
+  the reset margin of 3 dB, and can at margins of 1 and 2 dB.
+* The rule refers powers across a step as the RF model of ``doc/agc.rst`` does, with the ADC's
+  rounding as its only change near zero. A DC offset at the ADC, which does not follow the
+  index, leaves a constant code after a step down that the rule reads as a rise of a periodic
+  signal. A tone that clips at the ADC before a step down and no longer clips after it shows
+  the power that the clipping hid as a rise. Neither is played in ``tb_det``.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

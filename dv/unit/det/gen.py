@@ -652,26 +652,44 @@ def sparse_noise_case(rng, n, chains):
     return samples, no_detection(), gains
 
 
-def sparse_pattern_case(chains):
-    """2 MHz, ADC codes of zero but for three sparse patterns 40 blocks apart, each a few codes
-    of one or two LSB with products at the lag: a pair at L and four single codes after it, three
-    pairs at L, and a pair on chain 0 with codes of two LSB on chain 1."""
-    block = BLOCKS[0]
-    lag = LAGS[0]
-    samples = np.zeros((chains, 140 * block), dtype=complex)
-    first = 40 * block
-    for offset in (0, lag, 26, 28, 29, 30):
-        samples[0, first + offset] = 1
-    second = 80 * block
-    for offset in (0, lag, 40, 40 + lag, 90, 90 + lag):
-        samples[0, second + offset] = 1
-    third = 120 * block
-    samples[0, third] = 1
-    samples[0, third + lag] = 1
-    if chains > 1:
-        for offset in (20, 23, 27):
-            samples[1, third + offset] = 2
+def sparse_pattern_case(bw, chains):
+    """ADC codes of zero but for sparse patterns 40 blocks apart, each a few codes of one or two
+    LSB with products at the lag.
+
+    At 2 MHz: a pair at L and five single codes 8 to 14 samples after it, two pairs of 1 at L and
+    a pair of 1 + j, and a pair on chain 0 with three codes of 2 LSB on chain 1. At 1 MHz: a pair
+    at L and six single codes 2 to 7 samples after it.
+    """
+    block = BLOCKS[bw]
+    lag = LAGS[bw]
+    if bw == 4:
+        patterns = [[(0, 0, 1), (0, lag, 1)] + [(0, lag + k, 1) for k in range(2, 8)]]
+    else:
+        patterns = [
+            [(0, 0, 1), (0, lag, 1)] + [(0, k, 1) for k in (24, 26, 28, 29, 30)],
+            [(0, 0, 1), (0, lag, 1), (0, 40, 1), (0, 40 + lag, 1), (0, 90, 1 + 1j),
+             (0, 90 + lag, 1 + 1j)],
+            [(0, 0, 1), (0, lag, 1)] + [(1, k, 2) for k in (20, 23, 27)],
+        ]
+    samples = np.zeros((chains, (40 * len(patterns) + 20) * block), dtype=complex)
+    for number, pattern in enumerate(patterns):
+        first = 40 * (number + 1) * block
+        for chain, offset, code in pattern:
+            if chain < chains:
+                samples[chain, first + offset] = code
     return samples, no_detection()
+
+
+def tone_step_down_case(rng, bw, chains):
+    """Noise at 0 dB and a tone at 35.6 dB (60 LSB), and a step down of 40 dB on both chains,
+    which leaves the tone at 0.6 LSB with no noise to dither its rounding."""
+    block = BLOCKS[bw]
+    step_at = 40 * block + int(rng.integers(block))
+    n = step_at + 40 * block
+    antenna = tone_and_noise(rng, bw, chains, n, 0, 35.6)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, [(step_at, None, -40)]),
+                                       bw)
+    return samples, no_detection(), gains
 
 
 def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
@@ -1060,11 +1078,18 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        name = f"floor_tone_step_{width}"
+        samples, expect, gains = tone_step_down_case(np.random.default_rng(seed + 7), bw, chains)
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
 
-    samples, expect = sparse_pattern_case(chains)
-    write_case(build / "det_floor_pattern_2mhz.txt", 0, chains, samples, expect)
-    names.append("floor_pattern_2mhz")
-    print(f"gen: det_floor_pattern_2mhz.txt, {samples.shape[1]} samples")
+    for bw in (4, 0):
+        name = f"floor_pattern_{WIDTH_NAMES[bw]}"
+        samples, expect = sparse_pattern_case(bw, chains)
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
 
     # 100 ms of noise that leaves most ADC codes at zero, at two rise margins
     for rise_db, seed in ((1, 20261551), (3, 20261543)):
