@@ -68,23 +68,23 @@ Peak qualification
 A sample qualifies when all of these hold:
 
 * the window is complete (``ready``),
-* P > 0 and 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of
-  \|C\|/P and a window of zeros never passes,
-* 10 log10(P) - 10 log10(sum over c of (max(E_c, n) 10^(G_c/10) + n)) - R >=
-  ``cfg.det_rise_db``, evaluated in quarter decibels with powers in LSB^2, where E_c is the early
-  power of chain c, G_c its gain change between the early blocks and the window in dB, n the
-  rounding noise of the early blocks (both in Gain steps below), and R the ratio of the window to
-  the early blocks, 10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz (152 against 48 samples,
-  5.01 dB).
+* P >= 8 LSB^2 for every 16 samples of a block (8 LSB^2 at 1 and 2 MHz, 16 at 4 MHz and 32 at
+  8 MHz) and 256 \|C\| >= ``cfg.det_threshold`` x P, so the threshold is a Q0.8 fraction of
+  \|C\|/P, and a window of zeros or of sparse codes below the least power never passes,
+* 10 log10(P) - 10 log10(sum over c of T_c) - R >= ``cfg.det_rise_db``, evaluated in quarter
+  decibels with powers in LSB^2, where T_c is the early power E_c of chain c referred to the gain
+  of the window (Gain steps below), and R the ratio of the window to the early blocks,
+  10 log10(3) at 2 to 8 MHz and 5.0 dB at 1 MHz (152 against 48 samples, 5.01 dB).
 
 The magnitude is approximated as max(h, 7/8 h + 1/2 l), with h and l the larger and smaller of
 \|Re C\| and \|Im C\|. It is between 3 % low and 1 % high.
 
 The first sample that passes the correlation test starts a peak search. The peak moves to any later
 sample that passes it with a larger \|C\|. When L samples have passed since the current peak, the
-peak is reported if the rise check has passed at any sample since the search started. If it has
-not, the peak is kept and the report waits while the correlation test still passes: a sample that
-passes the rise check then reports the peak unless it drops the search (Tone under a signal), a
+peak is reported if a sample since the search started has passed both checks. A sample that
+passes the rise check alone does not count. If none has, the peak is kept and the report waits
+while the correlation test still passes: a sample that passes both checks then reports the peak
+unless it drops the search (Tone under a signal), a
 sample with a larger \|C\| becomes the new peak, and a sample that fails the correlation test ends
 the search without a report and leaves a floor. After a report the detector waits for a sample that
 fails the correlation test before it searches again. A noise-free STF puts the peak on its last
@@ -181,15 +181,21 @@ down counts for it.
 
 The ADC rounds each component to the nearest code. For Gaussian input of s LSB^2 per sample the
 rounded power is at most s + 1/6 LSB^2, and below about 1/6 LSB^2 it falls short of s, down to
-zero. Near zero the power at the ADC therefore does not follow the index. The rise check takes
-n = N_e/6 LSB^2, the rounding noise of the N_e early samples of a chain (48 at 1 and 2 MHz, 96 at
-4 MHz and 192 at 8 MHz), as 37, 49 and 61 qdb, rounded up. Each chain's early power is taken as
-at least n before it is referred to the window, and n is added after, so each term is
-max(E_c, n) 10^(G_c/10) + n. For Gaussian input whose power at the antenna is constant on each
-chain, such as stationary noise, the expected rise then never exceeds 0 dB, rounding included,
-so the margin covers only its fluctuation. A step down that leaves the ADC at zero, a step up
-from a silent ADC and noise that leaves most codes at zero all read as no rise, whether the step
-comes from a write of the manual index or from the loop.
+zero. A tone whose components stay below half an LSB rounds to zero with up to 1/4 LSB^2 per
+sample. Near zero the power at the ADC therefore does not follow the index. With N_e the early
+samples of a chain (48 at 1 and 2 MHz, 96 at 4 MHz and 192 at 8 MHz), the rise check takes the
+rounding noise n = N_e/6 LSB^2 as 37, 49 and 61 qdb and the least early power m = N_e/4 LSB^2 as
+44, 56 and 68 qdb, all rounded up. The term of chain c is
+
+* T_c = E_c where G_c = 0, because the early blocks and the window then round alike,
+* T_c = max(E_c, m) 10^(G_c/10) + n otherwise.
+
+For Gaussian input whose power at the antenna is constant on each chain, such as stationary
+noise, the expected rise then never exceeds 0 dB, rounding included, so the margin covers only
+its fluctuation. A step down that leaves the ADC at zero and a step up from a silent ADC read as
+no rise, whether the step comes from a write of the manual index or from the loop. The least
+power of the correlation test keeps windows of sparse codes below it, which noise that leaves
+most codes at zero gives now and then, from passing both checks.
 
 The gain loop reports with every sample on the sample bus the lowest and highest index that can
 apply to it (``sample_gain_low`` and ``sample_gain_high`` of ``kd_agc_if``, ``doc/agc.rst``).
@@ -226,17 +232,17 @@ its highest index and 0 as its early bound, so that nothing from before the firs
 reset can lower G_c.
 
 ``kd_det_sums`` keeps the block powers per chain. ``kd_det_rise`` takes the early power of each
-chain in quarter decibels, raises it to n, adds its G_c and then n, and adds the chains, all in
-the log domain with the correction 10 log10(1 + 10^(-d/10)) for a difference of d dB, from a
-table rounded up to the next quarter decibel. The station build has one chain and compares with
-that chain's term alone. A step of a weak chain therefore costs the rise only that chain's share
-of the early power. G_c is queried in the lane stage and the early power is summed there too, so
-that each chain's term is registered in the product stage and the log-add of the chains meets the
-rise check in the sum stage.
+chain in quarter decibels. Where G_c is not 0 it raises that to m, adds G_c and then n. It adds
+the chains, all in the log domain with the correction 10 log10(1 + 10^(-d/10)) for a difference
+of d dB, from a table rounded up to the next quarter decibel. The station build has one chain and
+compares with that chain's term alone. A step of a weak chain therefore costs the rise only that
+chain's share of the early power. G_c is queried in the lane stage and the early power is summed
+there too, so that each chain's term is registered in the product stage and the log-add of the
+chains meets the rise check in the sum stage.
 
-The checker asserts that the early reference of every complete window is at least n
-(``a_reference_floor``), and that no sample with P = 0 passes the correlation test
-(``a_zero_power_unqualified``) or is reported as the peak (``a_zero_power_unreported``).
+The checker asserts that the early reference of every complete window is at least 0 qdb
+(``a_reference_floor``), and that no sample with P below the least power passes the correlation
+test (``a_low_power_unqualified``) or is reported as the peak (``a_low_power_unreported``).
 
 The gain loop still returns to its listen index in one step after a PPDU (``doc/agc.rst``,
 Return after a signal), so the step lies where the early blocks hold the end of the PPDU anyway.
@@ -404,6 +410,11 @@ over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
        zeros
      - One detection
      - -2, -2, -4 and -9 samples, the same at the station, CFO errors -14 to 35 Hz
+   * - ``floor_quiet_stf_<width>``
+     - Both chains stepped down, and an STF at -3 dB at the ADC 12 to 13 blocks later
+     - One detection
+     - -3, +6, -6 and -9 samples, station -3, -2 and -5, CFO errors -1,092 to 1,960 Hz. The
+       access point's +6 at 2 MHz fails the limit of +L/4 (``doc/known_issues.rst``).
    * - ``floor_rise_tone_<width>``
      - A tone at -10 dB and noise at -30 dB, which leave every code at zero, and a step up of
        20 dB on both chains
@@ -423,7 +434,8 @@ over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
        and five single codes 8 to 14 samples after it, two pairs of 1 and a pair of 1 + j at
        the lag, and a pair on chain 0 with three codes of 2 LSB on chain 1, no index step
      - No detection
-     - No detection
+     - The station reports the second pattern, whose P of 8 LSB^2 meets the least power
+       (``doc/known_issues.rst``)
    * - ``floor_pattern_1mhz``
      - Zeros, a pair at the lag and six single codes 2 to 7 samples after it
      - No detection
@@ -720,21 +732,32 @@ Known limits
   two chains adds up to a quarter decibel to the rise needed.
 * How often the rule costs an STF in listen over long runs of the gain loop has not been
   measured. The bench cases above play single schedules of steps.
-* The rounding noise n counts in the reference although the early power at the ADC already
-  holds the rounding of its own samples. With noise of s LSB^2 per sample at the ADC, an STF
-  needs about 10 log10(1 + 1/(6 s + 1)) dB more rise than without n, 0.6 dB at 0 dB and less
-  than 0.1 dB at 10 dB or more (reasoned, not measured).
-* The rounding bound holds for Gaussian input. A tone with no noise to dither it rounds to up
-  to 3.2 dB more power than it has near 0.6 LSB, and to zero below 0.5 LSB, where its power can
-  reach 1/4 LSB^2 per sample. Across a step down to about 0.7 LSB, or a step up from below
-  0.5 LSB, such a tone shows an expected rise of up to about 1.7 dB against the reference
-  (a numerical sweep of amplitudes up to 6 LSB, not a bench case). It passes no rise check at
-  the reset margin of 3 dB, and can at margins of 1 and 2 dB.
+* Until the early blocks lie wholly after a step, the terms m and n count in the reference.
+  After a step down to silence the window at 2 MHz then needs at least 53 LSB^2 at the reset
+  margin on one chain (0.37 LSB^2 per sample) and 112 LSB^2 on two, so a weaker STF that ends
+  within 13 blocks of the step is missed. After that it needs the least power of 8 LSB^2 and a
+  rise over the early power at the same index (reasoned, not measured).
+* The rounding bounds hold for Gaussian input and for a tone that rounds to zero. A tone with no
+  noise to dither it rounds to up to 3.2 dB more power than it has near 0.6 LSB, and to up to
+  5.7 dB more at a quarter of the sample rate with every component at about 0.52 LSB. Across a
+  step down to such a level the review's numerical model reported a tone in up to 21 of 32
+  draws with the 0 qdb floor of an earlier form of the rule, and at a quarter of the sample rate
+  also with n alone at rise margins of 3 and 2 dB. These figures come from the model, not from
+  the RTL, and the present rule was not run in it.
 * The rule refers powers across a step as the RF model of ``doc/agc.rst`` does, with the ADC's
-  rounding as its only change near zero. A DC offset at the ADC, which does not follow the
-  index, leaves a constant code after a step down that the rule reads as a rise of a periodic
-  signal. A tone that clips at the ADC before a step down and no longer clips after it shows
-  the power that the clipping hid as a rise. Neither is played in ``tb_det``.
+  rounding as its only change near zero. A DC offset at the ADC does not follow the index, and
+  leaves a constant code after a step down. With 0.6 LSB of DC, noise at 0 dB and a step of
+  -40 dB the review's model reported once per step in 8 of 8 draws (0.3 and 1.2 LSB gave none).
+  A tone that clips at the ADC before a step down and not after it shows the power that the
+  clipping hid as a rise. A tone at 75 dB over noise at 12 dB and a step of -10 dB reported in
+  12 of 12 draws of the model, also with the rounding terms.
+* Across a step inside a burst, the oldest samples of the window carry the new index while
+  their partners L samples earlier carry the old one, so \|C\| can exceed P. A burst just under
+  one window long that the loop attacks can then pass both checks 85 to 151 samples after its
+  end, while the early blocks hold the noise before it. The top-level burst-train tests that
+  show this are listed in ``doc/known_issues.rst``, and the ``tstep_train_*_s4661`` tests have
+  the same signature. The cause was found with a numerical model, and the RTL was not changed
+  for it.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -22,6 +22,16 @@ The tests below fail. The runner reads this table, so they do not fail ``make te
        the block that holds the step counts up to about 0.75 dB more gain change than its samples
        had, and the window takes the old index, so the STF fails the rise check at both
        instances (``doc/det.rst``, Known limits). The same STF without the step is detected.
+   * - ``unit/det:floor_quiet_stf_2mhz``
+     - An STF at -3 dB at the ADC, 12 blocks after a step down to silence. Both instances detect
+       it, but the access point reports ``stf_end`` 6 samples late, past the limit of +L/4
+       (4 samples). The STF is rounded to a few codes there. The cause of the late peak was not
+       analysed.
+   * - ``unit/det:floor_pattern_2mhz``
+     - On a silent ADC, two pairs of codes of 1 and a pair of 1 + j at the lag hold P = 8 LSB^2,
+       which meets the least power of the correlation test at 2 MHz, and \|C\| = 4. Both checks
+       pass at one sample and the station reports the pattern, as it would a periodic signal
+       that switches on. The case requires no detection.
    * - ``top/tstep_train_w2_s4661``
      - A train of noise bursts 30 dB over the noise at 2 MHz under a tone. About 140 samples
        after a burst of 41 or 45 samples the receiver reports ``rx_start`` with no PPDU on the

@@ -17,10 +17,9 @@ module kd_det_check #(
     input logic                            sums_known,
     input logic                            rise_known,
     input logic signed [       RISE_W-1:0] early_reference,
-    input logic signed [       RISE_W-1:0] reference_floor,
     input logic                            qualified,
-    input logic                            qualified_power_zero,
-    input logic                            peak_power_zero,
+    input logic                            qualified_power_low,
+    input logic                            peak_power_low,
     input logic                            request,
     input logic        [  WORD_ADDR_W-1:0] word_address,
     input logic                            grant,
@@ -62,16 +61,16 @@ module kd_det_check #(
   a_rise_known :
   assert property (sum_valid && sum_complete |-> rise_known);
 
-  // Rise check floor, the rounding noise of the early blocks
+  // Rise check floor
   a_reference_floor :
-  assert property (sum_valid && sum_complete |-> early_reference >= reference_floor);
+  assert property (sum_valid && sum_complete |-> early_reference >= 0);
 
-  // A window with no power never qualifies nor becomes the reported peak
-  a_zero_power_unqualified :
-  assert property (qualified |-> !qualified_power_zero);
+  // A window below the least power never qualifies nor becomes the reported peak
+  a_low_power_unqualified :
+  assert property (qualified |-> !qualified_power_low);
 
-  a_zero_power_unreported :
-  assert property (detect |-> !peak_power_zero);
+  a_low_power_unreported :
+  assert property (detect |-> !peak_power_low);
 
   // Ring port
   a_request_enabled :

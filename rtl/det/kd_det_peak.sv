@@ -69,6 +69,7 @@ module kd_det_peak
   logic        [   SCALED_W-1:0] scaled_magnitude;
   logic        [   SCALED_W-1:0] threshold_power;
   logic        [       DB_W-1:0] power_qdb;
+  logic        [POWER_SUM_W-1:0] least_power;
   logic signed [     RISE_W-1:0] rise_needed;
   logic                          correlated;
   logic                          risen;
@@ -157,8 +158,11 @@ module kd_det_peak
   // rise
   assign rise_needed = early_reference + RISE_W'({rise_db, 2'b00})
       + RISE_W'(long_window ? RISE_OFFSET_1MHZ_QDB : RISE_OFFSET_QDB);
-  // Require power, because a window of zeros has C = P = 0 and would pass the comparison
-  assign correlated = sum_complete && (power != '0) && (scaled_magnitude >= threshold_power);
+  // Require the least power, 8 LSB^2 per 16 samples of a block. A window of zeros has C = P = 0
+  // and would pass the comparison, and so would a window of a few sparse codes.
+  assign least_power = long_window ? POWER_SUM_W'(8) : POWER_SUM_W'(1) << (lag_log2 - 1);
+  assign correlated = sum_complete && (power >= least_power)
+      && (scaled_magnitude >= threshold_power);
   assign risen = $signed(RISE_W'(power_qdb)) >= rise_needed;
 
   always_ff @(posedge clk) begin

@@ -17,18 +17,24 @@ module kd_det_rise #(
 
   localparam int unsigned DB_W = 10;
   localparam int unsigned DIFFERENCE_W = 6;
-  // Rounding noise of the three early blocks, 1/6 LSB^2 per sample, in quarter decibels rounded
-  // up: 8, 16 and 32 LSB^2 for blocks of 16, 32 and 64 samples
+  // Rounding noise of the three early blocks, 1/6 LSB^2 per sample, and the least early power
+  // taken across a step, 1/4 LSB^2 per sample, in quarter decibels rounded up. These are 8, 16
+  // and 32 LSB^2 and 12, 24 and 48 LSB^2 for blocks of 16, 32 and 64 samples.
   localparam int unsigned ROUNDING_16_QDB = 37;
   localparam int unsigned ROUNDING_32_QDB = 49;
   localparam int unsigned ROUNDING_64_QDB = 61;
+  localparam int unsigned LEAST_16_QDB = 44;
+  localparam int unsigned LEAST_32_QDB = 56;
+  localparam int unsigned LEAST_64_QDB = 68;
 
   typedef logic signed [RISE_W-1:0] rise_t;
 
   logic  [DB_W-1:0] rounding_qdb;
+  logic  [DB_W-1:0] least_qdb;
   logic  [DB_W-1:0] early_qdb    [CHAINS];
   logic  [DB_W-1:0] early_floored[CHAINS];
   rise_t            referred     [CHAINS];
+  rise_t            stepped      [CHAINS];
   rise_t            term         [CHAINS];
   rise_t            combined     [CHAINS];
 
@@ -62,12 +68,21 @@ module kd_det_rise #(
     return larger + rise_t'(log_add_qdb(DIFFERENCE_W'(difference)));
   endfunction
 
-  // Select the rounding noise by block length
+  // Select the constants by block length
   always_comb begin
     case (block_log2)
-      LAG_LOG2_W'(4): rounding_qdb = DB_W'(ROUNDING_16_QDB);
-      LAG_LOG2_W'(5): rounding_qdb = DB_W'(ROUNDING_32_QDB);
-      default: rounding_qdb = DB_W'(ROUNDING_64_QDB);
+      LAG_LOG2_W'(4): begin
+        rounding_qdb = DB_W'(ROUNDING_16_QDB);
+        least_qdb = DB_W'(LEAST_16_QDB);
+      end
+      LAG_LOG2_W'(5): begin
+        rounding_qdb = DB_W'(ROUNDING_32_QDB);
+        least_qdb = DB_W'(LEAST_32_QDB);
+      end
+      default: begin
+        rounding_qdb = DB_W'(ROUNDING_64_QDB);
+        least_qdb = DB_W'(LEAST_64_QDB);
+      end
     endcase
   end
 
@@ -81,16 +96,17 @@ module kd_det_rise #(
         .quarter_db(early_qdb[chain])
     );
 
-    // Take the early power as at least the rounding noise before referring it, and add the
-    // window's rounding noise after. Near zero the ADC's output power does not follow the gain,
-    // so a step down to silence, or up from it, must not read as a rise.
-    assign early_floored[chain] = (early_qdb[chain] > rounding_qdb) ? early_qdb[chain]
-        : rounding_qdb;
+    // Across a step, take the early power as at least the least power before referring it, and
+    // add the window's rounding noise after. Near zero the ADC's output power does not follow the
+    // gain, so a step down to silence, or up from it, must not read as a rise. Without a step the
+    // early blocks and the window round alike, and the early power is taken as it is.
+    assign early_floored[chain] = (early_qdb[chain] > least_qdb) ? early_qdb[chain] : least_qdb;
     assign referred[chain] = rise_t'(early_floored[chain]) + rise_t'(gain_step[chain]);
+    assign stepped[chain] = log_add(referred[chain], rise_t'(rounding_qdb));
 
     always_ff @(posedge clk) begin
       if (enable) begin
-        term[chain] <= log_add(referred[chain], rise_t'(rounding_qdb));
+        term[chain] <= (gain_step[chain] == '0) ? rise_t'(early_qdb[chain]) : stepped[chain];
       end
     end
   end

@@ -589,6 +589,8 @@ def floor_case(rng, bw, chains, kind):
     chains    chain 0 stepped by 40 to 55 dB and chain 1 by its own draw two blocks later
     stf       both chains stepped by 40 to 55 dB and an STF at 15 dB over one LSB at the ADC
               three to four blocks later, so that no window of zeros comes before it
+    quiet_stf both chains stepped by 40 to 55 dB and an STF at -3 dB at the ADC 12 to 13 blocks
+              later, which must be detected
 
     Until the early blocks reach the step they hold noise at the old index, which the gain change
     refers to far below one LSB.
@@ -602,6 +604,8 @@ def floor_case(rng, bw, chains, kind):
         lead = step_at + 30 * block + int(rng.integers(block))
     elif kind == "stf":
         lead = step_at + 3 * block + int(rng.integers(block))
+    elif kind == "quiet_stf":
+        lead = step_at + 12 * block + int(rng.integers(block))
     else:
         lead = None
     stf, burst = stf_burst(rng, bw)
@@ -610,7 +614,7 @@ def floor_case(rng, bw, chains, kind):
     cfo_hz = -12e3
     rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
     if lead is not None:
-        add_signal(rng, antenna, lead, burst, drop + 15, rotation)
+        add_signal(rng, antenna, lead, burst, drop + (-3 if kind == "quiet_stf" else 15), rotation)
     if kind == "attack":
         changes = [(step_at, 0, -24), (step_at, 1, -21), (step_at + window, None, -10),
                    (step_at + 2 * window, None, -4), (step_at + 6 * block, None, -1)]
@@ -1071,6 +1075,12 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        name = f"floor_quiet_stf_{width}"
+        samples, expect, gains = floor_case(np.random.default_rng(20261600 + 8 * bw), bw, chains,
+                                            "quiet_stf")
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
         for offset, (kind, tone) in enumerate((("tone", True), ("noise", False))):
             name = f"floor_rise_{kind}_{width}"
             samples, expect, gains = floor_rise_case(np.random.default_rng(seed + 5 + offset), bw,
