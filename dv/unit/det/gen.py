@@ -578,6 +578,124 @@ def tone_chain_step_case(rng, bw, chains):
     return samples, no_detection(), gains
 
 
+def floor_case(rng, bw, chains, kind):
+    """Noise at 0 dB and steps down that leave the ADC at zero, with kind one of:
+
+    manual    both chains stepped by 40 to 55 dB, as a write of the manual index does, and an
+              STF 15 dB over one LSB at the ADC 30 blocks later, which must be the only detection
+    attack    steps of -24 and -21 dB on the two chains, -10 and -4 dB in the next windows, and
+              a back-off of 1 dB six blocks later
+    one_chain chain 0 alone stepped by 40 to 55 dB
+    chains    chain 0 stepped by 40 to 55 dB and chain 1 by its own draw two blocks later
+    stf       both chains stepped by 40 to 55 dB and an STF at 15 dB over one LSB at the ADC
+              three to four blocks later, so that no window of zeros comes before it
+    quiet_stf both chains stepped by 40 to 55 dB and an STF at -3 dB at the ADC 12 to 13 blocks
+              later, which must be detected
+
+    Until the early blocks reach the step they hold noise at the old index, which the gain change
+    refers to far below one LSB.
+    """
+    lag = LAGS[bw]
+    block = BLOCKS[bw]
+    window = lag // 4 + lag // 2
+    step_at = 40 * block + int(rng.integers(block))
+    drop = int(rng.integers(40, 56))
+    if kind == "manual":
+        lead = step_at + 30 * block + int(rng.integers(block))
+    elif kind == "stf":
+        lead = step_at + 3 * block + int(rng.integers(block))
+    elif kind == "quiet_stf":
+        lead = step_at + 12 * block + int(rng.integers(block))
+    else:
+        lead = None
+    stf, burst = stf_burst(rng, bw)
+    n = (lead + burst.size + 20 * block) if lead is not None else (step_at + 40 * block)
+    antenna = complex_noise(rng, n, chains)
+    cfo_hz = -12e3
+    rotation = np.exp(2j * np.pi * cfo_hz * np.arange(n) / RATES[bw])
+    if lead is not None:
+        add_signal(rng, antenna, lead, burst, drop + (-3 if kind == "quiet_stf" else 15), rotation)
+    if kind == "attack":
+        changes = [(step_at, 0, -24), (step_at, 1, -21), (step_at + window, None, -10),
+                   (step_at + 2 * window, None, -4), (step_at + 6 * block, None, -1)]
+    elif kind == "one_chain":
+        changes = [(step_at, 0, -drop)]
+    elif kind == "chains":
+        changes = [(step_at, 0, -drop), (step_at + 2 * block, 1, -int(rng.integers(40, 56)))]
+    else:
+        changes = [(step_at, None, -drop)]
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, changes), bw)
+    if lead is None:
+        return samples, no_detection(), gains
+    return samples, stf_expect(lead, stf, bw, cfo_hz), gains
+
+
+def floor_rise_case(rng, bw, chains, tone):
+    """A step up of 20 dB on both chains from an ADC that gives zeros, or nearly so.
+
+    With tone, a tone at -10 dB and noise at -30 dB, so that no component reaches half an LSB
+    before the step. Without it, noise at -12 dB, which gives a code other than zero in about one
+    sample of a hundred. The power at the antenna never rises, so nothing may be detected.
+    """
+    block = BLOCKS[bw]
+    step_at = 40 * block + int(rng.integers(block))
+    n = step_at + 40 * block
+    if tone:
+        antenna = tone_and_noise(rng, bw, chains, n, -30, -10)
+    else:
+        antenna = 10 ** (-12 / 20) * complex_noise(rng, n, chains)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, [(step_at, None, 20)]),
+                                       bw)
+    return samples, no_detection(), gains
+
+
+def sparse_noise_case(rng, n, chains):
+    """2 MHz noise at -10.5 dB at the ADC, which leaves most codes at zero, and no step."""
+    antenna = 10 ** (-10.5 / 20) * complex_noise(rng, n, chains)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, []), 0)
+    return samples, no_detection(), gains
+
+
+def sparse_pattern_case(bw, chains):
+    """ADC codes of zero but for sparse patterns 40 blocks apart, each a few codes of one or two
+    LSB with products at the lag.
+
+    At 2 MHz: a pair at L and five single codes 8 to 14 samples after it, two pairs of 1 at L and
+    a pair of 1 + j, and a pair on chain 0 with three codes of 2 LSB on chain 1. At 1 MHz: a pair
+    at L and six single codes 2 to 7 samples after it.
+    """
+    block = BLOCKS[bw]
+    lag = LAGS[bw]
+    if bw == 4:
+        patterns = [[(0, 0, 1), (0, lag, 1)] + [(0, lag + k, 1) for k in range(2, 8)]]
+    else:
+        patterns = [
+            [(0, 0, 1), (0, lag, 1)] + [(0, k, 1) for k in (24, 26, 28, 29, 30)],
+            [(0, 0, 1), (0, lag, 1), (0, 40, 1), (0, 40 + lag, 1), (0, 90, 1 + 1j),
+             (0, 90 + lag, 1 + 1j)],
+            [(0, 0, 1), (0, lag, 1)] + [(1, k, 2) for k in (20, 23, 27)],
+        ]
+    samples = np.zeros((chains, (40 * len(patterns) + 20) * block), dtype=complex)
+    for number, pattern in enumerate(patterns):
+        first = 40 * (number + 1) * block
+        for chain, offset, code in pattern:
+            if chain < chains:
+                samples[chain, first + offset] = code
+    return samples, no_detection()
+
+
+def tone_step_down_case(rng, bw, chains):
+    """Noise at 0 dB and a tone at 35.6 dB (60 LSB), and a step down of 40 dB on both chains,
+    which leaves the tone at 0.6 LSB with no noise to dither its rounding."""
+    block = BLOCKS[bw]
+    step_at = 40 * block + int(rng.integers(block))
+    n = step_at + 40 * block
+    antenna = tone_and_noise(rng, bw, chains, n, 0, 35.6)
+    samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, [(step_at, None, -40)]),
+                                       bw)
+    return samples, no_detection(), gains
+
+
 def replay_case(rng, bw, chains, lead, ppdu_symbols, gap):
     """A PPDU, noise, then a second STF: the detector rebuilds its history from the ring."""
     lag = LAGS[bw]
@@ -945,6 +1063,51 @@ def main():
             write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
             names.append(name)
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # Steps down that leave the ADC at zero, and STFs at the lowered index
+    for bw in (4, 0, 1, 2):
+        width = WIDTH_NAMES[bw]
+        seed = 20261500 + 8 * bw
+        for offset, kind in enumerate(("manual", "attack", "one_chain", "chains", "stf")):
+            name = f"floor_{kind}_{width}"
+            samples, expect, gains = floor_case(np.random.default_rng(seed + offset), bw, chains,
+                                                kind)
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        name = f"floor_quiet_stf_{width}"
+        samples, expect, gains = floor_case(np.random.default_rng(20261600 + 8 * bw), bw, chains,
+                                            "quiet_stf")
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        for offset, (kind, tone) in enumerate((("tone", True), ("noise", False))):
+            name = f"floor_rise_{kind}_{width}"
+            samples, expect, gains = floor_rise_case(np.random.default_rng(seed + 5 + offset), bw,
+                                                     chains, tone)
+            write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+            names.append(name)
+            print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        name = f"floor_tone_step_{width}"
+        samples, expect, gains = tone_step_down_case(np.random.default_rng(seed + 7), bw, chains)
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    for bw in (4, 0):
+        name = f"floor_pattern_{WIDTH_NAMES[bw]}"
+        samples, expect = sparse_pattern_case(bw, chains)
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+
+    # 100 ms of noise that leaves most ADC codes at zero, at two rise margins
+    for rise_db, seed in ((1, 20261551), (3, 20261543)):
+        name = f"floor_noise_2mhz_margin{rise_db}"
+        samples, expect, gains = sparse_noise_case(np.random.default_rng(seed), 200_000, chains)
+        write_case(build / f"det_{name}.txt", 0, chains, samples, expect, rise_db, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples, rise margin {rise_db} dB")
 
     samples, expect, gains = backoff_edge_case(np.random.default_rng(20261460), chains)
     write_case(build / "det_backoff_edge_2mhz.txt", 0, chains, samples, expect, 3, gains)
