@@ -84,11 +84,10 @@ sample that passes it with a larger \|C\|. When L samples have passed since the 
 peak is reported if a sample since the search started has passed both checks. A sample that
 passes the rise check alone does not count. If none has, the peak is kept and the report waits
 while the correlation test still passes: a sample that passes both checks then reports the peak
-unless it drops the search (Tone under a signal), a
-sample with a larger \|C\| becomes the new peak, and a sample that fails the correlation test ends
-the search without a report and leaves a floor. After a report the detector waits for a sample that
-fails the correlation test before it searches again. A noise-free STF puts the peak on its last
-sample.
+unless it drops the search (Tone under a signal), a sample with a larger \|C\| becomes the new
+peak, and a sample that fails the correlation test ends the search without a report and leaves a
+floor. After a report the detector waits for a sample that fails the correlation test before it
+searches again. A noise-free STF puts the peak on its last sample.
 
 The magnitude of C is the same whether the STF repeats or changes sign after L samples, so
 detection works for both. Public sources leave open which of the two the 1 MHz STF does. The model
@@ -429,6 +428,12 @@ over 1 LSB^2 at the ADC after the step, and 3 dB lower on chain 1.
        leaves the tone at 0.6 LSB with no noise to dither it
      - No detection
      - No detection
+   * - ``floor_tone_quarter_<width>``
+     - Noise at 0 dB and a tone of 52 LSB at a quarter of the sample rate with no phase offset,
+       and a step down of 40 dB, after which every sample holds one component of 0.52 LSB
+     - No detection
+     - Reported at both instances at 2, 4 and 8 MHz (``doc/known_issues.rst``), no detection at
+       1 MHz
    * - ``floor_pattern_2mhz``
      - Zeros, and 40 blocks apart three patterns of codes of 1 and 2 LSB: a pair at the lag
        and five single codes 8 to 14 samples after it, two pairs of 1 and a pair of 1 + j at
@@ -740,24 +745,26 @@ Known limits
 * The rounding bounds hold for Gaussian input and for a tone that rounds to zero. A tone with no
   noise to dither it rounds to up to 3.2 dB more power than it has near 0.6 LSB, and to up to
   5.7 dB more at a quarter of the sample rate with every component at about 0.52 LSB. Across a
-  step down to such a level the review's numerical model reported a tone in up to 21 of 32
-  draws with the 0 qdb floor of an earlier form of the rule, and at a quarter of the sample rate
-  also with n alone at rise margins of 3 and 2 dB. These figures come from the model, not from
-  the RTL, and the present rule was not run in it.
+  step down to such a level it can pass the rise check. The review's numerical model of the
+  present rule reports the tone at a quarter of the sample rate at 0.52 and 0.55 LSB after a
+  step of -40 dB at the reset margin, at 2 and 4 MHz, and ``floor_tone_quarter_<width>`` plays
+  it in ``tb_det``.
+* Sparse codes at the least power pass the correlation test. In the review's model, patterns of
+  pairs at the lag with P of 8 and 10 LSB^2 on a silent ADC are reported, as
+  ``floor_pattern_2mhz`` shows in ``tb_det``.
 * The rule refers powers across a step as the RF model of ``doc/agc.rst`` does, with the ADC's
   rounding as its only change near zero. A DC offset at the ADC does not follow the index, and
   leaves a constant code after a step down. With 0.6 LSB of DC, noise at 0 dB and a step of
   -40 dB the review's model reported once per step in 8 of 8 draws (0.3 and 1.2 LSB gave none).
   A tone that clips at the ADC before a step down and not after it shows the power that the
-  clipping hid as a rise. A tone at 75 dB over noise at 12 dB and a step of -10 dB reported in
-  12 of 12 draws of the model, also with the rounding terms.
+  clipping hid as a rise. A tone at 75 dB with noise at 12 dB at the antenna and a step of
+  -10 dB reported in 12 of 12 draws of the model, also with the rounding terms.
 * Across a step inside a burst, the oldest samples of the window carry the new index while
   their partners L samples earlier carry the old one, so \|C\| can exceed P. A burst just under
   one window long that the loop attacks can then pass both checks 85 to 151 samples after its
-  end, while the early blocks hold the noise before it. The top-level burst-train tests that
-  show this are listed in ``doc/known_issues.rst``, and the ``tstep_train_*_s4661`` tests have
-  the same signature. The cause was found with a numerical model, and the RTL was not changed
-  for it.
+  end, while the early blocks hold the noise before it. Burst-train tests at the top level show
+  this, and the listed ``tstep_train_*_s4661`` tests (``doc/known_issues.rst``) have the same
+  signature. The cause was found with a numerical model, and the RTL was not changed for it.
 
 Vectoring CORDIC (kd_cordic_vector)
 -----------------------------------

@@ -32,6 +32,15 @@ The tests below fail. The runner reads this table, so they do not fail ``make te
        which meets the least power of the correlation test at 2 MHz, and \|C\| = 4. Both checks
        pass at one sample and the station reports the pattern, as it would a periodic signal
        that switches on. The case requires no detection.
+   * - ``unit/det:floor_tone_quarter_2mhz``
+     - A tone at a quarter of the sample rate stepped down by 40 dB to 0.52 LSB per component,
+       with no noise to dither it. Every sample rounds to one LSB, 5.7 dB over the tone's power,
+       and the rise check passes across the step at both instances (``doc/det.rst``, Known
+       limits).
+   * - ``unit/det:floor_tone_quarter_4mhz``
+     - The case above at 4 MHz, with the same fault.
+   * - ``unit/det:floor_tone_quarter_8mhz``
+     - The case above at 8 MHz, with the same fault at the access point.
    * - ``top/tstep_train_w2_s4661``
      - A train of noise bursts 30 dB over the noise at 2 MHz under a tone. About 140 samples
        after a burst of 41 or 45 samples the receiver reports ``rx_start`` with no PPDU on the

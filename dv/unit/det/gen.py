@@ -684,13 +684,21 @@ def sparse_pattern_case(bw, chains):
     return samples, no_detection()
 
 
-def tone_step_down_case(rng, bw, chains):
+def tone_step_down_case(rng, bw, chains, quarter=False):
     """Noise at 0 dB and a tone at 35.6 dB (60 LSB), and a step down of 40 dB on both chains,
-    which leaves the tone at 0.6 LSB with no noise to dither its rounding."""
+    which leaves the tone at 0.6 LSB with no noise to dither its rounding.
+
+    With quarter, the tone lies at a quarter of the sample rate with no phase offset and 52 LSB
+    (34.3 dB), so that after the step every sample holds one component of 0.52 LSB, which rounds
+    to one LSB.
+    """
     block = BLOCKS[bw]
     step_at = 40 * block + int(rng.integers(block))
     n = step_at + 40 * block
-    antenna = tone_and_noise(rng, bw, chains, n, 0, 35.6)
+    if quarter:
+        antenna = complex_noise(rng, n, chains) + 52 * np.exp(0.5j * np.pi * np.arange(n))
+    else:
+        antenna = tone_and_noise(rng, bw, chains, n, 0, 35.6)
     samples, gains = through_front_end(antenna, gain_schedule(n, chains, 64, [(step_at, None, -40)]),
                                        bw)
     return samples, no_detection(), gains
@@ -1090,6 +1098,12 @@ def main():
             print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
         name = f"floor_tone_step_{width}"
         samples, expect, gains = tone_step_down_case(np.random.default_rng(seed + 7), bw, chains)
+        write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
+        names.append(name)
+        print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
+        name = f"floor_tone_quarter_{width}"
+        samples, expect, gains = tone_step_down_case(np.random.default_rng(20261610 + 8 * bw), bw,
+                                                     chains, True)
         write_case(build / f"det_{name}.txt", bw, chains, samples, expect, 3, gains)
         names.append(name)
         print(f"gen: det_{name}.txt, {samples.shape[1]} samples")
