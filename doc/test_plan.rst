@@ -745,6 +745,61 @@ or a rise of the noise, where it delivers nothing.
        of 150 to 300 us
      - ``tstep_toggle_w2``, ``tstep_toggle_w4`` and their ``sta_`` forms, ``tstep_toggle_w8``
 
+Gain loop steps to the ADC floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests play the two-chain cases of ``dv/model/gen_floor_loop.py`` in the ``bring_up``
+scenario with the gain loop on and ``CTRL`` written at 250 us (``+start_line``). The station build
+plays chain 0. Nothing but noise and noise bursts is on the air until the last two PPDUs, which
+lie 40 to 50 dB over the stronger chain's noise and must be received. Any other ``rx_start``
+fails the test. The loop attacks each burst, so when the burst ends the noise at the ADC lies far
+under the listen band, at or near 1 LSB squared, until the loop returns. Burst lengths are given
+in STF periods (8 us). As in the tone tests, the generator writes a case only when the detection
+rule of ``doc/det.rst``, run on the sum of the chains at the antenna with the rise margin less
+0.5 dB, passes both checks nowhere while the receiver listens. A burst of one to two periods can
+pass that rule as it leaves the window, so only seeds whose draws pass nowhere are kept, and the
+seed is part of the test name. ``python3 dv/model/gen_floor_loop.py --check`` regenerates the
+cases, compares them and their test lines with the committed ones, and decodes them with the
+model's floating-point receiver, which may also detect at the onset of a burst, where it delivers
+nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - Six noise bursts 20 to 60 dB over a floor of 0 to 10 dB at the reset ``AGC_CFG``, 0.25 to
+       1, 2.5 to 3 or 3 to 6 periods long and 150 to 250 us apart. After the attack the noise at
+       the ADC lies down to 9 dB under 1 LSB squared.
+     - ``floor_loop_train_w1_s4100``, ``floor_loop_train_w1_s4103``,
+       ``floor_loop_train_w2_s4200``, ``floor_loop_train_w2_s4202``,
+       ``floor_loop_train_w4_s4400``, ``floor_loop_train_w4_s4401`` and their ``sta_`` forms,
+       ``floor_loop_train_w8_s4801``
+   * - The same bursts over the floor of chain 0 with chain 1 20 dB stronger, so that after the
+       attack chain 0 lies near its floor and chain 1 does not
+     - ``floor_loop_train_split_w1_s4150``, ``floor_loop_train_split_w2_s4250``,
+       ``floor_loop_train_split_w4_s4450``, ``floor_loop_train_split_w8_s4850``
+   * - Six bursts of 0.25 to 1 period with an ``AGC_CFG`` target of 20 dB, which puts the noise
+       in listen near 1 LSB squared. An attack of more than 35 dB leaves every ADC sample at 0
+       on both chains.
+     - ``floor_loop_low_w1_s5100``, ``floor_loop_low_w2_s5200``, ``floor_loop_low_w4_s5400``
+       and their ``sta_`` forms, ``floor_loop_low_w8_s5800``
+   * - The same with chain 1 25 dB over chain 0 and bursts 45 to 60 dB over chain 0, so that
+       only chain 0 reaches its floor
+     - ``floor_loop_split_w2_s5204``
+   * - An ``AGC_CFG`` target of 14 dB and a rise of the noise by 5 dB 300 us after the start,
+       into the band where the listen back-off lowers the gain by 1 dB about every millisecond
+       toward 16 dB under the target (2 dB under 1 LSB squared), with 2.5 ms of nothing else on
+       the air. In the split form chain 1 lies 25 dB over chain 0.
+     - ``floor_loop_backoff_w1``, ``floor_loop_backoff_w2``, ``floor_loop_backoff_w4`` and
+       their ``sta_`` forms, ``floor_loop_backoff_w8``, ``floor_loop_backoff_split_w2``
+
+With the reset target the loop returns from an attack within a few of its windows, well before
+a detector window of zeros can follow the burst, so the ADC gives zeros only in short runs. The
+low-target and back-off cases reach the floor itself, but the loop's acquisition climbs back from
+most attacks within four windows there too. No case holds the ADC at zero for a whole detector
+window while the early blocks lie at a higher index, which is the case of the manual index.
+
 Gaps after refused PPDUs
 ------------------------
 
