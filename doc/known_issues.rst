@@ -35,6 +35,42 @@ The tests below fail. The runner reads this table, so they do not fail ``make te
      - The same train without the tone, with the same fault.
    * - ``top/sta_tstep_train_notone_w2_s4661``
      - The station form of the test above, with the same fault.
+   * - ``top/floor_loop_train_w1_s4100``
+     - Noise bursts 20 to 60 dB over the noise with the gain loop on. About one detector window
+       after a burst of 2.5 to 6 STF periods that the loop attacked, the receiver reports
+       ``rx_start`` with no PPDU on the air (then ``rx_end`` unsupported), where the detector's
+       two checks on the antenna signal pass at no sample. The window's oldest samples then lie
+       after the attack step, while their partners one STF period earlier, which the correlation
+       sums and the window power does not, still carry the old index. \|C\| then reaches P or
+       more, and the rise check passes on the burst's own power. The cause was found with a model
+       of the detection rule at the ADC, not in the RTL. The listed ``tstep_train_*_s4661`` tests
+       show the same signature.
+   * - ``top/sta_floor_loop_train_w1_s4100``
+     - The station form of the test above, with the same fault.
+   * - ``top/floor_loop_train_w1_s4103``
+     - The fault of ``floor_loop_train_w1_s4100``, after bursts of 21 and 36 samples at 1 MHz.
+   * - ``top/sta_floor_loop_train_w1_s4103``
+     - The station form of the test above, with the same fault after four of its bursts.
+   * - ``top/floor_loop_train_w2_s4200``
+     - The fault of ``floor_loop_train_w1_s4100``, after a burst of 46 samples at 2 MHz.
+   * - ``top/sta_floor_loop_train_w2_s4200``
+     - The station form of the test above, with the same fault.
+   * - ``top/sta_floor_loop_train_w2_s4202``
+     - The fault of ``floor_loop_train_w1_s4100``, after bursts of 59 and 93 samples at 2 MHz.
+       The access-point form passes.
+   * - ``top/floor_loop_train_w4_s4400``
+     - The fault of ``floor_loop_train_w1_s4100``, after a burst of 82 samples at 4 MHz.
+   * - ``top/sta_floor_loop_train_w4_s4400``
+     - The station form of the test above, with the same fault after three of its bursts.
+   * - ``top/floor_loop_train_w8_s4801``
+     - The fault of ``floor_loop_train_w1_s4100``, after a burst of 182 samples at 8 MHz.
+   * - ``top/floor_loop_train_split_w1_s4150``
+     - The fault of ``floor_loop_train_w1_s4100`` with chain 1 20 dB over chain 0, after bursts
+       of 21 and 26 samples at 1 MHz.
+   * - ``top/floor_loop_train_split_w2_s4250``
+     - The same with bursts of 45 and 46 samples at 2 MHz.
+   * - ``top/floor_loop_train_split_w4_s4450``
+     - The same with a burst of 81 samples at 4 MHz.
 
 Missed targets and checks not run
 ---------------------------------

@@ -780,8 +780,8 @@ nothing.
      - ``floor_loop_train_split_w1_s4150``, ``floor_loop_train_split_w2_s4250``,
        ``floor_loop_train_split_w4_s4450``, ``floor_loop_train_split_w8_s4850``
    * - Six bursts of 0.25 to 1 period with an ``AGC_CFG`` target of 20 dB, which puts the noise
-       in listen near 1 LSB squared. An attack of more than 35 dB leaves every ADC sample at 0
-       on both chains.
+       in listen near 1 LSB squared. An attack of more than 35 dB leaves the noise at the ADC
+       15 dB or more under 1 LSB squared, where almost every code is 0.
      - ``floor_loop_low_w1_s5100``, ``floor_loop_low_w2_s5200``, ``floor_loop_low_w4_s5400``
        and their ``sta_`` forms, ``floor_loop_low_w8_s5800``
    * - The same with chain 1 25 dB over chain 0 and bursts 45 to 60 dB over chain 0, so that
@@ -794,11 +794,14 @@ nothing.
      - ``floor_loop_backoff_w1``, ``floor_loop_backoff_w2``, ``floor_loop_backoff_w4`` and
        their ``sta_`` forms, ``floor_loop_backoff_w8``, ``floor_loop_backoff_split_w2``
 
-With the reset target the loop returns from an attack within a few of its windows, well before
-a detector window of zeros can follow the burst, so the ADC gives zeros only in short runs. The
-low-target and back-off cases reach the floor itself, but the loop's acquisition climbs back from
-most attacks within four windows there too. No case holds the ADC at zero for a whole detector
-window while the early blocks lie at a higher index, which is the case of the manual index.
+In most of the burst-train tests the receiver reports an ``rx_start`` about one detector window
+after a burst of 2.5 to 6 STF periods, at the sample whose window starts just after the attack
+step. ``doc/known_issues.rst`` lists each of them with the cause.
+
+By the rules of ``doc/agc.rst`` the loop returns from an attack within a few of its windows at the
+reset target, and at a target of 20 dB its acquisition climbs back from most attacks within four
+windows. These cases therefore do not hold the ADC at zero for a whole detector window with the
+early blocks at a higher index, as a lowered manual index does.
 
 Gaps after refused PPDUs
 ------------------------
