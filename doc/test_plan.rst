@@ -813,6 +813,78 @@ does not give.
      - ``gap_stronger_w2``, ``gap_stronger_w2_sta``
      - no
 
+Manual gain at the ADC floor
+----------------------------
+
+These tests play the two-chain cases of ``dv/model/gen_floor.py`` in the ``bring_up`` scenario with
+the gain loop off, so that the manual index of ``AGC_CFG`` applies, and the station build plays
+chain 0. Each test writes ``AGC_CFG`` once while the receiver listens (``+late_write``), with the
+value of the boot except the manual index, which takes effect at once because the front state is
+LISTEN. The index and the sample line of the write are drawn for each test with a fixed seed and
+stand in its line of ``dv/tests/tests.txt``. Levels are antenna referred. Every PPDU reaches the
+ADC at 35 to 49 dB at the index written and must be received, and no ``rx_start`` is allowed
+outside the PPDUs. The boot sets the energy-detect threshold of ``AGC_CFG`` to 60 dB and leaves the
+other fields at their reset values, because the interface specification asks for a threshold 8 dB
+or more over the radio's noise floor referred to the antenna, and the ADC's own floor lies at about
+46 dB there at index 10. The rule behind the detection checks is the requirement of at most one
+false detection in 100 ms of noise, with the detector guide's statement that the expected rise of
+stationary noise never exceeds 0 dB (``doc/det.rst``, Gain steps).
+
+``python3 dv/model/gen_floor.py --check`` regenerates the cases and compares them and their test
+lines with the committed ones. For each test it then runs the detection rule of the detector
+guide on the ADC codes of that test's index, from the write to the first STF, with the exact mean
+gain of the early samples in place of the detector's lower bound. A window with no power fails
+the rule there, and no line may pass both checks. For the tests on zeros it also requires that a
+window of zeros, with its power taken as 1 LSB^2, would rise by at least 3.5 dB against the early
+power referred to the window's gain, so that each of them meets the floor. It prints that rise,
+which is 20 to 33 dB at 2 MHz. Last, the model's floating-point receiver decodes the PPDUs from
+the ADC codes at the index of the first test of each build and must find each with its bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - CI
+   * - Noise of 0 dB on each chain, index 10 to 19 written a detector window and eight blocks
+       (136 us, 280 us at 1 MHz) before the first STF, at a random phase within two blocks, so
+       that the ADC gives zeros from the write on. No ``rx_start`` comes before the first STF,
+       and an MCS 1 and an MCS 3 PPDU are received.
+     - ``floor_w<width>_d<nn>`` (16 at 2 MHz, 4 at 1 and 4 MHz, 6 at 8 MHz) and their ``sta_``
+       forms at 1, 2 and 4 MHz (16 at 2 MHz, 4 at 1 and 4 MHz)
+     - ``floor_w2_d00``, ``sta_floor_w2_d00``
+   * - The first two of these draws at 2 MHz with ``+false_detections`` and the first PPDU open
+       (``+outcome=O-``). A detection on the zeros is allowed there, but it must end with its
+       ``rx_end`` and be counted, and the second PPDU must be received.
+     - ``floor_allow_w2_d00``, ``floor_allow_w2_d01`` and their ``sta_`` forms
+     - no
+   * - Index 10 to 19 written 4 L + 4 to 4 L + 7 samples, about halfway, and a window and four
+       blocks before the first STF, so that the early blocks of its window still hold noise at
+       index 64. The PPDU must be detected.
+     - ``floor_low_w<width>_d00`` to ``_d02`` at every width and their ``sta_`` forms at 1, 2
+       and 4 MHz
+     - no
+   * - Noise of 24 dB on each chain and index 30 to 39, which leaves the noise 10 to 1 dB under
+       1 LSB^2 at the ADC, so that the codes are sparse and their power no longer follows the
+       gain
+     - ``floor_sparse_w<width>_d00``, ``_d01`` at every width and their ``sta_`` forms at 1, 2
+       and 4 MHz
+     - no
+   * - Noise of 0 dB on chain 0 and 26 dB on chain 1, index 30 to 39, so that chain 0 gives
+       zeros and chain 1 lies 8 dB under to 1 dB over 1 LSB^2 at the ADC
+     - ``floor_split_w<width>_d00`` to ``_d02`` at every width
+     - no
+   * - ``AGC_CFG`` written at the boot with index 12, so that the receiver listens to zeros from
+       the start, then index 54 to 64 written, which brings the noise back at 10 dB under to
+       1 LSB^2 at the ADC. PPDUs at 45 dB.
+     - ``floor_up_w<width>_d00``, ``_d01`` at every width and their ``sta_`` forms at 1, 2 and
+       4 MHz
+     - ``floor_up_w2_d00``
+
+The testbench takes one ``+late_write``, so no test lowers the index and raises it again in one
+run. The step up is tested from an index written at the boot instead. The ``floor_split_`` cases
+run on the access point only, although the station build would hear chain 0 at the floor there.
+
 Targets
 -------
 
