@@ -880,6 +880,12 @@ the ADC codes at the index of the first test of each build and must find each wi
      - ``floor_up_w<width>_d00``, ``_d01`` at every width and their ``sta_`` forms at 1, 2 and
        4 MHz
      - ``floor_up_w2_d00``
+   * - The same step up written 4 L + 4 to 4 L + 7 samples, and a window and four blocks, before
+       the first STF. The PPDU must be detected, because four STF periods at the new index
+       precede it.
+     - ``floor_up_low_w<width>_d00``, ``_d01`` at every width and their ``sta_`` forms at 1, 2
+       and 4 MHz
+     - no
 
 The testbench takes one ``+late_write``, so no test lowers the index and raises it again in one
 run. The step up is tested from an index written at the boot instead. The ``floor_split_`` cases

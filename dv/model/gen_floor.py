@@ -131,8 +131,9 @@ def fault_draws(case, counts, seed):
     return draws
 
 
-def low_draws(case, count, seed):
-    """Index 10 to 19 written 4 L samples to a window and four blocks before the first STF."""
+def low_draws(case, count, seed, low=10, high=19, stem="floor_low"):
+    """Indices from low to high written 4 L samples to a window and four blocks before the first
+    STF."""
     rng = np.random.default_rng(seed)
     width = case.width
     near = 4 * lag_of(width) + 4
@@ -140,10 +141,10 @@ def low_draws(case, count, seed):
     draws = []
     for build_name in builds_of(width):
         for number in range(count):
-            index = int(rng.integers(10, 20))
+            index = int(rng.integers(low, high + 1))
             offset = near + (far - near) * number // max(count - 1, 1) + int(rng.integers(0, 4))
             prefix = "" if build_name == "ap" else "sta_"
-            draws.append(Draw(f"{prefix}floor_low_w{width}_d{number:02d}", build_name, index,
+            draws.append(Draw(f"{prefix}{stem}_w{width}_d{number:02d}", build_name, index,
                               first_stf(case) - offset))
     return draws
 
@@ -244,6 +245,7 @@ def up_cases():
             width, (0.0, 0.0), PPDU_ADC_DB, boot_index=12)
         case.draws = ranged_draws(case, 2, 3230 + width, 54, 64, builds_of(width),
                                   f"floor_up_w{width}")
+        case.draws += low_draws(case, 2, 3240 + width, 54, 64, "floor_up_low")
         if width == 2:
             case.draws[0].ci = True
         out.append(case)
