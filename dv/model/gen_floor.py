@@ -295,8 +295,9 @@ def adc_codes(values, width, boot_index, draw):
 
 
 def rule_terms(width, codes, gains):
-    """Correlation magnitude, window power, and the early power of each chain referred to the
-    gain of the window, at every line, as doc/det.rst gives them with the exact mean gain."""
+    """Correlation magnitude, window power, and the early power referred to the gain of the
+    window, at every line, as doc/det.rst gives them with the exact mean gain. The chains share
+    the manual index, so their early powers are referred together."""
     lag = lag_of(width)
     window = window_of(width)
     block = block_of(width)
