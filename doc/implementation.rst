@@ -3987,8 +3987,9 @@ Every one of the 74 layout blocks was then laid out on its final sources by ``ma
 pnr-<block> PNR_CORES=2 SYNTH_THREADS=2``, one or two blocks at a time beside other runs:
 45 blocks whose RTL these fixes left unchanged (``kd_mpdu`` among them) on ``1d8abc8``, the
 ``kd_demap``, ``kd_agc`` and ``kd_ctl`` blocks and ten equalizer blocks on the commits of the
-table, and the ``kd_det`` blocks on ``7e64b07`` and again on the per-block gain rule (Detector
-gain rule below, whose rows the table shows). The 12 blocks of ``kd_sig``, ``kd_chest`` and
+table, and the ``kd_det`` blocks on ``7e64b07``, again on the per-block gain rule (Detector
+gain rule below) and again on the rule at the ADC floor (Detector at the ADC floor below, whose
+rows the table shows). The 12 blocks of ``kd_sig``, ``kd_chest`` and
 the FFT stages had been laid out on their present sources with the earlier fixes and were not
 run again. ``make pnr-status`` on ``7e64b07`` reported all 74 blocks as laid out on
 the current sources, and ``make pnr-summary`` reports every one as routed with no DRC error and
@@ -4082,27 +4083,27 @@ paths of ``kd_ldpc_slot``) and the thinnest hold slack 4 ps at ``BC`` (``kd_ldpc
      - 1
      - ``1d8abc8``
    * - ``kd_det_ap_pnr``
-     - 24,546
-     - 30,331
+     - 24,825
+     - 31,007
      - 0
-     - 12,602
-     - 5,355
-     - 48
-     - 5,671
+     - 12,729
+     - 5,345
+     - 49
+     - 5,665
+     - 10
+     - 3
+     - ``6ae65f8``
+   * - ``kd_det_sta_pnr``
+     - 16,972
+     - 20,365
+     - 0
+     - 8,708
+     - 5,451
+     - 49
+     - 5,715
      - 10
      - 2
-     - ``ca6a3b4``
-   * - ``kd_det_sta_pnr``
-     - 16,614
-     - 20,180
-     - 0
-     - 8,610
-     - 5,463
-     - 44
-     - 5,723
-     - 10
-     - 1
-     - ``6e06a68``
+     - ``6ae65f8``
    * - ``kd_sync_ap_pnr``
      - 24,555
      - 31,463
@@ -4961,6 +4962,26 @@ block's sources changed, so the other 72 rows stand. ``make gate-sim`` ran its f
 netlists of ``8f68595``, and each passed with the same counts as before (1,064, 1,001, 1,048 and
 985 passed).
 
+
+Detector at the ADC floor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector's rise check then took the ADC's rounding into account across a gain step, and its
+correlation test a least window power (``doc/det.rst``, Peak qualification and Gain steps), which
+changed only ``kd_det``. ``make synth`` ran on commit ``d963c83``. Both builds meet timing at
+32 MHz: the worst setup slack is 3,946 ps at a port (``pslverr``) and 14,803 ps inside the
+access-point build, and 4,409 and 15,025 ps in the station build. The access-point build has
+572,809 cells and 82,625 register bits, and the station build 433,615 cells and 79,061 register
+bits, with the macros as before. ``kd_det`` has 27,071 cells in the access point (26,796 before,
++275) and 17,989 in the station (17,860, +129). The other units moved by less than 2,000 cells
+with unchanged RTL, which is the spread of synthesis runs.
+
+``make pnr-kd_det_ap_pnr`` and ``make pnr-kd_det_sta_pnr`` laid the two detector blocks out on
+``6ae65f8``, whose ``rtl/det`` is the final one. Both met every check (routed, no DRC error, no
+unrouted net, no negative setup or hold slack at ``WC`` and ``BC``, proven equivalent), with the
+figures of the layout table above: 24,825 cells after synthesis in the access point (24,546
+before) and 16,972 in the station (16,614). No ECO or metal change was used, and no other
+block's sources changed, so the other 72 rows stand.
 
 Blocks after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -45,8 +45,8 @@ The tests below fail. The runner reads this table, so they do not fail ``make te
      - A train of noise bursts 30 dB over the noise at 2 MHz under a tone. About 140 samples
        after a burst of 41 or 45 samples the receiver reports ``rx_start`` with no PPDU on the
        air (then ``rx_end`` unsupported), where the detector's two checks on the antenna signal
-       pass at no sample. The same happens on the RTL before the present gain rule. The cause
-       was not found. The other 14 bursts of the case, and the trains of three other draws,
+       pass at no sample. The same happens on the RTL before the present gain rule. The cause is
+       that of ``floor_loop_train_w1_s4100`` below. The other 14 bursts of the case, and the trains of three other draws,
        give no detection.
    * - ``top/sta_tstep_train_w2_s4661``
      - The station form of the test above, with the same fault.
@@ -443,7 +443,21 @@ Weaknesses found by reasoning or by probes
        ``tstep_`` tests play STFs four STF periods after refused PPDUs, after the start's steps
        and a fall of the noise, next to back-off steps, and tones across steps. The correlation
        test takes no account of the gain, so a step inside the correlation window can lift the
-       correlation over the window power for a while (reasoned, no test shows it).
+       correlation over the window power for a while. The listed ``floor_loop_train_`` and
+       ``tstep_train_`` tests show it after bursts that the loop attacks.
+   * - Detector at the ADC floor
+     - Across a step the rise check counts the ADC's rounding with bounds for Gaussian input and
+       for a tone that rounds to zero (``doc/det.rst``, Gain steps). It does not cover an
+       undithered tone near half an LSB, which rounds to up to 5.7 dB more power than it has,
+       sparse codes that reach the least power of the correlation test, a DC offset at the ADC
+       or a tone that clips before a step down, and it misses an STF under about 0.4 LSB^2 per
+       sample that ends within 13 blocks of a step down to silence (``doc/det.rst``, Known
+       limits, figures from a numerical model of the rule). The top-level ``floor_`` tests play
+       PPDUs 35 to 49 dB over 1 LSB^2 at the written index, not the weaker PPDUs that reach the
+       ADC under 1 LSB^2. With the energy-detect threshold at its reset value of 40 dB, which is
+       less than 8 dB over the ADC's own floor referred to the antenna at manual indices of about
+       24 and lower, ``cca_busy`` was seen to stay high after every PPDU at 1 MHz in two runs.
+       The ``floor_`` tests set it to 60 dB, and this was not followed up.
    * - Gain loop start
      - The start rule steers whatever the antenna holds during its 12 windows
        toward 18 dB below the target, so an STF that arrives before the bound
