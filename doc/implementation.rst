@@ -4981,7 +4981,8 @@ with unchanged RTL, which is the spread of synthesis runs.
 unrouted net, no negative setup or hold slack at ``WC`` and ``BC``, proven equivalent), with the
 figures of the layout table above: 24,825 cells after synthesis in the access point (24,546
 before) and 16,972 in the station (16,614). No ECO or metal change was used, and no other
-block's sources changed, so the other 72 rows stand.
+block's sources changed, so the other 72 rows stand. ``make gate-sim`` ran its four tests on the
+netlists of ``d963c83``, and each passed with the same counts as before.
 
 Blocks after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -6174,4 +6175,5 @@ shared machine.
 After release 1.1, ``make gate-sim`` ran the same four tests on the netlists of ``make synth`` at
 commit ``10f889b``, and each passed with no failed check (1,064, 1,001, 1,048 and 985 passed).
 It ran them again on the netlists of ``make synth`` at ``7e64b07`` (Synthesis and blocks after
-the tone fixes) and at ``8f68595`` (Detector gain rule), and each passed with the same counts. No 1 MHz test ran on a netlist.
+the tone fixes), at ``8f68595`` (Detector gain rule) and at ``d963c83`` (Detector at the ADC
+floor), and each passed with the same counts. No 1 MHz test ran on a netlist.

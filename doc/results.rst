@@ -16,8 +16,8 @@ the commits that their section names. Run the make targets again after any RTL c
 The RTL has changed since e389405: the gain loop's start rule and energy detect while the unit is
 disabled, the start queue and the A-MPDU address filter of ``kd_mpdu``, the held back-end
 configuration and pilot-table port of ``kd_ctl``, the width check of ``kd_chest`` at every width,
-and the 1 MHz modes of most units. None of the targets below was run again on that RTL, so every
-figure here is one measured before those changes.
+and the 1 MHz modes of most units. Where a section names a later commit, its target was run again
+there. Every other figure here is one measured before those changes.
 
 The table below gives each target's figure. The sections after it give the
 stimuli, the detail of every run and what was not run.
@@ -843,7 +843,10 @@ run, and the manual gain was not run.
 On ``7e64b07`` ``make false-detect`` gave 0 ``rx_start`` and 0 detections on both builds again,
 with the marker PPDU received, and so it did on ``e605b9e``, whose detector takes the gain change
 of each block's own samples (``doc/det.rst``, Gain steps), with every check passed (1,045 and
-1,061). The simulations took 150 s and 248 s.
+1,061). The simulations took 150 s and 248 s. On ``d963c83``, whose detector counts the ADC's
+rounding across a gain step and needs a least window power in its correlation test, it gave 0
+``rx_start`` and 0 detections on both builds again, with the marker PPDU received and every
+check passed (1,045 and 1,061), in 441 s and 561 s on the loaded machine.
 
 Latency
 -------
