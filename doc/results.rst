@@ -843,7 +843,7 @@ run, and the manual gain was not run.
 On ``7e64b07`` ``make false-detect`` gave 0 ``rx_start`` and 0 detections on both builds again,
 with the marker PPDU received, and so it did on ``e605b9e``, whose detector takes the gain change
 of each block's own samples (``doc/det.rst``, Gain steps), with every check passed (1,045 and
-1,061). The simulations took 150 s and 248 s. On ``d963c83``, whose detector counts the ADC's
+1,061). The simulations took 150 s and 248 s. On ``cd395c2``, whose detector counts the ADC's
 rounding across a gain step and needs a least window power in its correlation test, it gave 0
 ``rx_start`` and 0 detections on both builds again, with the marker PPDU received and every
 check passed (1,045 and 1,061), in 441 s and 561 s on the loaded machine.
