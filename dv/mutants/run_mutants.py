@@ -21,7 +21,7 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 KILLERS = ROOT / "dv" / "mutants" / "killers.tsv"
 PROVE = ROOT / "dv" / "mutants" / "equivalence" / "prove.py"
-TEST_TIMEOUT_S = 900
+TEST_TIMEOUT_S = 1800
 CPU_SECONDS = {}
 CPU_LOCK = threading.Lock()
 
