@@ -705,6 +705,9 @@ Weaknesses found by reasoning or by probes
        mutant step plays the killing run of each row first, the self-check step runs 35 of the
        87 entries, and 16 long top-level tests run in ``make test`` only (``doc/test_plan.rst``).
        Reaching the aim needs either fewer top-level tests in CI or a faster coverage build.
+       On commit ``1703402`` (the rule at the ADC floor), on another machine with 8 slower cores,
+       it passed in 4,918 s of wall time and 21,493 s of CPU time (coverage 12,736 s, mutants
+       4,993 s), so on 2 cores of that speed it would take about three hours, past the limit.
    * - Drain limit and a PPDU overtaken in DRAIN
      - Every PPDU that enters its data is ended carrier lost 4,096 cycles after its data if it
        has no terminal event by then, also when the next PPDU has entered its data
