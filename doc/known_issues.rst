@@ -46,8 +46,8 @@ The tests below fail. The runner reads this table, so they do not fail ``make te
        after a burst of 41 or 45 samples the receiver reports ``rx_start`` with no PPDU on the
        air (then ``rx_end`` unsupported), where the detector's two checks on the antenna signal
        pass at no sample. The same happens on the RTL before the present gain rule. The cause is
-       that of ``floor_loop_train_w1_s4100`` below. The other 14 bursts of the case, and the trains of three other draws,
-       give no detection.
+       that of ``floor_loop_train_w1_s4100`` below. The other 14 bursts of the case, and the
+       trains of three other draws, give no detection.
    * - ``top/sta_tstep_train_w2_s4661``
      - The station form of the test above, with the same fault.
    * - ``top/tstep_train_notone_w2_s4661``

@@ -16,7 +16,8 @@ MPDU word path (M31 to M38, see "The LDPC draw" below), so the table has 37.
 ``dv/mutants/run_mutants.py`` applies each mutant alone to a copy of the tree
 and runs its test there, the one named in the table's test column. A mutant
 is killed when that test fails. A build error, a wall-clock time-out (1,800 s for each
-run of a test) or a run that ends without a verdict is not a kill. The faults never enter the design.
+run of a test) or a run that ends without a verdict is not a kill. The faults never enter
+the design.
 
 Running them
 ------------
