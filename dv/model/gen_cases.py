@@ -139,6 +139,16 @@ def committed_lines():
     return lines
 
 
+def check_test_lines(lines):
+    """Require each generated test line to stand in the committed test list as it is."""
+    listed = committed_lines()
+    for line in lines:
+        words = line.split()
+        held = listed.get(words[0])
+        assert held is not None, f"{words[0]} is not in the test list"
+        assert held.split() == words[1:], f"{words[0]}: test list has '{held}'"
+
+
 def check_cases(selected, table, directory, write, check):
     """Regenerate cases into a scratch folder, compare them with the committed ones and check
     each with check(case, table, directory, what write returned)."""

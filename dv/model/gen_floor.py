@@ -115,22 +115,6 @@ def ppdus(case):
 
 # Draws
 
-def fault_draws(case, counts, seed):
-    """Index 10 to 19 written a window and eight blocks before the first STF, at a random phase
-    within two blocks."""
-    rng = np.random.default_rng(seed)
-    draws = []
-    for build_name in builds_of(case.width):
-        for number in range(counts[build_name]):
-            index = int(rng.integers(10, 20))
-            phase = int(rng.integers(0, 2 * block_of(case.width)))
-            line = first_stf(case) - quiet_lines(case.width) - phase
-            prefix = "" if build_name == "ap" else "sta_"
-            draws.append(Draw(f"{prefix}{case.name}_d{number:02d}", build_name, index, line,
-                              fault=True))
-    return draws
-
-
 def low_draws(case, count, seed, low=10, high=19, stem="floor_low"):
     """Indices from low to high written 4 L samples to a window and four blocks before the first
     STF."""
@@ -149,21 +133,33 @@ def low_draws(case, count, seed, low=10, high=19, stem="floor_low"):
     return draws
 
 
-def ranged_draws(case, count, seed, low, high, builds, stem):
-    """Indices from low to high written as in the fault tests."""
+def ranged_draws(case, counts, seed, low, high, fault=False):
+    """Indices from low to high written a window and eight blocks before the first STF, at a
+    random phase within two blocks, counts[build] draws for each build."""
     rng = np.random.default_rng(seed)
     draws = []
-    for build_name in builds:
+    for build_name, count in counts.items():
         for number in range(count):
             index = int(rng.integers(low, high + 1))
             phase = int(rng.integers(0, 2 * block_of(case.width)))
             line = first_stf(case) - quiet_lines(case.width) - phase
             prefix = "" if build_name == "ap" else "sta_"
-            draws.append(Draw(f"{prefix}{stem}_d{number:02d}", build_name, index, line))
+            draws.append(Draw(f"{prefix}{case.name}_d{number:02d}", build_name, index, line,
+                              fault=fault))
     return draws
 
 
+def every_build(width, count):
+    return {build_name: count for build_name in builds_of(width)}
+
+
 # Cases
+
+def ppdu_clause(level_db):
+    return (f"MCS 1 and MCS 3 PPDUs whose first STF starts {FIRST_STF_US} us after the first "
+            f"sample and the second {SECOND_GAP_US} us after the end of the first, at "
+            f"{level_db:g} dB")
+
 
 FAULT_COUNTS = {1: {"ap": 4, "sta": 4}, 2: {"ap": 16, "sta": 16}, 4: {"ap": 4, "sta": 4},
                 8: {"ap": 6}}
@@ -176,12 +172,10 @@ def floor_cases():
         case = Case(
             f"floor_w{width}", 3000 + width,
             f"{width} MHz: noise of 0 dB on each chain, the receiver on at manual index 64 from "
-            f"the boot, then MCS 1 and MCS 3 PPDUs whose first STF starts {FIRST_STF_US} us after "
-            f"the first sample and the second {SECOND_GAP_US} us after the end of the first, at "
-            f"{RESET_INDEX + PPDU_ADC_DB - 15:g} dB, which reach the ADC at 40 to 49 dB at "
-            "indices 19 to 10",
+            f"the boot, then {ppdu_clause(RESET_INDEX + PPDU_ADC_DB - 15)}, which reach the ADC "
+            "at 40 to 49 dB at indices 19 to 10",
             width, (0.0, 0.0), RESET_INDEX + PPDU_ADC_DB - 15)
-        case.draws = fault_draws(case, FAULT_COUNTS[width], FAULT_SEEDS[width])
+        case.draws = ranged_draws(case, FAULT_COUNTS[width], FAULT_SEEDS[width], 10, 19, True)
         case.draws += low_draws(case, 3, FAULT_SEEDS[width] + 10)
         if width == 2:
             case.draws[0].ci = True
@@ -203,13 +197,10 @@ def sparse_cases():
         case = Case(
             f"floor_sparse_w{width}", 3010 + width,
             f"{width} MHz: noise of 24 dB on each chain, the receiver on at manual index 64 from "
-            f"the boot, then MCS 1 and MCS 3 PPDUs whose first STF starts {FIRST_STF_US} us after "
-            f"the first sample and the second {SECOND_GAP_US} us after the end of the first, at "
-            f"{RESET_INDEX + PPDU_ADC_DB - 35:g} dB, which reach the ADC at 40 to 49 dB at "
-            "indices 39 to 30",
+            f"the boot, then {ppdu_clause(RESET_INDEX + PPDU_ADC_DB - 35)}, which reach the ADC "
+            "at 40 to 49 dB at indices 39 to 30",
             width, (24.0, 24.0), RESET_INDEX + PPDU_ADC_DB - 35)
-        case.draws = ranged_draws(case, 2, 3210 + width, 30, 39, builds_of(width),
-                                  f"floor_sparse_w{width}")
+        case.draws = ranged_draws(case, every_build(width, 2), 3210 + width, 30, 39)
         out.append(case)
     return out
 
@@ -222,12 +213,10 @@ def split_cases():
         case = Case(
             f"floor_split_w{width}", 3020 + width,
             f"{width} MHz: noise of 0 dB on chain 0 and 26 dB on chain 1, the receiver on at "
-            f"manual index 64 from the boot, then MCS 1 and MCS 3 PPDUs whose first STF starts "
-            f"{FIRST_STF_US} us after the first sample and the second {SECOND_GAP_US} us after "
-            f"the end of the first, at {RESET_INDEX + PPDU_ADC_DB - 35:g} dB on both chains",
+            f"manual index 64 from the boot, then {ppdu_clause(RESET_INDEX + PPDU_ADC_DB - 35)} "
+            "on both chains",
             width, (0.0, 26.0), RESET_INDEX + PPDU_ADC_DB - 35)
-        case.draws = ranged_draws(case, 3, 3220 + width, 30, 39, ("ap",),
-                                  f"floor_split_w{width}")
+        case.draws = ranged_draws(case, {"ap": 3}, 3220 + width, 30, 39)
         out.append(case)
     return out
 
@@ -239,12 +228,9 @@ def up_cases():
         case = Case(
             f"floor_up_w{width}", 3030 + width,
             f"{width} MHz: noise of 0 dB on each chain, AGC_CFG written with manual index 12 at "
-            "the boot, so that the receiver listens to zeros, then MCS 1 and MCS 3 PPDUs whose "
-            f"first STF starts {FIRST_STF_US} us after the first sample and the second "
-            f"{SECOND_GAP_US} us after the end of the first, at {PPDU_ADC_DB:g} dB",
+            f"the boot, so that the receiver listens to zeros, then {ppdu_clause(PPDU_ADC_DB)}",
             width, (0.0, 0.0), PPDU_ADC_DB, boot_index=12)
-        case.draws = ranged_draws(case, 2, 3230 + width, 54, 64, builds_of(width),
-                                  f"floor_up_w{width}")
+        case.draws = ranged_draws(case, every_build(width, 2), 3230 + width, 54, 64)
         case.draws += low_draws(case, 2, 3240 + width, 54, 64, "floor_up_low")
         if width == 2:
             case.draws[0].ci = True
@@ -422,12 +408,7 @@ def check_written(case, table, directory, written):
     """Compare the test lines with the committed list, screen every draw at the ADC, and decode
     the PPDUs with the floating-point receiver at the ADC of each build."""
     count, expected, values = written
-    listed = gen_cases.committed_lines()
-    for line in test_lines(case, count):
-        words = line.split()
-        held = listed.get(words[0])
-        assert held is not None, f"{words[0]} is not in the test list"
-        assert held.split() == words[1:], f"{words[0]}: test list has '{held}'"
+    gen_cases.check_test_lines(test_lines(case, count))
 
     # Screen each draw from its write to the first STF
     for draw in case.draws:

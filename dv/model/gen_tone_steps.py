@@ -645,12 +645,7 @@ def check_case(case, table, directory):
 
 def check_written(case, table, directory, written):
     """Compare the case's test lines with the committed list, and decode the case."""
-    listed = gen_cases.committed_lines()
-    for line in test_lines(case, written[0]):
-        words = line.split()
-        held = listed.get(words[0])
-        assert held is not None, f"{words[0]} is not in the test list"
-        assert held.split() == words[1:], f"{words[0]}: test list has '{held}'"
+    gen_cases.check_test_lines(test_lines(case, written[0]))
     check_case(case, table, directory)
 
 
